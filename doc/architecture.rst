@@ -87,9 +87,15 @@ Units
      - Decode job control, two-bin arithmetic decoder and syntax parser
    * - ez_dec_rec
      - MB buffer, record and trailer output to ``m_axis`` or DMA
-
-CAVLC encode and decode and the rate estimator are later units. Until they
-land, the ports they own are driven inactive.
+   * - ez_cavlc_enc
+     - CAVLC slice data from the same record beats as the binarizer, coded
+       tokens to the packer
+   * - ez_cavlc_dec
+     - CAVLC slice data parser beside the CABAC parser in the decode engine,
+       record beats to the record emitter
+   * - ez_rate_est
+     - Bit cost table, 16-lane query port over the snapshot bank, slice
+       estimate from the bins the arithmetic encoder codes
 
 Jobs and lookahead
 ------------------
@@ -226,3 +232,61 @@ Decoder front end to decoder: ``rbsp_valid``, ``rbsp_ready``,
 after the cabac_alignment_one_bits. ``fe_drain`` discards the rest of the
 job's input. ``fe_err_valid``, ``fe_err_code[7:0]`` report start-code,
 NAL-header, alignment and bus errors.
+
+Parser to record emitter (``ez_dec_parse`` or ``ez_cavlc_dec`` to
+``ez_dec_rec``, through the decode engine)::
+
+  beat_valid, beat_ready, beat_data[127:0], beat_kind[1:0]
+
+A parser sends the beats of one MB that follow its header beat (intra,
+inter, MVD, PCM, block and level beats, in record order) with kind 0 and
+then the MB header beat with kind 1, which commits the MB. The record
+emitter releases an MB only once its header beat has arrived, so a parser
+that stops inside an MB leaves nothing of it at the output.
+
+CAVLC encoder (``ez_cavlc_enc``)::
+
+  ej_start, ej_job[EZ_JOB_W-1:0]
+  rb_valid, rb_ready, rb_data[127:0], rb_kind[2:0], rb_mb_last, rb_slice_last
+  nbr_req_*, nbr_rsp_*, nbr_upd_*           (the neighbor store, see above)
+  tok_valid, tok_ready, tok[EZ_TOK_W-1:0]
+  done_valid, done_bits[31:0], done_cycles[31:0]
+
+The record reader sends the record beats of a CAVLC job to the CAVLC encoder
+and those of a CABAC job to the binarizer, with the same kinds and flags. The
+encode path has one neighbor store, inside the binarizer, and the binarizer
+connects it to the CAVLC encoder's ``nbr_*`` ports for the length of a CAVLC
+job. The CAVLC encoder sends bit tokens to the packer through the same token
+input as the arithmetic encoder and ends every job with one end token, with
+the stop bit for a complete slice and without it after an ``EZ_RB_FAIL``
+beat. ``done_valid`` pulses once per job after the end token has been taken,
+with ``done_bits``, the number of slice_data() bits coded plus the stop
+bit, and ``done_cycles``, the cycles from the job's first
+record beat to its end token. The CAVLC encoder codes a 4x4 block that the
+syntax carries but the record omits (every coefficient zero) as a coeff_token
+of TotalCoeff 0.
+
+CAVLC decoder (``ez_cavlc_dec``)::
+
+  kill, start, slice_type[1:0], first_mb[17:0], pic_size[17:0], chroma,
+  t8x8_mode, direct8x8, nref0[4:0], nref1[4:0]
+  rbsp_valid, rbsp_ready, rbsp_data[31:0], rbsp_last, rbsp_bits[5:0]
+  req_*, rsp_*, upd_*                        (the neighbor store, see above)
+  beat_valid, beat_ready, beat_data[127:0], beat_kind[1:0]
+  mb_addr[17:0], idle, slice_end, syntax_error, overrun, trunc
+
+The decode engine starts the CAVLC decoder instead of the CABAC parser for a
+job with the entropy bit set, and for that job connects the front end's RBSP
+words and the decode neighbor store to it. The job parameters are held from
+``start`` to the end of the job. ``start`` is a one-cycle pulse with the RBSP
+at the first bit of slice_data(). ``slice_end`` pulses once when the slice
+ends without error, after the last MB's header beat has been taken.
+``syntax_error``, ``overrun`` and ``trunc`` are held from the failing MB until
+``kill``, ``mb_addr`` names the MB being decoded, and ``idle`` is high when
+the decoder has stopped and holds no beat. ``kill`` ends the job at once.
+
+Neighbor store updates and the context banks. The decoder's neighbor update
+for an MB is taken after the last context write of that MB has reached the
+decode bank and before any write of the next MB, so the bank in the cycle
+after the update handshake holds the states after that MB. On the encode
+side ``snap_take`` marks the same point for the encode bank.

@@ -122,10 +122,34 @@ its payload unchanged until it is taken.
      - Header bits beyond the first 1,024
      - unused
 
+Rate queries
+~~~~~~~~~~~~
+
 The rate query port answers every query with ``rate_resp_valid`` exactly three
-cycles after ``rate_query_valid``. A lane costs
-``-256 * log2(p)`` rounded to the nearest integer, where ``p`` is the
-probability of the lane's bin value in the context's snapshot state.
+cycles after ``rate_query_valid``, and a query can be presented in every
+cycle. A lane costs ``-256 * log2(p)`` rounded to the nearest integer, where
+``p`` is the probability of the lane's bin value in the context's snapshot
+state: ``p = 1 - q`` for the MPS and ``q`` for the LPS, with
+``q = 0.5 * (0.01875 / 0.5) ^ (pStateIdx / 63)``. The costs run from 7 (MPS
+of state 63) to 1,469 (LPS of state 63). A lane whose ctxIdx is 276 or above
+459 costs 0.
+
+The snapshot bank holds one whole set of encode context states and changes
+only as a whole, in one cycle, in two cases:
+
+* After the last bin of each MB of a CABAC encode job has been coded, it
+  takes the encode bank. The tag becomes the job's queue and the address of
+  the MB after that one.
+* When a CABAC encode job's context initialization completes, it takes the
+  initialized bank. The tag becomes the job's queue and first_mb_in_slice.
+
+So the tag always names the MB that the snapshot prices. A query presented
+in cycle ``t`` is priced from the snapshot bank and tag as they stand after
+the clock edge that ends cycle ``t``: a snapshot taken in cycle ``t`` is seen
+by that query. From reset until the first snapshot, every context has
+pStateIdx 0 and valMPS 0 (every lane costs 256) and the tag is queue 0,
+MB 0. CAVLC jobs, decode jobs and failed encode jobs after their failing MB
+leave the snapshot bank unchanged.
 
 Reset
 -----
@@ -482,9 +506,12 @@ A completion is 32 bytes, aligned to 32 bytes.
      - Slice estimate in 1/256 bit (encode CABAC), exact coded bits times 256
        (encode CAVLC), 0 for decode. Saturates at 0xFFFFFFFF. A regular bin
        is priced like a rate query lane, from the context state that the
-       arithmetic encoder reads for that bin. A bypass bin and every
-       slice-data bit that is not a bin (PCM samples, pcm and cabac
-       alignment bits, flush and stop bits) count 256
+       arithmetic encoder reads for that bin. A terminate bin is priced as a
+       bin of pStateIdx 63 and valMPS 0 (7 for 0, 1,469 for 1). A bypass
+       bin and every slice-data bit that is not a bin count 256: the
+       cabac_alignment_one_bits, the pcm alignment bits and PCM samples, and
+       ten bits for the flush after each terminate bin of 1 (the last of
+       them is the stop bit at the end of the slice)
    * - 191:160
      - bins
      - Bins coded or decoded (CABAC), 0 for CAVLC
@@ -759,3 +786,35 @@ PCM beats carry pcm_sample_luma[0..255] and then pcm_sample_chroma, sample
 
 Stream sink queues send each job's records and trailer as one ``m_axis``
 packet with ``tid`` equal to the queue.
+
+Performance
+-----------
+
+Throughput and the slice gap are counted at the ports, per slice, in clock
+cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted from
+     - Counted to
+   * - Encode bins per cycle
+     - the cycle in which the job's first record beat is taken (``s_axis``,
+       or the first R beat on ID 1)
+     - the cycle in which the W beat with the job's last bitstream byte is
+       taken
+   * - Decode bins per cycle
+     - the cycle in which the first R beat of the job's bitstream (ID 2) is
+       taken
+     - the cycle in which the job's last record beat is taken (the trailer
+       on ``m_axis``, or the last W beat on ID 2)
+   * - Slice gap
+     - the last output beat of one slice
+     - the first output beat of the next slice on the same path, when the
+       two slices belong to different queues
+
+The bins of a slice are those of the CABAC syntax of its slice data, regular,
+bypass and terminate, as the reference model counts them. The targets hold
+with 10% random stall on the output port (``m_axis`` ready, or W ready for
+the bitstream).
