@@ -12,6 +12,7 @@ module ez_bae_ctx (
     enc_wr_data0,
     enc_wr_data1,
     mb_written,
+    mb_written_addr,
     out_valid,
     out_bnd,
     out_state0,
@@ -37,6 +38,7 @@ module ez_bae_ctx (
   output reg [EZ_CTX_STATE_W-1:0] enc_wr_data0;
   output reg [EZ_CTX_STATE_W-1:0] enc_wr_data1;
   output reg mb_written;  // an MB_END bundle was written back last cycle
+  output reg [EZ_MB_ADDR_W-1:0] mb_written_addr;
   output wire out_valid;
   output wire [EZ_BND_W-1:0] out_bnd;
   output wire [5:0] out_state0;  // pStateIdx before the update
@@ -227,6 +229,7 @@ module ez_bae_ctx (
 
   always @(posedge clk) begin
     if (adv) begin
+      mb_written_addr <= s1_bnd_reg[EZ_B_MB_ADDR+:EZ_MB_ADDR_W];
       enc_wr_addr0 <= ctx0;
       enc_wr_addr1 <= ctx1;
       enc_wr_data0 <= new0;

@@ -5,6 +5,7 @@ rtl/ez_bae_ctx.v
 rtl/ez_bae_low.v
 rtl/ez_bae_range.v
 rtl/ez_bin_bundle.v
+rtl/ez_bin_cbf.v
 rtl/ez_bin_edge.v
 rtl/ez_bin_inter.v
 rtl/ez_bin_mb.v
@@ -36,6 +37,8 @@ rtl/ez_packer_ep.v
 rtl/ez_packer_out.v
 rtl/ez_ram_1r1w.v
 rtl/ez_ram_sp.v
+rtl/ez_rate_cost_rom.v
+rtl/ez_rate_est.v
 rtl/ez_rlps_rom.v
 rtl/ez_rr_arb.v
 rtl/ez_sched.v
@@ -43,5 +46,7 @@ rtl/ez_sched_arb.v
 rtl/ez_sched_cpl.v
 rtl/ez_sched_engine.v
 rtl/ez_sched_hdr.v
+rtl/ez_sched_loader.v
+rtl/ez_sched_queues.v
 rtl/ez_sched_regs.v
 rtl/ez_skid.v

@@ -387,10 +387,29 @@ module ez_cabac_top (
   wire [EZ_CTX_STATE_W-1:0] enc_wr_data0;
   wire [EZ_CTX_STATE_W-1:0] enc_wr_data1;
   wire snap_take;
-  // The snapshot bank feeds the rate estimator, which is a later unit.
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EZ_MB_ADDR_W-1:0] snap_take_mb_addr;
   wire [EZ_CTX_BANK_W-1:0] snap_state;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EZ_QUEUE_W-1:0] snap_queue;
+  wire [EZ_MB_ADDR_W-1:0] snap_mb_addr;
+  wire est_valid;
+  wire [1:0] est_bins;
+  wire [5:0] est_state0;
+  wire est_lps0;
+  wire [5:0] est_state1;
+  wire est_lps1;
+  wire [1:0] est_flushes;
+  wire [4:0] est_bypass;
+  wire est_raw;
+  wire est_align_valid;
+  wire [2:0] est_align_bits;
+  wire est_done_valid;
+  wire [31:0] est_done_bits;
+  wire cv_done_valid;
+  wire [31:0] cv_done_bits;
+  wire [31:0] cv_done_cycles;
+
+  // The arithmetic encoder and the estimate see only CABAC jobs.
+  wire cabac_start = ej_start && !ej_job[EZ_J_DESC+EZ_D_ENTROPY];
 
   // ENCODE JOB CONTROL AND RECORD READER
   ez_enc_rec u_enc_rec (
@@ -434,6 +453,11 @@ module ez_cabac_top (
       .bae_done_valid    (bae_done_valid),
       .bae_done_bins     (bae_done_bins),
       .bae_done_cycles   (bae_done_cycles),
+      .est_done_valid    (est_done_valid),
+      .est_done_bits     (est_done_bits),
+      .cv_done_valid     (cv_done_valid),
+      .cv_done_bits      (cv_done_bits),
+      .cv_done_cycles    (cv_done_cycles),
       .rb_valid          (rb_valid),
       .rb_ready          (rb_ready),
       .rb_data           (rb_data),
@@ -461,26 +485,38 @@ module ez_cabac_top (
 
   // ARITHMETIC ENCODER
   ez_enc_bae u_enc_bae (
-      .clk         (clk),
-      .aresetn     (aresetn),
-      .job_start   (ej_start),
-      .ctx_busy    (enc_init_busy),
-      .bnd_valid   (bnd_valid),
-      .bnd_ready   (bnd_ready),
-      .bnd         (bnd),
-      .tok_valid   (tok_valid),
-      .tok_ready   (tok_ready),
-      .tok         (tok),
-      .enc_state   (enc_state),
-      .enc_wr_en   (enc_wr_en),
-      .enc_wr_addr0(enc_wr_addr0),
-      .enc_wr_addr1(enc_wr_addr1),
-      .enc_wr_data0(enc_wr_data0),
-      .enc_wr_data1(enc_wr_data1),
-      .snap_take   (snap_take),
-      .done_valid  (bae_done_valid),
-      .done_bins   (bae_done_bins),
-      .done_cycles (bae_done_cycles)
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .job_start      (cabac_start),
+      .ctx_busy       (enc_init_busy),
+      .bnd_valid      (bnd_valid),
+      .bnd_ready      (bnd_ready),
+      .bnd            (bnd),
+      .tok_valid      (tok_valid),
+      .tok_ready      (tok_ready),
+      .tok            (tok),
+      .enc_state      (enc_state),
+      .enc_wr_en      (enc_wr_en),
+      .enc_wr_addr0   (enc_wr_addr0),
+      .enc_wr_addr1   (enc_wr_addr1),
+      .enc_wr_data0   (enc_wr_data0),
+      .enc_wr_data1   (enc_wr_data1),
+      .snap_take      (snap_take),
+      .snap_mb_addr   (snap_take_mb_addr),
+      .est_valid      (est_valid),
+      .est_bins       (est_bins),
+      .est_state0     (est_state0),
+      .est_lps0       (est_lps0),
+      .est_state1     (est_state1),
+      .est_lps1       (est_lps1),
+      .est_flushes    (est_flushes),
+      .est_bypass     (est_bypass),
+      .est_raw        (est_raw),
+      .est_align_valid(est_align_valid),
+      .est_align_bits (est_align_bits),
+      .done_valid     (bae_done_valid),
+      .done_bins      (bae_done_bins),
+      .done_cycles    (bae_done_cycles)
   );
 
   // PACKER
@@ -707,32 +743,37 @@ module ez_cabac_top (
 
   // CONTEXT MEMORY
   ez_ctx_mem u_ctx_mem (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .enc_init_start (enc_init_start),
-      .enc_init_islice(enc_init_islice),
-      .enc_init_idc   (enc_init_idc),
-      .enc_init_qp    (enc_init_qp),
-      .enc_init_busy  (enc_init_busy),
-      .dec_init_start (dec_init_start),
-      .dec_init_islice(dec_init_islice),
-      .dec_init_idc   (dec_init_idc),
-      .dec_init_qp    (dec_init_qp),
-      .dec_init_busy  (dec_init_busy),
-      .enc_state      (enc_state),
-      .enc_wr_en      (enc_wr_en),
-      .enc_wr_addr0   (enc_wr_addr0),
-      .enc_wr_addr1   (enc_wr_addr1),
-      .enc_wr_data0   (enc_wr_data0),
-      .enc_wr_data1   (enc_wr_data1),
-      .snap_take      (snap_take),
-      .snap_state     (snap_state),
-      .dec_state      (dec_state),
-      .dec_wr_en      (dec_wr_en),
-      .dec_wr_addr0   (dec_wr_addr0),
-      .dec_wr_addr1   (dec_wr_addr1),
-      .dec_wr_data0   (dec_wr_data0),
-      .dec_wr_data1   (dec_wr_data1)
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .enc_init_start   (enc_init_start),
+      .enc_init_islice  (enc_init_islice),
+      .enc_init_idc     (enc_init_idc),
+      .enc_init_qp      (enc_init_qp),
+      .enc_init_busy    (enc_init_busy),
+      .dec_init_start   (dec_init_start),
+      .dec_init_islice  (dec_init_islice),
+      .dec_init_idc     (dec_init_idc),
+      .dec_init_qp      (dec_init_qp),
+      .dec_init_busy    (dec_init_busy),
+      .enc_state        (enc_state),
+      .enc_wr_en        (enc_wr_en),
+      .enc_wr_addr0     (enc_wr_addr0),
+      .enc_wr_addr1     (enc_wr_addr1),
+      .enc_wr_data0     (enc_wr_data0),
+      .enc_wr_data1     (enc_wr_data1),
+      .snap_take        (snap_take),
+      .snap_take_mb_addr(snap_take_mb_addr),
+      .snap_job_queue   (ej_job[EZ_J_QUEUE+:EZ_QUEUE_W]),
+      .snap_job_first_mb(ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W]),
+      .snap_state       (snap_state),
+      .snap_queue       (snap_queue),
+      .snap_mb_addr     (snap_mb_addr),
+      .dec_state        (dec_state),
+      .dec_wr_en        (dec_wr_en),
+      .dec_wr_addr0     (dec_wr_addr0),
+      .dec_wr_addr1     (dec_wr_addr1),
+      .dec_wr_data0     (dec_wr_data0),
+      .dec_wr_data1     (dec_wr_data1)
   );
 
   // DMA
@@ -853,14 +894,41 @@ module ez_cabac_top (
       .wr2_done_bytes(wr2_done_bytes)
   );
 
-  // RATE ESTIMATOR NOT BUILT, PORT HELD INACTIVE
-  // The query inputs stay unread until the rate estimator lands.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rate_query_unused = rate_query_valid | (|rate_query_ctx) | (|rate_query_bin);
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign rate_resp_valid   = 1'b0;
-  assign rate_resp_cost    = {EZ_RATE_LANES * EZ_RATE_COST_W{1'b0}};
-  assign rate_resp_queue   = {EZ_QUEUE_W{1'b0}};
-  assign rate_resp_mb_addr = {EZ_MB_ADDR_W{1'b0}};
+  // CAVLC ENCODER
+  assign cv_done_valid  = 1'b0;
+  assign cv_done_bits   = 32'd0;
+  assign cv_done_cycles = 32'd0;
+
+  // RATE ESTIMATOR
+  ez_rate_est u_rate_est (
+      .clk             (clk),
+      .aresetn         (aresetn),
+      .query_valid     (rate_query_valid),
+      .query_ctx       (rate_query_ctx),
+      .query_bin       (rate_query_bin),
+      .resp_valid      (rate_resp_valid),
+      .resp_cost       (rate_resp_cost),
+      .resp_queue      (rate_resp_queue),
+      .resp_mb_addr    (rate_resp_mb_addr),
+      .snap_state      (snap_state),
+      .snap_queue      (snap_queue),
+      .snap_mb_addr    (snap_mb_addr),
+      .job_start       (cabac_start),
+      .job_header_phase(ej_job[EZ_J_DESC+EZ_D_HDR_BITS+:3]),
+      .tap_valid       (est_valid),
+      .tap_bins        (est_bins),
+      .tap_state0      (est_state0),
+      .tap_lps0        (est_lps0),
+      .tap_state1      (est_state1),
+      .tap_lps1        (est_lps1),
+      .tap_flushes     (est_flushes),
+      .tap_bypass      (est_bypass),
+      .tap_raw         (est_raw),
+      .tap_align_valid (est_align_valid),
+      .tap_align_bits  (est_align_bits),
+      .tap_end         (bae_done_valid),
+      .done_valid      (est_done_valid),
+      .done_est        (est_done_bits)
+  );
 
 endmodule

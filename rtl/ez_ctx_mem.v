@@ -19,7 +19,12 @@ module ez_ctx_mem (
     enc_wr_data0,
     enc_wr_data1,
     snap_take,
+    snap_take_mb_addr,
+    snap_job_queue,
+    snap_job_first_mb,
     snap_state,
+    snap_queue,
+    snap_mb_addr,
     dec_state,
     dec_wr_en,
     dec_wr_addr0,
@@ -51,8 +56,13 @@ module ez_ctx_mem (
   input wire [EZ_CTX_IDX_W-1:0] enc_wr_addr1;
   input wire [EZ_CTX_STATE_W-1:0] enc_wr_data0;
   input wire [EZ_CTX_STATE_W-1:0] enc_wr_data1;
-  input wire snap_take;
+  input wire snap_take;  // the encode bank holds the states after an MB
+  input wire [EZ_MB_ADDR_W-1:0] snap_take_mb_addr;  // the MB after that one
+  input wire [EZ_QUEUE_W-1:0] snap_job_queue;
+  input wire [EZ_MB_ADDR_W-1:0] snap_job_first_mb;
   output wire [EZ_CTX_BANK_W-1:0] snap_state;
+  output wire [EZ_QUEUE_W-1:0] snap_queue;
+  output wire [EZ_MB_ADDR_W-1:0] snap_mb_addr;
   output wire [EZ_CTX_BANK_W-1:0] dec_state;
   input wire [1:0] dec_wr_en;
   input wire [EZ_CTX_IDX_W-1:0] dec_wr_addr0;
@@ -87,6 +97,30 @@ module ez_ctx_mem (
       .init_wr_data   (init_wr_data)
   );
 
+  // SNAPSHOT EVENTS
+  // The encode bank is whole in the cycle after its busy flag falls, and the
+  // arithmetic encoder writes it two cycles later at the earliest.
+  reg enc_busy_prev_reg;
+  reg [EZ_QUEUE_W-1:0] snap_queue_reg;
+  reg [EZ_MB_ADDR_W-1:0] snap_mb_addr_reg;
+
+  wire snap_init = enc_busy_prev_reg && !enc_init_busy;
+  wire snap_copy = snap_init || snap_take;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      enc_busy_prev_reg <= 1'b0;
+      snap_queue_reg <= {EZ_QUEUE_W{1'b0}};
+      snap_mb_addr_reg <= {EZ_MB_ADDR_W{1'b0}};
+    end else begin
+      enc_busy_prev_reg <= enc_init_busy;
+      if (snap_copy) begin
+        snap_queue_reg   <= snap_job_queue;
+        snap_mb_addr_reg <= snap_init ? snap_job_first_mb : snap_take_mb_addr;
+      end
+    end
+  end
+
   // BANKS
   // Init writes win over the write ports; the ports are idle while a bank is busy.
   reg [EZ_CTX_BANK_W-1:0] enc_bank_reg;
@@ -112,8 +146,8 @@ module ez_ctx_mem (
       end
 
       always @(posedge clk) begin
-        if (enc_init) snap_bank_reg[ctx*SW+:SW] <= init_value;
-        else if (snap_take) snap_bank_reg[ctx*SW+:SW] <= enc_bank_reg[ctx*SW+:SW];
+        if (!aresetn) snap_bank_reg[ctx*SW+:SW] <= {SW{1'b0}};
+        else if (snap_copy) snap_bank_reg[ctx*SW+:SW] <= enc_bank_reg[ctx*SW+:SW];
       end
 
       always @(posedge clk) begin
@@ -124,8 +158,10 @@ module ez_ctx_mem (
     end
   endgenerate
 
-  assign enc_state  = enc_bank_reg;
+  assign enc_state = enc_bank_reg;
   assign snap_state = snap_bank_reg;
-  assign dec_state  = dec_bank_reg;
+  assign snap_queue = snap_queue_reg;
+  assign snap_mb_addr = snap_mb_addr_reg;
+  assign dec_state = dec_bank_reg;
 
 endmodule

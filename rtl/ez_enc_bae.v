@@ -17,6 +17,18 @@ module ez_enc_bae (
     enc_wr_data0,
     enc_wr_data1,
     snap_take,
+    snap_mb_addr,
+    est_valid,
+    est_bins,
+    est_state0,
+    est_lps0,
+    est_state1,
+    est_lps1,
+    est_flushes,
+    est_bypass,
+    est_raw,
+    est_align_valid,
+    est_align_bits,
     done_valid,
     done_bins,
     done_cycles
@@ -44,6 +56,18 @@ module ez_enc_bae (
   output wire [EZ_CTX_STATE_W-1:0] enc_wr_data0;
   output wire [EZ_CTX_STATE_W-1:0] enc_wr_data1;
   output wire snap_take;
+  output wire [EZ_MB_ADDR_W-1:0] snap_mb_addr;  // the MB after the one just coded
+  output wire est_valid;  // a bundle leaves the context stage
+  output wire [1:0] est_bins;
+  output wire [5:0] est_state0;  // pStateIdx read for the bin, 63 for a terminate bin
+  output wire est_lps0;
+  output wire [5:0] est_state1;
+  output wire est_lps1;
+  output wire [1:0] est_flushes;  // terminate bins of value 1
+  output wire [4:0] est_bypass;
+  output wire est_raw;
+  output reg est_align_valid;
+  output reg [2:0] est_align_bits;  // pcm alignment bits written
   output reg done_valid;
   output reg [31:0] done_bins;
   output reg [31:0] done_cycles;
@@ -74,44 +98,72 @@ module ez_enc_bae (
   assign bnd_ready = in_skid_ready && !hold;
 
   // CONTEXTS
-  wire                ctx_valid;
-  wire [EZ_BND_W-1:0] ctx_bnd;
-  wire [         5:0] ctx_state0;
-  wire [         5:0] ctx_state1;
-  wire                ctx_lps0;
-  wire                ctx_lps1;
-  wire                mb_written;
+  wire                    ctx_valid;
+  wire [    EZ_BND_W-1:0] ctx_bnd;
+  wire [             5:0] ctx_state0;
+  wire [             5:0] ctx_state1;
+  wire                    ctx_lps0;
+  wire                    ctx_lps1;
+  wire                    mb_written;
+  wire [EZ_MB_ADDR_W-1:0] mb_written_addr;
 
   ez_bae_ctx u_ctx (
-      .clk         (clk),
-      .aresetn     (aresetn),
-      .adv         (adv),
-      .in_valid    (take),
-      .in_bnd      (skid_bnd),
-      .enc_state   (enc_state),
-      .enc_wr_en   (enc_wr_en),
-      .enc_wr_addr0(enc_wr_addr0),
-      .enc_wr_addr1(enc_wr_addr1),
-      .enc_wr_data0(enc_wr_data0),
-      .enc_wr_data1(enc_wr_data1),
-      .mb_written  (mb_written),
-      .out_valid   (ctx_valid),
-      .out_bnd     (ctx_bnd),
-      .out_state0  (ctx_state0),
-      .out_state1  (ctx_state1),
-      .out_lps0    (ctx_lps0),
-      .out_lps1    (ctx_lps1)
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .adv            (adv),
+      .in_valid       (take),
+      .in_bnd         (skid_bnd),
+      .enc_state      (enc_state),
+      .enc_wr_en      (enc_wr_en),
+      .enc_wr_addr0   (enc_wr_addr0),
+      .enc_wr_addr1   (enc_wr_addr1),
+      .enc_wr_data0   (enc_wr_data0),
+      .enc_wr_data1   (enc_wr_data1),
+      .mb_written     (mb_written),
+      .mb_written_addr(mb_written_addr),
+      .out_valid      (ctx_valid),
+      .out_bnd        (ctx_bnd),
+      .out_state0     (ctx_state0),
+      .out_state1     (ctx_state1),
+      .out_lps0       (ctx_lps0),
+      .out_lps1       (ctx_lps1)
   );
 
   // The snapshot is taken once the MB's last write is in the bank.
   reg snap_take_reg;
+  reg [EZ_MB_ADDR_W-1:0] snap_mb_addr_reg;
 
   always @(posedge clk) begin
     if (!aresetn) snap_take_reg <= 1'b0;
     else snap_take_reg <= mb_written;
   end
 
+  always @(posedge clk) begin
+    if (mb_written) snap_mb_addr_reg <= mb_written_addr + 1'b1;
+  end
+
   assign snap_take = snap_take_reg;
+  assign snap_mb_addr = snap_mb_addr_reg;
+
+  // ESTIMATE TAP
+  // Terminate bins are priced as pStateIdx 63 with valMPS 0, so their value
+  // is their LPS flag.
+  wire ctx_bins = ctx_bnd[EZ_BND_KIND+:2] == EZ_BND_BINS;
+  wire [1:0] ctx_count = ctx_bnd[EZ_B_REG_COUNT+:2];
+  wire ctx_term0 = ctx_bnd[EZ_B_REG0_TERM];
+  wire ctx_term1 = ctx_bnd[EZ_B_REG1_TERM];
+  wire ctx_flush0 = ctx_count != 2'd0 && ctx_term0 && ctx_bnd[EZ_B_REG0_BIN];
+  wire ctx_flush1 = ctx_count == 2'd2 && ctx_term1 && ctx_bnd[EZ_B_REG1_BIN];
+
+  assign est_valid = ctx_valid && adv;
+  assign est_bins = ctx_bins ? ctx_count : 2'd0;
+  assign est_state0 = ctx_term0 ? 6'd63 : ctx_state0;
+  assign est_lps0 = ctx_term0 ? ctx_bnd[EZ_B_REG0_BIN] : ctx_lps0;
+  assign est_state1 = ctx_term1 ? 6'd63 : ctx_state1;
+  assign est_lps1 = ctx_term1 ? ctx_bnd[EZ_B_REG1_BIN] : ctx_lps1;
+  assign est_flushes = ctx_bins ? {1'b0, ctx_flush0} + {1'b0, ctx_flush1} : 2'd0;
+  assign est_bypass = ctx_bins ? ctx_bnd[EZ_B_BYP_COUNT+:5] : 5'd0;
+  assign est_raw = ctx_bnd[EZ_BND_KIND+:2] == EZ_BND_RAW;
 
   // RANGE
   wire                range_valid;
@@ -216,6 +268,34 @@ module ez_enc_bae (
       .out_ready(tok_ready),
       .out_data (tok)
   );
+
+  // OUTPUT BIT PHASE
+  // Slice data starts on a byte boundary, so the phase of the tokens alone
+  // gives the number of pcm alignment bits.
+  reg [2:0] phase_reg;
+
+  wire tok_take = tok_valid && tok_ready;
+  wire [2:0] tok_kind = tok[EZ_TOK_KIND+:3];
+  wire [2:0] align_bits = 3'd0 - phase_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      phase_reg <= 3'd0;
+      est_align_valid <= 1'b0;
+      est_align_bits <= 3'd0;
+    end else begin
+      est_align_valid <= tok_take && tok_kind == EZ_TOK_ALIGN;
+      est_align_bits  <= align_bits;
+      if (tok_take) begin
+        case (tok_kind)
+          EZ_TOK_BITS: phase_reg <= phase_reg + tok[EZ_T_LEN+:3];
+          EZ_TOK_RUN: phase_reg <= phase_reg + tok[2:0];
+          EZ_TOK_ALIGN: phase_reg <= 3'd0;
+          default: phase_reg <= phase_reg;
+        endcase
+      end
+    end
+  end
 
   // JOB COUNTERS
   reg [31:0] cycle_reg;

@@ -40,6 +40,11 @@ module ez_enc_rec (
     bae_done_valid,
     bae_done_bins,
     bae_done_cycles,
+    est_done_valid,
+    est_done_bits,
+    cv_done_valid,
+    cv_done_bits,
+    cv_done_cycles,
     rb_valid,
     rb_ready,
     rb_data,
@@ -100,6 +105,11 @@ module ez_enc_rec (
   input wire bae_done_valid;
   input wire [31:0] bae_done_bins;
   input wire [31:0] bae_done_cycles;
+  input wire est_done_valid;
+  input wire [31:0] est_done_bits;
+  input wire cv_done_valid;
+  input wire [31:0] cv_done_bits;
+  input wire [31:0] cv_done_cycles;
   output wire rb_valid;
   input wire rb_ready;
   output wire [EZ_DATA_W-1:0] rb_data;
@@ -147,6 +157,8 @@ module ez_enc_rec (
   reg [31:0] pk_bytes_reg;
   reg [31:0] bins_reg;
   reg [31:0] cycles_reg;
+  reg coder_seen_reg;  // the estimate or the CAVLC encoder's done has arrived
+  reg [31:0] est_reg;
   reg input_done_reg;  // the job's last input beat has been taken
 
   assign job_ready = (job_state_reg == J_IDLE);
@@ -534,15 +546,10 @@ module ez_enc_rec (
   // JOB CONTROL
   wire input_end_taken = src_take && src_last;
 
-  // SLICE ESTIMATE
-  // The estimate is the slice data as written: every output bit less the
-  // zero_byte, the start code, the NAL header byte and the slice header, in
-  // 1/256 bit.
-  wire [EZ_HDR_BITS_W-1:0] header_bits = ej_job[EZ_J_DESC+EZ_D_HDR_BITS+:EZ_HDR_BITS_W];
-  wire [34:0] overhead_bits = {22'd0, header_bits} + (ej_job[EZ_J_DESC+EZ_D_ZERO_BYTE] ? 35'd40 : 35'd32);
-  wire [34:0] out_bits = {pk_bytes_reg, 3'b000};
-  wire [34:0] data_bits = (out_bits > overhead_bits) ? out_bits - overhead_bits : 35'd0;
-  wire [31:0] data_est = (data_bits[34:24] != 11'd0) ? 32'hffff_ffff : {data_bits[23:0], 8'd0};
+  // CODER RESULTS
+  // A CAVLC job reports its coded bits times 256 as its estimate.
+  wire [31:0] cv_est = (cv_done_bits[31:24] != 8'd0) ? 32'hffff_ffff : {cv_done_bits[23:0], 8'd0};
+  wire coder_done = cavlc ? cv_done_valid : est_done_valid;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -556,6 +563,8 @@ module ez_enc_rec (
       pk_bytes_reg <= 32'd0;
       bins_reg <= 32'd0;
       cycles_reg <= 32'd0;
+      coder_seen_reg <= 1'b0;
+      est_reg <= 32'd0;
       input_done_reg <= 1'b0;
       ej_start <= 1'b0;
       ej_ctx_init_start <= 1'b0;
@@ -569,7 +578,7 @@ module ez_enc_rec (
       done_cycles <= 32'd0;
     end else begin
       ej_start <= job_take;
-      ej_ctx_init_start <= job_take;
+      ej_ctx_init_start <= job_take && !job[EZ_J_DESC+EZ_D_ENTROPY] && !job[EZ_J_ABORT];
       done_valid <= 1'b0;
 
       if (pk_done_valid && job_state_reg != J_IDLE) begin
@@ -577,9 +586,14 @@ module ez_enc_rec (
         pk_overflow_reg <= pk_done_overflow;
         pk_bytes_reg <= pk_done_bytes;
       end
-      if (bae_done_valid && job_state_reg != J_IDLE) begin
+      if (bae_done_valid && job_state_reg != J_IDLE && !cavlc) begin
         bins_reg   <= bae_done_bins;
         cycles_reg <= bae_done_cycles;
+      end
+      if (cv_done_valid && job_state_reg != J_IDLE && cavlc) cycles_reg <= cv_done_cycles;
+      if (coder_done && job_state_reg != J_IDLE) begin
+        coder_seen_reg <= 1'b1;
+        est_reg <= cavlc ? cv_est : est_done_bits;
       end
       if (input_end_taken) input_done_reg <= 1'b1;
       if (pass && rb_mb_last) begin
@@ -600,6 +614,8 @@ module ez_enc_rec (
             pk_bytes_reg <= 32'd0;
             bins_reg <= 32'd0;
             cycles_reg <= 32'd0;
+            coder_seen_reg <= 1'b0;
+            est_reg <= 32'd0;
             input_done_reg <= 1'b0;
           end
         end
@@ -629,14 +645,14 @@ module ez_enc_rec (
             status_reg <= EZ_ST_ABORTED;
             err_mb_reg <= expect_addr - 1'b1;
           end
-          if (pk_seen_reg) job_state_reg <= J_DONE;
+          if (pk_seen_reg && coder_seen_reg) job_state_reg <= J_DONE;
         end
         default: begin
           job_state_reg <= J_IDLE;
           done_valid <= 1'b1;
           done_mb_count <= mb_count_reg;
           done_out_bytes <= pk_bytes_reg;
-          done_est <= data_est;
+          done_est <= est_reg;
           done_bins <= bins_reg;
           done_cycles <= cycles_reg;
           if (status_reg == EZ_ST_OK && pk_overflow_reg) begin

@@ -15,4 +15,5 @@ rtl/chk/ez_fifo_chk.sv
 rtl/chk/ez_hs_chk.sv
 rtl/chk/ez_nbr_store_chk.sv
 rtl/chk/ez_packer_chk.sv
+rtl/chk/ez_rate_est_chk.sv
 rtl/chk/ez_sched_chk.sv

@@ -1,19 +1,24 @@
-// Bound checker of the context memory: busy timing and writes against init.
+// Bound checker of the context memory: busy timing, writes against init and snapshot events.
 module ez_ctx_mem_chk (
-    input wire                    clk,
-    input wire                    aresetn,
-    input wire                    enc_init_start,
-    input wire                    enc_init_busy,
-    input wire                    dec_init_start,
-    input wire                    dec_init_busy,
-    input wire [             1:0] enc_wr_en,
-    input wire [EZ_CTX_IDX_W-1:0] enc_wr_addr0,
-    input wire [EZ_CTX_IDX_W-1:0] enc_wr_addr1,
-    input wire [             1:0] dec_wr_en,
-    input wire [EZ_CTX_IDX_W-1:0] dec_wr_addr0,
-    input wire [EZ_CTX_IDX_W-1:0] dec_wr_addr1,
-    input wire                    init_wr_valid,
-    input wire                    init_wr_dec
+    input wire                     clk,
+    input wire                     aresetn,
+    input wire                     enc_init_start,
+    input wire                     enc_init_busy,
+    input wire                     dec_init_start,
+    input wire                     dec_init_busy,
+    input wire [              1:0] enc_wr_en,
+    input wire [ EZ_CTX_IDX_W-1:0] enc_wr_addr0,
+    input wire [ EZ_CTX_IDX_W-1:0] enc_wr_addr1,
+    input wire [              1:0] dec_wr_en,
+    input wire [ EZ_CTX_IDX_W-1:0] dec_wr_addr0,
+    input wire [ EZ_CTX_IDX_W-1:0] dec_wr_addr1,
+    input wire                     init_wr_valid,
+    input wire                     init_wr_dec,
+    input wire                     snap_take,
+    input wire                     snap_init,
+    input wire [EZ_CTX_BANK_W-1:0] snap_bank,
+    input wire [   EZ_QUEUE_W-1:0] snap_queue,
+    input wire [ EZ_MB_ADDR_W-1:0] snap_mb_addr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -63,6 +68,21 @@ module ez_ctx_mem_chk (
       (!dec_wr_en[0] || dec_wr_addr0 <= LAST_CTX) && (!dec_wr_en[1] || dec_wr_addr1 <= LAST_CTX))
   else $error("decode write beyond the last context");
 
+  // SNAPSHOT
+  snap_only_on_events :
+  assert property (@(posedge clk) disable iff (!aresetn) !snap_take && !snap_init |=> $stable(
+      snap_bank
+  ) && $stable(
+      snap_queue
+  ) && $stable(
+      snap_mb_addr
+  ))
+  else $error("snapshot bank or tag changed with no MB end or init");
+
+  snap_not_in_init :
+  assert property (@(posedge clk) disable iff (!aresetn) snap_take |-> !enc_init_busy)
+  else $error("MB-end snapshot while the encode bank is initialized");
+
 endmodule
 
 bind ez_ctx_mem ez_ctx_mem_chk u_ez_ctx_mem_chk (
@@ -79,5 +99,10 @@ bind ez_ctx_mem ez_ctx_mem_chk u_ez_ctx_mem_chk (
     .dec_wr_addr0  (dec_wr_addr0),
     .dec_wr_addr1  (dec_wr_addr1),
     .init_wr_valid (init_wr_valid),
-    .init_wr_dec   (init_wr_dec)
+    .init_wr_dec   (init_wr_dec),
+    .snap_take     (snap_take),
+    .snap_init     (snap_init),
+    .snap_bank     (snap_bank_reg),
+    .snap_queue    (snap_queue_reg),
+    .snap_mb_addr  (snap_mb_addr_reg)
 );

@@ -11,7 +11,10 @@ module ez_enc_rec_chk (
     rd_ready,
     ej_start,
     ej_job,
-    pk_done_valid
+    ej_ctx_init_start,
+    pk_done_valid,
+    est_done_valid,
+    cv_done_valid
 );
 
   `include "ez_defs.vh"
@@ -27,26 +30,34 @@ module ez_enc_rec_chk (
   input wire rd_ready;
   input wire ej_start;
   input wire [EZ_JOB_W-1:0] ej_job;
+  input wire ej_ctx_init_start;
   input wire pk_done_valid;
+  input wire est_done_valid;
+  input wire cv_done_valid;
 
   wire  job_take = job_valid && job_ready;
 
   // JOB TRACKING
   logic running;
   logic packer_done;
+  logic coder_done;
 
   always_ff @(posedge clk) begin
     if (!aresetn) begin
       running <= 1'b0;
       packer_done <= 1'b0;
+      coder_done <= 1'b0;
     end else begin
       if (job_take) begin
         running <= 1'b1;
         packer_done <= 1'b0;
+        coder_done <= 1'b0;
       end else if (done_valid) begin
         running <= 1'b0;
       end
       if (running && pk_done_valid) packer_done <= 1'b1;
+      if (running && (ej_job[EZ_J_DESC+EZ_D_ENTROPY] ? cv_done_valid : est_done_valid))
+        coder_done <= 1'b1;
     end
   end
 
@@ -63,6 +74,14 @@ module ez_enc_rec_chk (
   done_after_packer :
   assert property (@(posedge clk) disable iff (!aresetn) done_valid |-> running && packer_done)
   else $error("done before the packer finished the job");
+
+  done_after_coder :
+  assert property (@(posedge clk) disable iff (!aresetn) done_valid |-> coder_done)
+  else $error("done before the estimate or the CAVLC encoder's done");
+
+  no_init_for_cavlc :
+  assert property (@(posedge clk) disable iff (!aresetn) ej_ctx_init_start |-> !ej_job[EZ_J_DESC+EZ_D_ENTROPY])
+  else $error("context init started for a CAVLC job");
 
   // INPUT SOURCE
   stream_only :
@@ -83,16 +102,19 @@ module ez_enc_rec_chk (
 endmodule
 
 bind ez_enc_rec ez_enc_rec_chk u_enc_rec_chk (
-    .clk          (clk),
-    .aresetn      (aresetn),
-    .job_valid    (job_valid),
-    .job_ready    (job_ready),
-    .job          (job),
-    .done_valid   (done_valid),
-    .sx_ready     (sx_ready),
-    .sx_active    (sx_active),
-    .rd_ready     (rd_ready),
-    .ej_start     (ej_start),
-    .ej_job       (ej_job),
-    .pk_done_valid(pk_done_valid)
+    .clk              (clk),
+    .aresetn          (aresetn),
+    .job_valid        (job_valid),
+    .job_ready        (job_ready),
+    .job              (job),
+    .done_valid       (done_valid),
+    .sx_ready         (sx_ready),
+    .sx_active        (sx_active),
+    .rd_ready         (rd_ready),
+    .ej_start         (ej_start),
+    .ej_job           (ej_job),
+    .ej_ctx_init_start(ej_ctx_init_start),
+    .pk_done_valid    (pk_done_valid),
+    .est_done_valid   (est_done_valid),
+    .cv_done_valid    (cv_done_valid)
 );

@@ -9,7 +9,10 @@ rtl/ez_enc_bae.v
 rtl/ez_ctx_init_rom.v
 rtl/ez_ctx_init.v
 rtl/ez_ctx_mem.v
+rtl/ez_rate_cost_rom.v
+rtl/ez_rate_est.v
 rtl/chk/ez_hs_chk.sv
 rtl/chk/ez_enc_bae_chk.sv
 rtl/chk/ez_ctx_mem_chk.sv
+rtl/chk/ez_rate_est_chk.sv
 dv/unit/bae/tb_bae.sv

@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -37,6 +38,10 @@ static unsigned cod_range;
 static int first_bit_flag;
 static unsigned long bits_outstanding;
 
+/* SLICE ESTIMATE, 1/256 bit */
+static long long estimate;
+static unsigned phase; /* bits written since the last byte boundary */
+
 static unsigned char *bits;
 static unsigned long bit_count;
 static unsigned long bit_alloc;
@@ -55,6 +60,14 @@ static void write_bit(int b) {
     }
   }
   bits[bit_count++] = (unsigned char)b;
+  phase = (phase + 1) & 7;
+}
+
+/* -256 log2(p) rounded, with p(LPS) = 0.5 (0.01875 / 0.5)^(pStateIdx / 63) */
+int bae_ref_cost(int p_state_idx, int lps) {
+  double q = 0.5 * pow(0.01875 / 0.5, p_state_idx / 63.0);
+  double p = lps ? q : 1.0 - q;
+  return (int)floor(-256.0 * log2(p) + 0.5);
 }
 
 /* 9.3.4.2, PutBit */
@@ -101,6 +114,8 @@ extern "C" {
 
 void bae_ref_reset(void) {
   bit_count = 0;
+  estimate = 0;
+  phase = 0;
   engine_init();
 }
 
@@ -115,6 +130,7 @@ int bae_ref_get_state(int ctx) { return (p_state[ctx] << 1) | val_mps[ctx]; }
 void bae_ref_decision(int ctx, int bin) {
   unsigned q = (cod_range >> 6) & 3;
   unsigned lps = range_tab_lps[p_state[ctx]][q];
+  estimate += bae_ref_cost(p_state[ctx], bin != val_mps[ctx]);
   cod_range -= lps;
   if (bin != val_mps[ctx]) {
     cod_low += cod_range;
@@ -129,6 +145,7 @@ void bae_ref_decision(int ctx, int bin) {
 
 /* 9.3.4.4, EncodeBypass */
 void bae_ref_bypass(int bin) {
+  estimate += 256;
   cod_low <<= 1;
   if (bin) cod_low += cod_range;
   if (cod_low >= 1024) {
@@ -144,6 +161,7 @@ void bae_ref_bypass(int bin) {
 
 /* 9.3.4.5, EncodeTerminate and EncodeFlush; a flush restarts the engine */
 void bae_ref_terminate(int bin) {
+  estimate += bae_ref_cost(63, bin) + (bin ? 10 * 256 : 0);
   cod_range -= 2;
   if (bin) {
     cod_low += cod_range;
@@ -165,6 +183,19 @@ int bae_ref_outstanding_bin(void) {
   if (cod_low >= 512 || d < 0) return -1;
   return (2 * d < (long)cod_range) ? 1 : 0;
 }
+
+/* I_PCM after a flush: alignment bits up to the byte boundary, then raw sample beats. The
+   testbench keeps neither in the bit list, which holds the arithmetic coder's bits only. */
+int bae_ref_align(void) {
+  int n = (int)((8 - phase) & 7);
+  estimate += 256LL * n;
+  phase = 0;
+  return n;
+}
+
+void bae_ref_raw_beat(void) { estimate += 128 * 256; }
+
+long long bae_ref_estimate(void) { return estimate; }
 
 int bae_ref_range(void) { return (int)cod_range; }
 

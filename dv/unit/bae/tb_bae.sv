@@ -22,6 +22,13 @@ module tb_bae;
   import "DPI-C" function int bae_ref_bit_count();
   import "DPI-C" function int bae_ref_bit(int index);
   import "DPI-C" function int bae_ref_load_mn(string path);
+  import "DPI-C" function int bae_ref_cost(
+    int p_state_idx,
+    int lps
+  );
+  import "DPI-C" function int bae_ref_align();
+  import "DPI-C" function void bae_ref_raw_beat();
+  import "DPI-C" function longint bae_ref_estimate();
   import "DPI-C" function int bae_ref_init_state(
     int ctx,
     int islice,
@@ -77,6 +84,12 @@ module tb_bae;
   logic [SW-1:0] enc_wr_data0;
   logic [SW-1:0] enc_wr_data1;
   logic snap_take;
+  logic [EZ_MB_ADDR_W-1:0] snap_take_mb_addr;
+  logic [EZ_QUEUE_W-1:0] job_queue = '0;
+  logic [EZ_MB_ADDR_W-1:0] job_first_mb = '0;
+  logic [2:0] job_header_phase = '0;
+  logic [EZ_QUEUE_W-1:0] snap_queue;
+  logic [EZ_MB_ADDR_W-1:0] snap_mb_addr;
   logic [1:0] dec_wr_en = 2'b00;
   logic [EZ_CTX_IDX_W-1:0] dec_wr_addr0 = '0;
   logic [EZ_CTX_IDX_W-1:0] dec_wr_addr1 = '0;
@@ -93,20 +106,72 @@ module tb_bae;
   logic done_valid;
   logic [31:0] done_bins;
   logic [31:0] done_cycles;
+  logic est_valid;
+  logic [1:0] est_bins;
+  logic [5:0] est_state0;
+  logic est_lps0;
+  logic [5:0] est_state1;
+  logic est_lps1;
+  logic [1:0] est_flushes;
+  logic [4:0] est_bypass;
+  logic est_raw;
+  logic est_align_valid;
+  logic [2:0] est_align_bits;
+  logic est_done_valid;
+  logic [31:0] est_done_bits;
+  logic query_valid = 1'b0;
+  logic [EZ_RATE_LANES*EZ_CTX_IDX_W-1:0] query_ctx = '0;
+  logic [EZ_RATE_LANES-1:0] query_bin = '0;
+  logic resp_valid;
+  logic [EZ_RATE_LANES*EZ_RATE_COST_W-1:0] resp_cost;
+  logic [EZ_QUEUE_W-1:0] resp_queue;
+  logic [EZ_MB_ADDR_W-1:0] resp_mb_addr;
 
   ez_ctx_mem u_ctx_mem (
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .enc_init_start   (enc_init_start),
+      .enc_init_islice  (enc_init_islice),
+      .enc_init_idc     (enc_init_idc),
+      .enc_init_qp      (enc_init_qp),
+      .enc_init_busy    (enc_init_busy),
+      .dec_init_start   (dec_init_start),
+      .dec_init_islice  (dec_init_islice),
+      .dec_init_idc     (dec_init_idc),
+      .dec_init_qp      (dec_init_qp),
+      .dec_init_busy    (dec_init_busy),
+      .enc_state        (enc_state),
+      .enc_wr_en        (enc_wr_en),
+      .enc_wr_addr0     (enc_wr_addr0),
+      .enc_wr_addr1     (enc_wr_addr1),
+      .enc_wr_data0     (enc_wr_data0),
+      .enc_wr_data1     (enc_wr_data1),
+      .snap_take        (snap_take),
+      .snap_take_mb_addr(snap_take_mb_addr),
+      .snap_job_queue   (job_queue),
+      .snap_job_first_mb(job_first_mb),
+      .snap_state       (snap_state),
+      .snap_queue       (snap_queue),
+      .snap_mb_addr     (snap_mb_addr),
+      .dec_state        (dec_state),
+      .dec_wr_en        (dec_wr_en),
+      .dec_wr_addr0     (dec_wr_addr0),
+      .dec_wr_addr1     (dec_wr_addr1),
+      .dec_wr_data0     (dec_wr_data0),
+      .dec_wr_data1     (dec_wr_data1)
+  );
+
+  ez_enc_bae u_bae (
       .clk            (clk),
       .aresetn        (aresetn),
-      .enc_init_start (enc_init_start),
-      .enc_init_islice(enc_init_islice),
-      .enc_init_idc   (enc_init_idc),
-      .enc_init_qp    (enc_init_qp),
-      .enc_init_busy  (enc_init_busy),
-      .dec_init_start (dec_init_start),
-      .dec_init_islice(dec_init_islice),
-      .dec_init_idc   (dec_init_idc),
-      .dec_init_qp    (dec_init_qp),
-      .dec_init_busy  (dec_init_busy),
+      .job_start      (job_start),
+      .ctx_busy       (enc_init_busy),
+      .bnd_valid      (bnd_valid),
+      .bnd_ready      (bnd_ready),
+      .bnd            (bnd),
+      .tok_valid      (tok_valid),
+      .tok_ready      (tok_ready),
+      .tok            (tok),
       .enc_state      (enc_state),
       .enc_wr_en      (enc_wr_en),
       .enc_wr_addr0   (enc_wr_addr0),
@@ -114,36 +179,52 @@ module tb_bae;
       .enc_wr_data0   (enc_wr_data0),
       .enc_wr_data1   (enc_wr_data1),
       .snap_take      (snap_take),
-      .snap_state     (snap_state),
-      .dec_state      (dec_state),
-      .dec_wr_en      (dec_wr_en),
-      .dec_wr_addr0   (dec_wr_addr0),
-      .dec_wr_addr1   (dec_wr_addr1),
-      .dec_wr_data0   (dec_wr_data0),
-      .dec_wr_data1   (dec_wr_data1)
+      .snap_mb_addr   (snap_take_mb_addr),
+      .est_valid      (est_valid),
+      .est_bins       (est_bins),
+      .est_state0     (est_state0),
+      .est_lps0       (est_lps0),
+      .est_state1     (est_state1),
+      .est_lps1       (est_lps1),
+      .est_flushes    (est_flushes),
+      .est_bypass     (est_bypass),
+      .est_raw        (est_raw),
+      .est_align_valid(est_align_valid),
+      .est_align_bits (est_align_bits),
+      .done_valid     (done_valid),
+      .done_bins      (done_bins),
+      .done_cycles    (done_cycles)
   );
 
-  ez_enc_bae u_bae (
-      .clk         (clk),
-      .aresetn     (aresetn),
-      .job_start   (job_start),
-      .ctx_busy    (enc_init_busy),
-      .bnd_valid   (bnd_valid),
-      .bnd_ready   (bnd_ready),
-      .bnd         (bnd),
-      .tok_valid   (tok_valid),
-      .tok_ready   (tok_ready),
-      .tok         (tok),
-      .enc_state   (enc_state),
-      .enc_wr_en   (enc_wr_en),
-      .enc_wr_addr0(enc_wr_addr0),
-      .enc_wr_addr1(enc_wr_addr1),
-      .enc_wr_data0(enc_wr_data0),
-      .enc_wr_data1(enc_wr_data1),
-      .snap_take   (snap_take),
-      .done_valid  (done_valid),
-      .done_bins   (done_bins),
-      .done_cycles (done_cycles)
+  ez_rate_est u_rate_est (
+      .clk             (clk),
+      .aresetn         (aresetn),
+      .query_valid     (query_valid),
+      .query_ctx       (query_ctx),
+      .query_bin       (query_bin),
+      .resp_valid      (resp_valid),
+      .resp_cost       (resp_cost),
+      .resp_queue      (resp_queue),
+      .resp_mb_addr    (resp_mb_addr),
+      .snap_state      (snap_state),
+      .snap_queue      (snap_queue),
+      .snap_mb_addr    (snap_mb_addr),
+      .job_start       (job_start),
+      .job_header_phase(job_header_phase),
+      .tap_valid       (est_valid),
+      .tap_bins        (est_bins),
+      .tap_state0      (est_state0),
+      .tap_lps0        (est_lps0),
+      .tap_state1      (est_state1),
+      .tap_lps1        (est_lps1),
+      .tap_flushes     (est_flushes),
+      .tap_bypass      (est_bypass),
+      .tap_raw         (est_raw),
+      .tap_align_valid (est_align_valid),
+      .tap_align_bits  (est_align_bits),
+      .tap_end         (done_valid),
+      .done_valid      (est_done_valid),
+      .done_est        (est_done_bits)
   );
 
   // SCOREBOARD STATE
@@ -170,6 +251,11 @@ module tb_bae;
   int done_seen;
   int last_done_bins;
   int last_done_cycles;
+  int mb_addr;  // MB of the bundles being generated
+  logic [EZ_MB_ADDR_W-1:0] snap_addr_q[$];
+  int est_seen;
+  longint last_est;
+  int queries_answered;
 
   task automatic fail(input string what);
     errors++;
@@ -202,6 +288,7 @@ module tb_bae;
     b[EZ_B_BYP_BITS+:16] = 16'(byp_val);
     b[EZ_B_MB_END] = mb_end;
     b[EZ_B_SLICE_END] = slice_end;
+    b[EZ_B_MB_ADDR+:EZ_MB_ADDR_W] = EZ_MB_ADDR_W'(mb_addr);
     return b;
   endfunction
 
@@ -224,7 +311,11 @@ module tb_bae;
     end
     expected_bins += nreg + n;
     if (bae_ref_outstanding() > max_outstanding) max_outstanding = bae_ref_outstanding();
-    if (b[EZ_B_MB_END]) snap_q.push_back(model_bank());
+    if (b[EZ_B_MB_END]) begin
+      snap_q.push_back(model_bank());
+      snap_addr_q.push_back(EZ_MB_ADDR_W'(mb_addr + 1));
+      mb_addr++;
+    end
     if (b[EZ_B_SLICE_END]) marker_q.push_back('{EZ_TOK_END, 128'd0, bae_ref_bit_count()});
     bnd_q.push_back(b);
   endtask
@@ -235,10 +326,14 @@ module tb_bae;
     b[EZ_BND_KIND+:2] = kind;
     b[127:0] = payload;
     case (kind)
-      EZ_BND_RAW: tok_kind = EZ_TOK_RAW;
+      EZ_BND_RAW: begin
+        tok_kind = EZ_TOK_RAW;
+        bae_ref_raw_beat();
+      end
       EZ_BND_ALIGN: begin
         tok_kind = EZ_TOK_ALIGN;
-        payload  = {121'd0, payload[6:0]};
+        void'(bae_ref_align());
+        payload = {121'd0, payload[6:0]};
       end
       default: begin
         tok_kind = EZ_TOK_END;
@@ -540,11 +635,107 @@ module tb_bae;
     if (snap_take_d) begin
       if (snap_q.size() == 0) fail("snapshot with no MB end");
       else if (snap_state != snap_q.pop_front()) fail("snapshot differs from the model");
+      if (snap_addr_q.size() != 0) begin
+        automatic logic [EZ_MB_ADDR_W-1:0] addr = snap_addr_q.pop_front();
+        if (snap_queue != job_queue || snap_mb_addr != addr)
+          fail($sformatf(
+               "snapshot tag queue %0d MB %0d, expected queue %0d MB %0d",
+               snap_queue,
+               snap_mb_addr,
+               job_queue,
+               addr
+               ));
+      end
+    end
+    if (est_done_valid) begin
+      est_seen++;
+      last_est = longint'(est_done_bits);
     end
     if (done_valid) begin
       done_seen++;
       last_done_bins   = int'(done_bins);
       last_done_cycles = int'(done_cycles);
+    end
+  end
+
+  // RATE QUERIES
+  // Each query is priced from the snapshot bank as it stands after the edge
+  // that ends the query's cycle, read at the falling edge of the next cycle.
+  typedef struct {
+    logic [EZ_RATE_LANES*EZ_CTX_IDX_W-1:0] ctx;
+    logic [EZ_RATE_LANES-1:0] bin;
+    int due;
+  } query_t;
+
+  query_t query_q[$];
+  logic [EZ_RATE_LANES*EZ_RATE_COST_W-1:0] cost_q[$];
+  logic [EZ_QUEUE_W+EZ_MB_ADDR_W-1:0] tag_q[$];
+  int due_q[$];
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!aresetn) begin
+      query_valid <= 1'b0;
+    end else begin
+      query_valid <= $urandom_range(3) != 0;
+      for (int lane = 0; lane < EZ_RATE_LANES; lane++) begin
+        automatic
+        int
+        ctx = ($urandom_range(
+            15
+        ) == 0) ? $urandom_range(
+            511
+        ) : $urandom_range(
+            EZ_CTX_COUNT - 1
+        );
+        query_ctx[lane*EZ_CTX_IDX_W+:EZ_CTX_IDX_W] <= EZ_CTX_IDX_W'(ctx);
+      end
+      query_bin <= EZ_RATE_LANES'($urandom);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aresetn && query_valid) query_q.push_back('{query_ctx, query_bin, cycle + 3});
+  end
+
+  always @(negedge clk) begin
+    while (query_q.size() != 0 && query_q[0].due == cycle + 2) begin
+      automatic query_t query = query_q.pop_front();
+      automatic logic [EZ_RATE_LANES*EZ_RATE_COST_W-1:0] cost = '0;
+      for (int lane = 0; lane < EZ_RATE_LANES; lane++) begin
+        automatic int ctx = int'(query.ctx[lane*EZ_CTX_IDX_W+:EZ_CTX_IDX_W]);
+        if (ctx < EZ_CTX_COUNT && ctx != EZ_CTX_TERMINATE) begin
+          automatic int state = int'(snap_state[ctx*SW+:SW]);
+          cost[lane*EZ_RATE_COST_W+:EZ_RATE_COST_W] =
+              EZ_RATE_COST_W'(bae_ref_cost(state >> 1, int'(query.bin[lane]) != (state & 1)));
+        end
+      end
+      cost_q.push_back(cost);
+      tag_q.push_back({snap_queue, snap_mb_addr});
+      due_q.push_back(query.due);
+    end
+    if (aresetn) begin
+      automatic bit due_now = due_q.size() != 0 && due_q[0] == cycle;
+      if (resp_valid !== due_now) begin
+        fail($sformatf("rate_resp_valid %b in cycle %0d", resp_valid, cycle));
+      end else if (due_now) begin
+        automatic logic [EZ_RATE_LANES*EZ_RATE_COST_W-1:0] cost = cost_q.pop_front();
+        automatic logic [EZ_QUEUE_W+EZ_MB_ADDR_W-1:0] tag = tag_q.pop_front();
+        void'(due_q.pop_front());
+        queries_answered++;
+        if (resp_cost !== cost || {resp_queue, resp_mb_addr} !== tag)
+          fail($sformatf(
+               "rate answer in cycle %0d: %h tag %h, expected %h tag %h",
+               cycle,
+               resp_cost,
+               {
+                 resp_queue, resp_mb_addr
+               },
+               cost,
+               tag
+               ));
+      end
     end
   end
 
@@ -569,6 +760,7 @@ module tb_bae;
     int qp = $urandom_range(51);
     int pcm_at = (mode == MODE_RANDOM) ? $urandom_range(bundles - 1) : -1;
     int done_before = done_seen;
+    int est_before = est_seen;
     int wait_cycles = 0;
     // The job and its context init start together, with the bundles already waiting.
     bae_ref_reset();
@@ -580,16 +772,21 @@ module tb_bae;
       ctx_pool[i] = ctx;
     end
     rtl_bits.delete();
+    snap_addr_q.delete();
+    mb_addr = $urandom_range(1000);
     expected_bins = 0;
     job_done = 1'b0;
     prefix_only = mode == MODE_FAILED;
     max_outstanding = 0;
     @(posedge clk);
-    job_start       <= 1'b1;
-    enc_init_start  <= 1'b1;
-    enc_init_islice <= islice;
-    enc_init_idc    <= 2'(idc);
-    enc_init_qp     <= 6'(qp);
+    job_start        <= 1'b1;
+    job_queue        <= EZ_QUEUE_W'($urandom);
+    job_first_mb     <= EZ_MB_ADDR_W'(mb_addr);
+    job_header_phase <= 3'($urandom);
+    enc_init_start   <= 1'b1;
+    enc_init_islice  <= islice;
+    enc_init_idc     <= 2'(idc);
+    enc_init_qp      <= 6'(qp);
 
     for (int i = 0; i < bundles; i++) begin
       bit mb_end = $urandom_range(15) == 0;
@@ -616,14 +813,29 @@ module tb_bae;
     if (!enc_init_busy) fail("enc_init_busy low after the request");
     while (enc_init_busy) @(posedge clk);
     check_bank("encode", enc_state, islice, idc, qp);
+    @(negedge clk);
+    if (snap_queue != job_queue || snap_mb_addr != job_first_mb)
+      fail($sformatf(
+           "snapshot tag after init queue %0d MB %0d, expected queue %0d MB %0d",
+           snap_queue,
+           snap_mb_addr,
+           job_queue,
+           job_first_mb
+           ));
 
     while (!job_done && wait_cycles < 400000) begin
       @(posedge clk);
       wait_cycles++;
     end
     if (!job_done) fail("job did not end");
-    repeat (3) @(posedge clk);
+    repeat (8) @(posedge clk);
     compare_bits($sformatf("job mode %0d", mode));
+    begin
+      automatic longint expect_est = bae_ref_estimate() + 256 * ((8 - job_header_phase) % 8);
+      if (est_seen != est_before + 1) fail("no estimate for the job");
+      else if (last_est != expect_est)
+        fail($sformatf("estimate %0d, expected %0d", last_est, expect_est));
+    end
     if (done_seen != done_before + 1) fail("no done pulse for the job");
     else if (last_done_bins != expected_bins)
       fail($sformatf("done_bins %0d, expected %0d", last_done_bins, expected_bins));
@@ -670,6 +882,9 @@ module tb_bae;
     end
 
     if (run_tokens == 0 || zero_runs == 0) fail("RUN tokens of both bit values not seen");
+    if (queries_answered < 1000)
+      fail($sformatf("only %0d rate queries answered", queries_answered));
+    $display("%0d rate queries answered", queries_answered);
     $display("%0d tokens, %0d RUN tokens (%0d after a carry), longest run %0d", tokens_seen,
              run_tokens, zero_runs, longest_run);
     if (errors == 0) $display("TEST PASSED");

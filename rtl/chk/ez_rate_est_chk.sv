@@ -1,0 +1,54 @@
+// Bound checker of the rate estimator: query latency and the slice estimate.
+module ez_rate_est_chk (
+    input wire        clk,
+    input wire        aresetn,
+    input wire        query_valid,
+    input wire        resp_valid,
+    input wire        job_start,
+    input wire        e3_valid,
+    input wire [31:0] est_reg,
+    input wire        tap_end,
+    input wire        done_valid
+);
+
+  // QUERY LATENCY
+  answered_after_three :
+  assert property (@(posedge clk) disable iff (!aresetn) query_valid |-> ##3 resp_valid)
+  else $error("rate query not answered three cycles later");
+
+  answer_has_query :
+  assert property (@(posedge clk) disable iff (!aresetn) resp_valid |-> $past(query_valid, 3))
+  else $error("rate answer with no query three cycles earlier");
+
+  response_known :
+  assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(resp_valid))
+  else $error("rate_resp_valid is unknown");
+
+  // SLICE ESTIMATE
+  estimate_monotonic :
+  assert property (@(posedge clk) disable iff (!aresetn) !job_start |=> est_reg >= $past(est_reg))
+  else $error("slice estimate fell within a job");
+
+  estimate_still :
+  assert property (@(posedge clk) disable iff (!aresetn) !job_start && !e3_valid |=> $stable(
+      est_reg
+  ))
+  else $error("slice estimate changed with no increment");
+
+  done_follows_end :
+  assert property (@(posedge clk) disable iff (!aresetn) tap_end && !job_start |-> ##4 done_valid)
+  else $error("estimate done not four cycles after the encoder's done");
+
+endmodule
+
+bind ez_rate_est ez_rate_est_chk u_ez_rate_est_chk (
+    .clk        (clk),
+    .aresetn    (aresetn),
+    .query_valid(query_valid),
+    .resp_valid (resp_valid),
+    .job_start  (job_start),
+    .e3_valid   (e3_valid_reg),
+    .est_reg    (est_reg),
+    .tap_end    (tap_end),
+    .done_valid (done_valid)
+);

@@ -1,0 +1,294 @@
+// Rate estimator: 16-lane bit-cost queries over the snapshot bank and the slice estimate.
+module ez_rate_est (
+    clk,
+    aresetn,
+    query_valid,
+    query_ctx,
+    query_bin,
+    resp_valid,
+    resp_cost,
+    resp_queue,
+    resp_mb_addr,
+    snap_state,
+    snap_queue,
+    snap_mb_addr,
+    job_start,
+    job_header_phase,
+    tap_valid,
+    tap_bins,
+    tap_state0,
+    tap_lps0,
+    tap_state1,
+    tap_lps1,
+    tap_flushes,
+    tap_bypass,
+    tap_raw,
+    tap_align_valid,
+    tap_align_bits,
+    tap_end,
+    done_valid,
+    done_est
+);
+
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANES = EZ_RATE_LANES;
+  localparam integer COST_W = EZ_RATE_COST_W;
+  localparam integer IDX_W = EZ_CTX_IDX_W;
+  localparam integer SW = EZ_CTX_STATE_W;
+  localparam integer BANK_PAD_W = (1 << IDX_W) * SW;
+  localparam integer LAST_INDEX = EZ_CTX_COUNT - 1;
+  localparam [IDX_W-1:0] LAST_CTX = LAST_INDEX[IDX_W-1:0];
+  localparam integer EST_W = 32;
+  localparam integer INC_W = 17;  // largest bundle: a raw PCM beat of 32,768
+
+  input wire clk;
+  input wire aresetn;
+  input wire query_valid;
+  input wire [LANES*IDX_W-1:0] query_ctx;
+  input wire [LANES-1:0] query_bin;
+  output wire resp_valid;
+  output wire [LANES*COST_W-1:0] resp_cost;
+  output wire [EZ_QUEUE_W-1:0] resp_queue;
+  output wire [EZ_MB_ADDR_W-1:0] resp_mb_addr;
+  input wire [EZ_CTX_BANK_W-1:0] snap_state;
+  input wire [EZ_QUEUE_W-1:0] snap_queue;
+  input wire [EZ_MB_ADDR_W-1:0] snap_mb_addr;
+  input wire job_start;
+  input wire [2:0] job_header_phase;  // header_bits modulo 8
+  input wire tap_valid;  // a bundle left the encoder's context stage
+  input wire [1:0] tap_bins;  // regular and terminate bins of the bundle
+  input wire [5:0] tap_state0;
+  input wire tap_lps0;
+  input wire [5:0] tap_state1;
+  input wire tap_lps1;
+  input wire [1:0] tap_flushes;
+  input wire [4:0] tap_bypass;
+  input wire tap_raw;  // 16 PCM sample bytes
+  input wire tap_align_valid;
+  input wire [2:0] tap_align_bits;
+  input wire tap_end;
+  output reg done_valid;
+  output reg [EST_W-1:0] done_est;
+
+  // QUERY STAGE 1, INPUT REGISTERS
+  reg q1_valid_reg;
+  reg [LANES*IDX_W-1:0] q1_ctx_reg;
+  reg [LANES-1:0] q1_bin_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) q1_valid_reg <= 1'b0;
+    else q1_valid_reg <= query_valid;
+  end
+
+  always @(posedge clk) begin
+    q1_ctx_reg <= query_ctx;
+    q1_bin_reg <= query_bin;
+  end
+
+  // QUERY STAGE 2, SNAPSHOT READ
+  // The snapshot bank and its tag are read together, so a snapshot taken in
+  // the query's own cycle prices it.
+  wire [BANK_PAD_W-1:0] bank = {{(BANK_PAD_W - EZ_CTX_BANK_W) {1'b0}}, snap_state};
+
+  reg q2_valid_reg;
+  reg [LANES*SW-1:0] q2_state_reg;
+  reg [LANES-1:0] q2_bin_reg;
+  reg [LANES-1:0] q2_free_reg;  // lane costs 0
+  reg [EZ_QUEUE_W-1:0] q2_queue_reg;
+  reg [EZ_MB_ADDR_W-1:0] q2_mb_addr_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) q2_valid_reg <= 1'b0;
+    else q2_valid_reg <= q1_valid_reg;
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_read
+      wire [IDX_W-1:0] ctx = q1_ctx_reg[lane*IDX_W+:IDX_W];
+
+      always @(posedge clk) begin
+        q2_state_reg[lane*SW+:SW] <= bank[ctx*SW+:SW];
+        q2_bin_reg[lane] <= q1_bin_reg[lane];
+        q2_free_reg[lane] <= (ctx == EZ_CTX_TERMINATE) || (ctx > LAST_CTX);
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    q2_queue_reg   <= snap_queue;
+    q2_mb_addr_reg <= snap_mb_addr;
+  end
+
+  // QUERY STAGE 3, COST TABLE
+  reg q3_valid_reg;
+  reg [LANES*COST_W-1:0] q3_cost_reg;
+  reg [EZ_QUEUE_W-1:0] q3_queue_reg;
+  reg [EZ_MB_ADDR_W-1:0] q3_mb_addr_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) q3_valid_reg <= 1'b0;
+    else q3_valid_reg <= q2_valid_reg;
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cost
+      wire [SW-1:0] state = q2_state_reg[lane*SW+:SW];
+      wire [COST_W-1:0] cost;
+
+      ez_rate_cost_rom u_rom (
+          .state(state[SW-1:1]),
+          .lps  (q2_bin_reg[lane] != state[0]),
+          .cost (cost)
+      );
+
+      always @(posedge clk) begin
+        q3_cost_reg[lane*COST_W+:COST_W] <= q2_free_reg[lane] ? {COST_W{1'b0}} : cost;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    q3_queue_reg   <= q2_queue_reg;
+    q3_mb_addr_reg <= q2_mb_addr_reg;
+  end
+
+  assign resp_valid   = q3_valid_reg;
+  assign resp_cost    = q3_cost_reg;
+  assign resp_queue   = q3_queue_reg;
+  assign resp_mb_addr = q3_mb_addr_reg;
+
+  // ESTIMATE STAGE 1, TAP REGISTERS
+  reg e1_valid_reg;
+  reg [1:0] e1_bins_reg;
+  reg [5:0] e1_state0_reg;
+  reg e1_lps0_reg;
+  reg [5:0] e1_state1_reg;
+  reg e1_lps1_reg;
+  reg [1:0] e1_flushes_reg;
+  reg [4:0] e1_bypass_reg;
+  reg e1_raw_reg;
+  reg e1_align_valid_reg;
+  reg [2:0] e1_align_bits_reg;
+  reg e1_end_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      e1_valid_reg       <= 1'b0;
+      e1_align_valid_reg <= 1'b0;
+      e1_end_reg         <= 1'b0;
+    end else begin
+      e1_valid_reg       <= tap_valid;
+      e1_align_valid_reg <= tap_align_valid;
+      e1_end_reg         <= tap_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    e1_bins_reg       <= tap_bins;
+    e1_state0_reg     <= tap_state0;
+    e1_lps0_reg       <= tap_lps0;
+    e1_state1_reg     <= tap_state1;
+    e1_lps1_reg       <= tap_lps1;
+    e1_flushes_reg    <= tap_flushes;
+    e1_bypass_reg     <= tap_bypass;
+    e1_raw_reg        <= tap_raw;
+    e1_align_bits_reg <= tap_align_bits;
+  end
+
+  // ESTIMATE STAGE 2, BIN COSTS AND BIT COUNTS
+  wire [COST_W-1:0] bin_cost0;
+  wire [COST_W-1:0] bin_cost1;
+
+  ez_rate_cost_rom u_bin_rom0 (
+      .state(e1_state0_reg),
+      .lps  (e1_lps0_reg),
+      .cost (bin_cost0)
+  );
+
+  ez_rate_cost_rom u_bin_rom1 (
+      .state(e1_state1_reg),
+      .lps  (e1_lps1_reg),
+      .cost (bin_cost1)
+  );
+
+  // Plain bits: bypass bins, ten per flush and 128 per raw beat.
+  wire [7:0] flush_bits = {3'd0, e1_flushes_reg, 3'd0} + {5'd0, e1_flushes_reg, 1'b0};
+  wire [7:0] plain_bits = {3'd0, e1_bypass_reg} + flush_bits + (e1_raw_reg ? 8'd128 : 8'd0);
+
+  reg e2_valid_reg;
+  reg e2_end_reg;
+  reg [COST_W-1:0] e2_cost0_reg;
+  reg [COST_W-1:0] e2_cost1_reg;
+  reg [8:0] e2_plain_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      e2_valid_reg <= 1'b0;
+      e2_end_reg   <= 1'b0;
+    end else begin
+      e2_valid_reg <= e1_valid_reg || e1_align_valid_reg;
+      e2_end_reg   <= e1_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e2_cost0_reg <= (e1_valid_reg && e1_bins_reg != 2'd0) ? bin_cost0 : {COST_W{1'b0}};
+    e2_cost1_reg <= (e1_valid_reg && e1_bins_reg == 2'd2) ? bin_cost1 : {COST_W{1'b0}};
+    e2_plain_reg <= (e1_valid_reg ? {1'b0, plain_bits} : 9'd0) +
+        (e1_align_valid_reg ? {6'd0, e1_align_bits_reg} : 9'd0);
+  end
+
+  // ESTIMATE STAGE 3, INCREMENT
+  reg e3_valid_reg;
+  reg e3_end_reg;
+  reg [INC_W-1:0] e3_inc_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      e3_valid_reg <= 1'b0;
+      e3_end_reg   <= 1'b0;
+    end else begin
+      e3_valid_reg <= e2_valid_reg;
+      e3_end_reg   <= e2_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e3_inc_reg <= {5'd0, e2_cost0_reg} + {5'd0, e2_cost1_reg} + {e2_plain_reg, 8'd0};
+  end
+
+  // ESTIMATE STAGE 4, SATURATING SUM
+  // The sum starts from the cabac_alignment_one_bits after the slice header.
+  reg [EST_W-1:0] est_reg;
+  reg [EST_W-1:0] est_next;
+
+  wire [2:0] header_align = 3'd0 - job_header_phase;
+  wire [EST_W:0] sum = {1'b0, est_reg} + {{(EST_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
+
+  always @(*) begin
+    est_next = est_reg;
+    if (job_start) est_next = {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
+    else if (e3_valid_reg) est_next = sum[EST_W] ? {EST_W{1'b1}} : sum[EST_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) est_reg <= {EST_W{1'b0}};
+    else est_reg <= est_next;
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      done_valid <= 1'b0;
+      done_est   <= {EST_W{1'b0}};
+    end else begin
+      done_valid <= e3_end_reg;
+      if (e3_end_reg) done_est <= est_next;
+    end
+  end
+
+endmodule
