@@ -181,6 +181,9 @@ void ez_model_buf_truncate(int buf, int n);
 /* Beat index of the header beat of record k in a beat buffer, or -1. Records are walked up to the first invalid one. */
 int ez_model_rec_start(int buf, int k);
 
+/* Nonzero coefficients of the records in a beat buffer, up to the first invalid record. */
+int ez_model_rec_coeffs(int buf);
+
 /* Raw files: beats as 16 little-endian bytes. Return the length read or written, or -1. */
 int ez_model_buf_save(int buf, const char *path);
 int ez_model_buf_load(int buf, const char *path);

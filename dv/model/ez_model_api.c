@@ -481,6 +481,23 @@ int ez_model_rec_start(int buf, int k)
     return start;
 }
 
+int ez_model_rec_coeffs(int buf)
+{
+    ez_beats *r = beat_buffer(buf);
+    ez_mb *mbs;
+    int count, err_mb, coeffs = 0;
+
+    ensure_init();
+    if (!r)
+        return -1;
+    ez_rec_parse(&m.s, r, &mbs, &count, &err_mb, NULL);
+    for (int k = 0; k < count; k++)
+        for (int b = 0; b < mbs[k].nblocks; b++)
+            coeffs += mbs[k].blk[b].count;
+    free(mbs);
+    return coeffs;
+}
+
 int ez_model_buf_save(int buf, const char *path)
 {
     FILE *f = fopen(path, "wb");

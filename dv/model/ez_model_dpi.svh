@@ -92,6 +92,7 @@ import "DPI-C" function void ez_model_buf_set_beat(input int buf_id, input int i
 import "DPI-C" function void ez_model_buf_set_byte(input int buf_id, input int i, input int value);
 import "DPI-C" function void ez_model_buf_truncate(input int buf_id, input int n);
 import "DPI-C" function int ez_model_rec_start(input int buf_id, input int k);
+import "DPI-C" function int ez_model_rec_coeffs(input int buf_id);
 import "DPI-C" function int ez_model_buf_save(input int buf_id, input string path);
 import "DPI-C" function int ez_model_buf_load(input int buf_id, input string path);
 
