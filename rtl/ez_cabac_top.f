@@ -5,6 +5,7 @@ rtl/ez_bae_ctx.v
 rtl/ez_bae_low.v
 rtl/ez_bae_range.v
 rtl/ez_bin_bundle.v
+rtl/ez_bin_cbf.v
 rtl/ez_bin_edge.v
 rtl/ez_bin_inter.v
 rtl/ez_bin_mb.v
@@ -13,12 +14,18 @@ rtl/ez_bin_slot.v
 rtl/ez_bin_type.v
 rtl/ez_bin_ueg.v
 rtl/ez_cabac_top.v
+rtl/ez_cavlc_dec.v
+rtl/ez_cavlc_dec_bits.v
+rtl/ez_cavlc_dec_cbp.v
+rtl/ez_cavlc_dec_resid.v
+rtl/ez_cavlc_dec_vlc.v
 rtl/ez_ctx_init.v
 rtl/ez_ctx_init_rom.v
 rtl/ez_ctx_mem.v
 rtl/ez_dec_bad.v
 rtl/ez_dec_cabac.v
 rtl/ez_dec_front.v
+rtl/ez_dec_inter.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v
@@ -45,5 +52,7 @@ rtl/ez_sched_arb.v
 rtl/ez_sched_cpl.v
 rtl/ez_sched_engine.v
 rtl/ez_sched_hdr.v
+rtl/ez_sched_loader.v
+rtl/ez_sched_queues.v
 rtl/ez_sched_regs.v
 rtl/ez_skid.v

@@ -275,6 +275,10 @@ module ez_dec_cabac (
       .pic_size      (job_reg[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W]),
       .chroma        (job_reg[EZ_J_DESC+EZ_D_CHROMA]),
       .t8x8_mode     (job_reg[EZ_J_DESC+EZ_D_T8X8]),
+      .slice_type    (slice_type),
+      .direct8x8     (job_reg[EZ_J_DESC+EZ_D_DIRECT8X8]),
+      .nref0         (job_reg[EZ_J_DESC+EZ_D_NREF0+:5]),
+      .nref1         (job_reg[EZ_J_DESC+EZ_D_NREF1+:5]),
       .eng_valid     (parse_eng_valid),
       .eng_ready     (eng_ready),
       .eng_kind      (parse_eng_kind),
@@ -379,8 +383,7 @@ module ez_dec_cabac (
   assign fe_job_start = state_reg == C_START;
   assign fe_job = job_reg;
   assign fe_drain = state_reg == C_DRAIN && !drain_sent_reg && !in_end;
-  assign dec_init_start = state_reg == C_START && !job_abort && !abort && !job_cavlc &&
-      slice_type == EZ_SLICE_I;
+  assign dec_init_start = state_reg == C_START && !job_abort && !abort && !job_cavlc;
   assign dec_init_islice = slice_type == EZ_SLICE_I;
   assign dec_init_idc = job_reg[EZ_J_DESC+EZ_D_INIT_IDC+:2];
   assign dec_init_qp = job_reg[EZ_J_DESC+EZ_D_SLICE_QP+:6];
@@ -456,7 +459,7 @@ module ez_dec_cabac (
             status_reg <= EZ_ST_ABORTED;
             err_mb_reg <= first_mb;
             state_reg  <= C_DRAIN;
-          end else if (job_cavlc || slice_type != EZ_SLICE_I) begin
+          end else if (job_cavlc) begin
             status_reg <= EZ_ST_DEC_SYNTAX;
             err_mb_reg <= first_mb;
             state_reg  <= C_DRAIN;

@@ -1,4 +1,4 @@
-// Macroblock syntax parser of the CABAC decoder for I slices.
+// Macroblock syntax parser of the CABAC decoder.
 module ez_dec_parse (
     clk,
     aresetn,
@@ -8,6 +8,10 @@ module ez_dec_parse (
     pic_size,
     chroma,
     t8x8_mode,
+    slice_type,
+    direct8x8,
+    nref0,
+    nref1,
     eng_valid,
     eng_ready,
     eng_kind,
@@ -74,6 +78,10 @@ module ez_dec_parse (
   input wire [EZ_MB_ADDR_W-1:0] pic_size;
   input wire chroma;
   input wire t8x8_mode;
+  input wire [1:0] slice_type;
+  input wire direct8x8;  // direct_8x8_inference_flag
+  input wire [4:0] nref0;  // num_ref_idx_l0_active_minus1
+  input wire [4:0] nref1;
   output reg eng_valid;
   input wire eng_ready;
   output reg [2:0] eng_kind;
@@ -85,11 +93,11 @@ module ez_dec_parse (
   output reg [EZ_CTX_IDX_W-1:0] pair_ctx1;
   input wire pair_done;
   input wire pair_bin;
-  output wire local_a;
-  output wire [EZ_CTX_STATE_W-1:0] local_state_a;
-  output wire local_b;
-  output wire [EZ_CTX_STATE_W-1:0] local_state_b0;
-  output wire [EZ_CTX_STATE_W-1:0] local_state_b1;
+  output reg local_a;
+  output reg [EZ_CTX_STATE_W-1:0] local_state_a;
+  output reg local_b;
+  output reg [EZ_CTX_STATE_W-1:0] local_state_b0;
+  output reg [EZ_CTX_STATE_W-1:0] local_state_b1;
   input wire [EZ_CTX_STATE_W-1:0] new_state_a;
   input wire [EZ_CTX_STATE_W-1:0] new_state_b;
   input wire [EZ_CTX_BANK_W-1:0] dec_state;
@@ -156,10 +164,21 @@ module ez_dec_parse (
   localparam [4:0] P_END_OF_SLICE = 5'd19;
   localparam [4:0] P_HALT = 5'd20;
   localparam [4:0] P_MB_COMMIT = 5'd21;
+  localparam [4:0] P_SKIP = 5'd22;
+  localparam [4:0] P_TYPE_PREFIX = 5'd23;
+  localparam [4:0] P_INTER = 5'd24;
 
   localparam [5:0] MB_I_NXN = 6'd0;
   localparam [5:0] MB_I_PCM = 6'd25;
   localparam [6:0] QP_DELTA_MAX_BINS = 7'd52;
+  localparam [6:0] QP_DELTA_PLUS_26 = 7'd51;
+  localparam [5:0] MB_B_DIRECT = 6'd0;
+  localparam [5:0] MB_B_8X8 = 6'd22;
+  localparam [8:0] CTX_SKIP_P = 9'd11;
+  localparam [8:0] CTX_SKIP_B = 9'd24;
+  localparam [8:0] CTX_TYPE_P = 9'd14;
+  localparam [8:0] CTX_TYPE_B = 9'd27;
+  localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
 
   // SLICE STATE
   reg [4:0] state_reg;
@@ -168,6 +187,10 @@ module ez_dec_parse (
   reg chroma_reg;
   reg t8x8_mode_reg;
   reg prev_qp_nz_reg;
+  reg [1:0] slice_type_reg;
+  reg direct8x8_reg;
+  reg [4:0] nref0_reg;
+  reg [4:0] nref1_reg;
 
   // NEIGHBORS
   reg [EZ_NBR_W-1:0] left_reg;
@@ -176,7 +199,11 @@ module ez_dec_parse (
   reg top_avail_reg;
 
   // MACROBLOCK FIELDS
-  reg [5:0] mb_type_reg;
+  reg [5:0] mb_type_reg;  // the I type of an intra MB, else the inter type
+  reg mb_intra_reg;
+  reg mb_skip_reg;
+  reg [3:0] type_code_reg;  // P and B mb_type prefix bins, the last in bit 0
+  reg [EZ_CTX_STATE_W-1:0] skip_state_reg[0:2];
   reg t8x8_reg;
   reg [3:0] cbp_luma_reg;
   reg [1:0] cbp_chroma_reg;
@@ -203,8 +230,14 @@ module ez_dec_parse (
   reg [4:0] pcm_count_reg;
   reg end_of_slice_reg;
 
-  wire is_i16 = mb_type_reg != MB_I_NXN && mb_type_reg != MB_I_PCM;
-  wire is_pcm = mb_type_reg == MB_I_PCM;
+  wire slice_i = slice_type_reg == EZ_SLICE_I;
+  wire slice_b = slice_type_reg == EZ_SLICE_B;
+  wire is_i16 = mb_intra_reg && mb_type_reg != MB_I_NXN && mb_type_reg != MB_I_PCM;
+  wire is_pcm = mb_intra_reg && mb_type_reg == MB_I_PCM;
+  wire is_nxn = mb_intra_reg && mb_type_reg == MB_I_NXN;
+  wire is_direct16 = !mb_intra_reg && !mb_skip_reg && slice_b && mb_type_reg == MB_B_DIRECT;
+  wire inter_pred = !mb_intra_reg && !mb_skip_reg && !is_direct16;
+  wire [5:0] intra_base = slice_i ? 6'd0 : slice_b ? 6'd23 : 6'd5;
 
   // RESIDUAL BLOCK UNIT
   wire resid_start;
@@ -221,6 +254,9 @@ module ez_dec_parse (
   wire resid_emitting;
   wire resid_local_a;
   wire resid_local_b;
+  wire [EZ_CTX_STATE_W-1:0] resid_state_a;
+  wire [EZ_CTX_STATE_W-1:0] resid_state_b0;
+  wire [EZ_CTX_STATE_W-1:0] resid_state_b1;
   wire resid_beat_valid;
   wire [EZ_DATA_W-1:0] resid_beat_data;
   wire resid_busy;
@@ -254,10 +290,10 @@ module ez_dec_parse (
       .pair_done     (pair_done),
       .pair_bin      (pair_bin),
       .local_a       (resid_local_a),
-      .local_state_a (local_state_a),
+      .local_state_a (resid_state_a),
       .local_b       (resid_local_b),
-      .local_state_b0(local_state_b0),
-      .local_state_b1(local_state_b1),
+      .local_state_b0(resid_state_b0),
+      .local_state_b1(resid_state_b1),
       .new_state_a   (new_state_a),
       .new_state_b   (new_state_b),
       .dec_state     (dec_state),
@@ -338,37 +374,162 @@ module ez_dec_parse (
   wire [3:0] top_cbp = top_reg[EZ_N_CBP_LUMA+:4];
 
   // CODED_BLOCK_FLAG CONTEXT
-  // An unavailable neighbor counts as coded because every MB here is intra.
+  // An unavailable neighbor counts as coded for an intra MB only.
   reg cbf_a;
   reg cbf_b;
   always @(*) begin
     case (phase_reg)
       3'd0: begin
-        cbf_a = left_avail_reg ? left_reg[EZ_N_CBF_LUMA_DC] : 1'b1;
-        cbf_b = top_avail_reg ? top_reg[EZ_N_CBF_LUMA_DC] : 1'b1;
+        cbf_a = left_avail_reg ? left_reg[EZ_N_CBF_LUMA_DC] : mb_intra_reg;
+        cbf_b = top_avail_reg ? top_reg[EZ_N_CBF_LUMA_DC] : mb_intra_reg;
       end
       3'd1: begin
         cbf_a = (blk_x != 2'd0) ? cbf_luma_reg[blk_raster-4'd1] :
-            (left_avail_reg ? left_cbf_luma[blk_y] : 1'b1);
+            (left_avail_reg ? left_cbf_luma[blk_y] : mb_intra_reg);
         cbf_b = (blk_y != 2'd0) ? cbf_luma_reg[blk_raster-4'd4] :
-            (top_avail_reg ? top_cbf_luma[blk_x] : 1'b1);
+            (top_avail_reg ? top_cbf_luma[blk_x] : mb_intra_reg);
       end
       3'd2: begin
-        cbf_a = left_avail_reg ? left_cbf_dc[block_reg[0]] : 1'b1;
-        cbf_b = top_avail_reg ? top_cbf_dc[block_reg[0]] : 1'b1;
+        cbf_a = left_avail_reg ? left_cbf_dc[block_reg[0]] : mb_intra_reg;
+        cbf_b = top_avail_reg ? top_cbf_dc[block_reg[0]] : mb_intra_reg;
       end
       default: begin
         cbf_a = chroma_x ? cbf_chroma_ac_reg[block_reg[2:0]-3'd1] :
-            (left_avail_reg ? left_cbf_ac[chroma_y] : 1'b1);
+            (left_avail_reg ? left_cbf_ac[chroma_y] : mb_intra_reg);
         cbf_b = chroma_y ? cbf_chroma_ac_reg[block_reg[2:0]-3'd2] :
-            (top_avail_reg ? top_cbf_ac[chroma_x] : 1'b1);
+            (top_avail_reg ? top_cbf_ac[chroma_x] : mb_intra_reg);
       end
     endcase
     resid_cbf_ctx = 9'd85 + {3'd0, resid_cat[2:0], 2'd0} + {7'd0, cbf_b, cbf_a};
   end
 
-  assign local_a = state_reg == P_BLOCK_WAIT && resid_local_a;
-  assign local_b = state_reg == P_BLOCK_WAIT && resid_local_b;
+  // INTER PREDICTION UNIT
+  wire                        inter_start;
+  wire [                 7:0] type_done;
+  wire                        inter_eng_valid;
+  wire [                 2:0] inter_eng_kind;
+  wire [    EZ_CTX_IDX_W-1:0] inter_eng_ctx;
+  wire [                 1:0] inter_pair_valid;
+  wire [                 1:0] inter_pair_bypass;
+  wire [    EZ_CTX_IDX_W-1:0] inter_pair_ctx0;
+  wire [    EZ_CTX_IDX_W-1:0] inter_pair_ctx1;
+  wire [  EZ_CTX_STATE_W-1:0] inter_state_a;
+  wire [  EZ_CTX_STATE_W-1:0] inter_state_b0;
+  wire [  EZ_CTX_STATE_W-1:0] inter_state_b1;
+  wire                        inter_beat_valid;
+  wire [       EZ_DATA_W-1:0] inter_beat_data;
+  wire                        inter_busy;
+  wire                        inter_error;
+  wire                        inter_no_small;
+  wire [                 3:0] inter_right_ref;
+  wire [                 3:0] inter_bottom_ref;
+  wire [4*2*2*EZ_N_MVD_W-1:0] inter_right_mvd;
+  wire [4*2*2*EZ_N_MVD_W-1:0] inter_bottom_mvd;
+
+  ez_dec_inter u_inter (
+      .clk           (clk),
+      .aresetn       (aresetn),
+      .kill          (kill),
+      .start         (inter_start),
+      .slice_b       (slice_b),
+      .direct_8x8    (direct8x8_reg),
+      .mb_type       (type_done[5:0]),
+      .nref0         (nref0_reg),
+      .nref1         (nref1_reg),
+      .eng_valid     (inter_eng_valid),
+      .eng_ready     (eng_ready),
+      .eng_kind      (inter_eng_kind),
+      .eng_ctx       (inter_eng_ctx),
+      .pair_valid    (inter_pair_valid),
+      .pair_bypass   (inter_pair_bypass),
+      .pair_ctx0     (inter_pair_ctx0),
+      .pair_ctx1     (inter_pair_ctx1),
+      .local_state_a (inter_state_a),
+      .local_state_b0(inter_state_b0),
+      .local_state_b1(inter_state_b1),
+      .new_state_a   (new_state_a),
+      .new_state_b   (new_state_b),
+      .eng_bin       (eng_bin),
+      .pair_done     (pair_done),
+      .pair_bin      (pair_bin),
+      .dec_state     (dec_state),
+      .wr_en         (wr_en),
+      .wr_addr0      (wr_addr0),
+      .wr_data0      (wr_data0),
+      .wr_addr1      (wr_addr1),
+      .wr_data1      (wr_data1),
+      .left_avail    (left_avail_reg),
+      .top_avail     (top_avail_reg),
+      .left_ref      (left_reg[EZ_N_REF_GT0_L0+:4]),
+      .top_ref       (top_reg[EZ_N_REF_GT0_L0+:4]),
+      .left_mvd      (left_reg[EZ_N_MVD+:4*2*2*EZ_N_MVD_W]),
+      .top_mvd       (top_reg[EZ_N_MVD+:4*2*2*EZ_N_MVD_W]),
+      .beat_valid    (inter_beat_valid),
+      .beat_ready    (beat_ready),
+      .beat_data     (inter_beat_data),
+      .busy          (inter_busy),
+      .error         (inter_error),
+      .no_small      (inter_no_small),
+      .right_ref     (inter_right_ref),
+      .bottom_ref    (inter_bottom_ref),
+      .right_mvd     (inter_right_mvd),
+      .bottom_mvd    (inter_bottom_mvd)
+  );
+
+  // SKIP FLAG STATES
+  // The three mb_skip_flag contexts are read while the neighbors arrive, so
+  // the flag decodes from a register and pairs with the first mb_type bin.
+  function [EZ_CTX_STATE_W-1:0] bank_state;
+    input [EZ_CTX_BANK_W-1:0] bank;
+    input [1:0] pending;
+    input [8:0] addr0;
+    input [6:0] data0;
+    input [8:0] addr1;
+    input [6:0] data1;
+    input [8:0] ctx;
+    reg [PADDED_W-1:0] padded;
+    begin
+      padded = {{(PADDED_W - EZ_CTX_BANK_W) {1'b0}}, bank};
+      if (pending[1] && addr1 == ctx) bank_state = data1;
+      else if (pending[0] && addr0 == ctx) bank_state = data0;
+      else bank_state = padded[ctx*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+    end
+  endfunction
+
+  wire [8:0] skip_base = slice_b ? CTX_SKIP_B : CTX_SKIP_P;
+  wire skip_a = left_avail_reg && !left_reg[EZ_N_SKIP];
+  wire skip_b = top_avail_reg && !top_reg[EZ_N_SKIP];
+  wire [1:0] skip_inc = {1'b0, skip_a} + {1'b0, skip_b};
+  wire direct_a = left_avail_reg && !left_reg[EZ_N_B_SKIP_DIRECT];
+  wire direct_b = top_avail_reg && !top_reg[EZ_N_B_SKIP_DIRECT];
+  wire [8:0] type_first_ctx = slice_b ? CTX_TYPE_B + {8'd0, direct_a} + {8'd0, direct_b} : CTX_TYPE_P;
+
+  // WINDOW STATES FOR THE ENGINE
+  always @(*) begin
+    local_a = 1'b0;
+    local_b = 1'b0;
+    local_state_a = resid_state_a;
+    local_state_b0 = resid_state_b0;
+    local_state_b1 = resid_state_b1;
+    case (state_reg)
+      P_BLOCK_WAIT: begin
+        local_a = resid_local_a;
+        local_b = resid_local_b;
+      end
+      P_SKIP: begin
+        local_a = 1'b1;
+        local_state_a = skip_state_reg[skip_inc];
+      end
+      P_INTER: begin
+        local_a = 1'b1;
+        local_b = 1'b1;
+        local_state_a = inter_state_a;
+        local_state_b0 = inter_state_b0;
+        local_state_b1 = inter_state_b1;
+      end
+      default: ;
+    endcase
+  end
   assign resid_start = state_reg == P_BLOCK_SELECT && phase_reg != 3'd4 && block_coded;
 
   // TOTALCOEFF OF THE 4X4 BLOCKS OF AN 8X8 BLOCK
@@ -405,6 +566,72 @@ module ez_dec_parse (
   wire chroma1_b = top_avail_reg && (top_reg[EZ_N_PCM] || top_chroma == 2'd2);
   wire [2:0] align_bits = 3'd0 - bit_phase;
 
+  // MB_TYPE PREFIX OF P AND B SLICES
+  // In B slices the four bins after 1 1 form a code that ends the string or
+  // takes one more bin.
+  wire [8:0] suffix_base = slice_b ? 9'd32 : 9'd17;
+  reg [8:0] prefix_ctx;
+  always @(*) begin
+    if (!slice_b) begin
+      case (bin_index_reg[2:0])
+        3'd0: prefix_ctx = CTX_TYPE_P;
+        3'd1: prefix_ctx = CTX_TYPE_P + 9'd1;
+        default: prefix_ctx = type_code_reg[0] ? CTX_TYPE_P + 9'd3 : CTX_TYPE_P + 9'd2;
+      endcase
+    end else begin
+      case (bin_index_reg[2:0])
+        3'd0: prefix_ctx = type_first_ctx;
+        3'd1: prefix_ctx = CTX_TYPE_B + 9'd3;
+        3'd2: prefix_ctx = type_code_reg[0] ? CTX_TYPE_B + 9'd4 : CTX_TYPE_B + 9'd5;
+        default: prefix_ctx = CTX_TYPE_B + 9'd5;
+      endcase
+    end
+  end
+  wire [3:0] type_code = {type_code_reg[2:0], eng_bank_bin};
+
+  // One prefix bin: {string ended, intra escape, mb_type}.
+  function [7:0] type_step;
+    input is_b;
+    input [2:0] index;
+    input [3:0] code;  // earlier bins, the last in bit 0
+    input bin;
+    reg [3:0] group;
+    reg [4:0] long_code;
+    begin
+      type_step = 8'd0;
+      group = {code[2:0], bin};
+      long_code = {code[3:0], bin};
+      if (!is_b) begin
+        case (index)
+          3'd0: if (bin) type_step = {2'b11, 6'd0};
+          3'd2: type_step = {2'b10, code[0] ? (bin ? 6'd1 : 6'd2) : (bin ? 6'd3 : 6'd0)};
+          default: type_step = 8'd0;
+        endcase
+      end else begin
+        case (index)
+          3'd0: if (!bin) type_step = {2'b10, MB_B_DIRECT};
+          3'd2: if (!code[0]) type_step = {2'b10, 5'd0, bin} + 8'd1;
+          3'd5: begin
+            if (group < 4'd8) type_step = {2'b10, 2'd0, group} + 8'd3;
+            else if (group == 4'd13) type_step = {2'b11, 6'd0};
+            else if (group == 4'd14) type_step = {2'b10, 6'd11};
+            else if (group == 4'd15) type_step = {2'b10, MB_B_8X8};
+          end
+          3'd6: type_step = {2'b10, 1'b0, long_code} - 8'd4;
+          default: type_step = 8'd0;
+        endcase
+      end
+    end
+  endfunction
+
+  function is_step_direct;
+    input [6:0] step;
+    begin
+      is_step_direct = slice_b && !step[6] && step[5:0] == MB_B_DIRECT;
+    end
+  endfunction
+
+
   // ENGINE REQUEST
   always @(*) begin
     eng_valid = 1'b0;
@@ -423,14 +650,35 @@ module ez_dec_parse (
       P_MB_TYPE: begin
         eng_valid = 1'b1;
         case (bin_index_reg[2:0])
-          3'd0: eng_ctx = 9'd3 + {7'd0, mb_type_a} + {7'd0, mb_type_b};
+          3'd0: eng_ctx = slice_i ? 9'd3 + {7'd0, mb_type_a} + {7'd0, mb_type_b} : suffix_base;
           3'd1: eng_kind = EZ_BAD_TERMINATE;
-          3'd2: eng_ctx = 9'd6;
-          3'd3: eng_ctx = 9'd7;
-          3'd4: eng_ctx = 9'd8;
-          3'd5: eng_ctx = 9'd9;
-          default: eng_ctx = 9'd10;
+          3'd2: eng_ctx = slice_i ? 9'd6 : suffix_base + 9'd1;
+          3'd3: eng_ctx = slice_i ? 9'd7 : suffix_base + 9'd2;
+          3'd4: eng_ctx = slice_i ? 9'd8 : suffix_base + 9'd2;
+          3'd5: eng_ctx = slice_i ? 9'd9 : suffix_base + 9'd3;
+          default: eng_ctx = slice_i ? 9'd10 : suffix_base + 9'd3;
         endcase
+      end
+      P_SKIP: begin
+        eng_valid  = 1'b1;
+        eng_ctx    = skip_base + {7'd0, skip_inc};
+        pair_valid = 2'b01;
+        pair_bypass = 2'b00;
+        pair_ctx0  = type_first_ctx;
+        pair_ctx1  = type_first_ctx;
+      end
+      P_TYPE_PREFIX: begin
+        eng_valid = 1'b1;
+        eng_ctx   = prefix_ctx;
+      end
+      P_INTER: begin
+        eng_valid = inter_eng_valid;
+        eng_kind = inter_eng_kind;
+        eng_ctx = inter_eng_ctx;
+        pair_valid = inter_pair_valid;
+        pair_bypass = inter_pair_bypass;
+        pair_ctx0 = inter_pair_ctx0;
+        pair_ctx1 = inter_pair_ctx1;
       end
       P_PCM_ALIGN: begin
         eng_valid = align_bits != 3'd0;
@@ -486,6 +734,28 @@ module ez_dec_parse (
   end
 
   wire fire = eng_valid & eng_ready & ~kill;
+  wire paired = fire & pair_done;
+  wire [7:0] prefix_step = type_step(slice_b, bin_index_reg[2:0], type_code_reg[3:0], eng_bank_bin);
+  wire [7:0] skip_step = type_step(slice_b, 3'd0, 4'd0, pair_bin);
+  wire inter_t8x8 = !mb_intra_reg && t8x8_mode_reg && (is_direct16 ? direct8x8_reg : inter_no_small);
+
+  // An inter MB with prediction syntax starts the inter unit as its mb_type ends.
+  assign type_done = (state_reg == P_SKIP) ? skip_step : prefix_step;
+  assign inter_start = fire && ((state_reg == P_SKIP && !eng_bin && paired) ||
+      state_reg == P_TYPE_PREFIX) && type_done[7] && !type_done[6] && !is_step_direct(
+      type_done[6:0]
+  );
+
+  // SKIP FLAG PREFETCH
+  integer skip_index;
+  always @(posedge clk) begin
+    if (state_reg == P_NBR_RSP) begin
+      for (skip_index = 0; skip_index < 3; skip_index = skip_index + 1)
+      skip_state_reg[skip_index] <= bank_state(
+          dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, skip_base + skip_index[8:0]
+      );
+    end
+  end
 
   // NEIGHBOR EDGES OF THIS MB
   reg [3:0] right_edge;
@@ -502,9 +772,11 @@ module ez_dec_parse (
 
   always @(*) begin
     upd_right = {EZ_NBR_W{1'b0}};
-    upd_right[EZ_N_INTRA] = 1'b1;
+    upd_right[EZ_N_SKIP] = mb_skip_reg;
+    upd_right[EZ_N_INTRA] = mb_intra_reg;
+    upd_right[EZ_N_B_SKIP_DIRECT] = slice_b && (mb_skip_reg || is_direct16);
     upd_right[EZ_N_PCM] = is_pcm;
-    upd_right[EZ_N_I_NXN] = mb_type_reg == MB_I_NXN;
+    upd_right[EZ_N_I_NXN] = is_nxn;
     upd_right[EZ_N_T8X8] = t8x8_reg;
     upd_right[EZ_N_CHROMA_PRED_NZ] = !is_pcm && chroma_pred_reg != 2'd0;
     upd_right[EZ_N_CBP_LUMA+:4] = is_pcm ? 4'hf : cbp_luma_reg;
@@ -514,7 +786,13 @@ module ez_dec_parse (
     upd_right[EZ_N_CBF_CR_DC] = is_pcm || cbf_chroma_dc_reg[1];
     upd_right[EZ_N_I16X16] = is_i16;
     upd_bottom = upd_right;
-    upd_right[EZ_N_CBF_LUMA+:4] = right_edge;
+    if (inter_pred) begin
+      upd_right[EZ_N_REF_GT0_L0+:4] = inter_right_ref;
+      upd_bottom[EZ_N_REF_GT0_L0+:4] = inter_bottom_ref;
+      upd_right[EZ_N_MVD+:4*2*2*EZ_N_MVD_W] = inter_right_mvd;
+      upd_bottom[EZ_N_MVD+:4*2*2*EZ_N_MVD_W] = inter_bottom_mvd;
+    end
+    upd_right[EZ_N_CBF_LUMA+:4]  = right_edge;
     upd_bottom[EZ_N_CBF_LUMA+:4] = bottom_edge;
     for (edge_index = 0; edge_index < 4; edge_index = edge_index + 1) begin
       upd_right[EZ_N_TOTAL_COEFF+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
@@ -552,6 +830,9 @@ module ez_dec_parse (
     if (resid_emitting) begin
       beat_valid = resid_beat_valid;
       beat_data  = resid_beat_data;
+    end else if (inter_beat_valid) begin
+      beat_valid = 1'b1;
+      beat_data  = inter_beat_data;
     end else begin
       case (state_reg)
         P_INTRA_BEAT: begin
@@ -567,7 +848,8 @@ module ez_dec_parse (
           beat_valid = 1'b1;
           beat_kind = KIND_HEADER;
           beat_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg;
-          beat_data[EZ_R_MB_TYPE+:6] = mb_type_reg;
+          beat_data[EZ_R_MB_TYPE+:6] = mb_intra_reg ? mb_type_reg + intra_base : mb_type_reg;
+          beat_data[EZ_R_SKIP] = mb_skip_reg;
           beat_data[EZ_R_T8X8] = t8x8_reg;
           beat_data[EZ_R_CBP+:6] = is_i16 || is_pcm ? 6'd0 : {cbp_chroma_reg, cbp_luma_reg};
           beat_data[EZ_R_QP_DELTA+:7] = qp_delta_reg;
@@ -584,11 +866,12 @@ module ez_dec_parse (
   wire pending = (beat_valid && !beat_ready) || (req_valid && !req_ready) ||
       (upd_valid && !upd_ready);
 
-  wire own_beat_taken = beat_ready && !resid_emitting;
+  wire own_beat_taken = beat_ready && !resid_emitting && !inter_beat_valid;
 
   // The MB being released this cycle no longer counts as the current one.
   assign mb_addr = mb_addr_reg + {17'd0, state_reg == P_MB_COMMIT && own_beat_taken};
-  assign idle = state_reg == P_IDLE && !resid_busy && !resid_emitting;
+  assign idle = state_reg == P_IDLE && !resid_busy && !resid_emitting && !inter_busy &&
+      !inter_beat_valid;
 
   // QP DELTA VALUE FROM ITS UNARY INDEX
   wire [ 6:0] qp_count = bin_index_reg;
@@ -653,6 +936,10 @@ module ez_dec_parse (
               pic_size_reg <= pic_size;
               chroma_reg <= chroma;
               t8x8_mode_reg <= t8x8_mode;
+              slice_type_reg <= slice_type;
+              direct8x8_reg <= direct8x8;
+              nref0_reg <= nref0;
+              nref1_reg <= nref1;
               prev_qp_nz_reg <= 1'b0;
               state_reg <= P_ENGINE_INIT;
             end
@@ -690,7 +977,60 @@ module ez_dec_parse (
               bin_index_reg <= 7'd0;
               block_reg <= 5'd0;
               end_of_slice_reg <= 1'b0;
-              state_reg <= P_MB_TYPE;
+              mb_intra_reg <= slice_i;
+              mb_skip_reg <= 1'b0;
+              type_code_reg <= 4'd0;
+              state_reg <= slice_i ? P_MB_TYPE : P_SKIP;
+            end
+          end
+
+          // MB_SKIP_FLAG AND THE MB_TYPE PREFIX
+          P_SKIP: begin
+            if (fire) begin
+              if (eng_bin) begin
+                mb_skip_reg <= 1'b1;
+                state_reg   <= P_MB_END;
+              end else if (!paired) begin
+                state_reg <= P_TYPE_PREFIX;
+              end else begin
+                type_code_reg <= {3'd0, pair_bin};
+                bin_index_reg <= 7'd1;
+                if (skip_step[7]) begin
+                  bin_index_reg <= 7'd0;
+                  mb_type_reg <= skip_step[5:0];
+                  mb_intra_reg <= skip_step[6];
+                  state_reg <= skip_step[6] ? P_MB_TYPE : (is_step_direct(
+                      skip_step[6:0]
+                  ) ? P_CBP_LUMA : P_INTER);
+                end else begin
+                  state_reg <= P_TYPE_PREFIX;
+                end
+              end
+            end
+          end
+
+          P_TYPE_PREFIX: begin
+            if (fire) begin
+              type_code_reg <= type_code;
+              bin_index_reg <= bin_index_reg + 7'd1;
+              if (prefix_step[7]) begin
+                bin_index_reg <= 7'd0;
+                mb_type_reg <= prefix_step[5:0];
+                mb_intra_reg <= prefix_step[6];
+                state_reg <= prefix_step[6] ? P_MB_TYPE : (is_step_direct(
+                    prefix_step[6:0]
+                ) ? P_CBP_LUMA : P_INTER);
+              end
+            end
+          end
+
+          P_INTER: begin
+            if (inter_error) begin
+              syntax_error <= 1'b1;
+              state_reg <= P_HALT;
+            end else if (!inter_busy) begin
+              bin_index_reg <= 7'd0;
+              state_reg <= P_CBP_LUMA;
             end
           end
 
@@ -777,7 +1117,7 @@ module ez_dec_parse (
           P_T8X8: begin
             if (fire) begin
               t8x8_reg  <= eng_bank_bin;
-              state_reg <= P_PRED_FLAG;
+              state_reg <= mb_intra_reg ? P_PRED_FLAG : P_QP_DELTA;
             end
           end
 
@@ -834,7 +1174,8 @@ module ez_dec_parse (
               if (b8 == 2'd3) begin
                 bin_index_reg <= 7'd0;
                 if (chroma_reg) state_reg <= P_CBP_CHROMA;
-                else if ({cbp_luma_reg[2:0], eng_bank_bin} != 4'd0) state_reg <= P_QP_DELTA;
+                else if ({cbp_luma_reg[2:0], eng_bank_bin} != 4'd0)
+                  state_reg <= inter_t8x8 ? P_T8X8 : P_QP_DELTA;
                 else state_reg <= P_MB_END;
               end
             end
@@ -848,7 +1189,8 @@ module ez_dec_parse (
               end else begin
                 if (eng_bank_bin) cbp_chroma_reg <= 2'd2;
                 bin_index_reg <= 7'd0;
-                if (eng_bank_bin || bin_index_reg != 7'd0 || cbp_luma_reg != 4'd0)
+                if (cbp_luma_reg != 4'd0 && inter_t8x8) state_reg <= P_T8X8;
+                else if (eng_bank_bin || bin_index_reg != 7'd0 || cbp_luma_reg != 4'd0)
                   state_reg <= P_QP_DELTA;
                 else state_reg <= P_MB_END;
               end
@@ -863,6 +1205,9 @@ module ez_dec_parse (
                   syntax_error <= 1'b1;
                   state_reg <= P_HALT;
                 end
+              end else if (bin_index_reg == QP_DELTA_PLUS_26) begin
+                syntax_error <= 1'b1;
+                state_reg <= P_HALT;
               end else begin
                 qp_delta_reg <= qp_value;
                 phase_reg <= 3'd0;

@@ -858,7 +858,9 @@ module tb_dec;
   // records and trailer that must come out, beat for beat.
   task automatic run_model(input int seed, input int width, input int pic_size, input int first_mb,
                            input int nmb, input int chroma, input int t8x8, input int qp,
-                           input int heavy, input int pcm_pct, input int cut_pct);
+                           input int heavy, input int pcm_pct, input int cut_pct,
+                           input int slice_type = 2, input int nref0 = 0, input int nref1 = 0,
+                           input int direct8x8 = 1, input int init_idc = 0);
     string name = $sformatf("model_%0d", seed);
     byte unsigned nal[$];
     byte unsigned rbsp[$];
@@ -868,7 +870,11 @@ module tb_dec;
     int nexp;
     logic [127:0] expected_beat;
     ez_model_init();
-    void'(ez_model_set(EZ_P_SLICE_TYPE, 2));
+    void'(ez_model_set(EZ_P_SLICE_TYPE, slice_type));
+    void'(ez_model_set(EZ_P_NREF0, nref0));
+    void'(ez_model_set(EZ_P_NREF1, nref1));
+    void'(ez_model_set(EZ_P_DIRECT8X8, direct8x8));
+    void'(ez_model_set(EZ_P_INIT_IDC, init_idc));
     void'(ez_model_set(EZ_P_SLICE_QP, qp));
     void'(ez_model_set(EZ_P_CHROMA, chroma));
     void'(ez_model_set(EZ_P_T8X8, t8x8));
@@ -921,10 +927,14 @@ module tb_dec;
     out_queue = 4'(seed % 16);
     real_ctx = 1'b1;
     job = '0;
-    job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] = 2'd2;
+    job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] = 2'(slice_type);
+    job[EZ_J_DESC+EZ_D_INIT_IDC+:2] = 2'(init_idc);
     job[EZ_J_DESC+EZ_D_SLICE_QP+:6] = 6'(qp);
     job[EZ_J_DESC+EZ_D_CHROMA+:2] = 2'(chroma);
     job[EZ_J_DESC+EZ_D_T8X8] = t8x8 != 0;
+    job[EZ_J_DESC+EZ_D_DIRECT8X8] = direct8x8 != 0;
+    job[EZ_J_DESC+EZ_D_NREF0+:5] = 5'(nref0);
+    job[EZ_J_DESC+EZ_D_NREF1+:5] = 5'(nref1);
     job[EZ_J_DESC+EZ_D_WIDTH+:10] = 10'(width);
     job[EZ_J_DESC+EZ_D_PIC_SIZE+:18] = 18'(pic_size);
     job[EZ_J_DESC+EZ_D_FIRST_MB+:18] = 18'(first_mb);
@@ -972,6 +982,26 @@ module tb_dec;
         automatic int w = 1 + (base_seed + t) % 6;
         run_model(base_seed * 100 + t, w, w * (2 + t % 3), (t % 3) * w / 2, 4 + t % 9, t % 2, (t / 2) % 2,
                   10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 30 : 5, (t % 7) == 6 ? 1 + t % 60 : 0);
+      end
+      if (total_cycles > 0)
+        $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
+      $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
+      if (failures != 0) $error("%0d checks failed", failures);
+      $finish;
+    end
+
+    // P and B slices from the model: every MB type, 1 to 16 references per
+    // list, both transform sizes and both chroma formats.
+    if ($value$plusargs("model_pb=%d", model_runs)) begin
+      for (int t = 0; t < model_runs; t++) begin
+        automatic int s = base_seed * 100 + t;
+        automatic int w = 1 + s % 6;
+        automatic int st = t % 2;
+        automatic int n0 = (t % 5 == 0) ? 0 : (s * 7) % 16;
+        automatic int n1 = (t % 7 == 0) ? 0 : (s * 11) % 16;
+        run_model(s, w, w * (2 + t % 3), (t % 3) * w / 2, 6 + t % 11, (t / 2) % 2, (t / 4) % 2,
+                  10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 20 : 3, (t % 9) == 8 ? 1 + t % 60 : 0,
+                  st, n0, n1, (t / 3) % 2, t % 3);
       end
       if (total_cycles > 0)
         $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
@@ -1055,12 +1085,6 @@ module tb_dec;
     j.cavlc = 1;
     j.expect_status = EZ_ST_DEC_SYNTAX;
     j.expect_err_mb = 0;
-    j.expect_mb_count = 0;
-    run_job(j);
-
-    j = ok_job("p_slice", base_seed * 4000 + 5, 4, 0, 4, 1, 0, 1);
-    j.slice_type = 0;
-    j.expect_status = EZ_ST_DEC_SYNTAX;
     j.expect_mb_count = 0;
     run_job(j);
 
