@@ -1,0 +1,216 @@
+// CAVLC encoder, record beats of a CAVLC job in and bit tokens to the packer.
+module ez_cavlc_enc (
+    clk,
+    aresetn,
+    ej_start,
+    ej_job,
+    rb_valid,
+    rb_ready,
+    rb_data,
+    rb_kind,
+    rb_mb_last,
+    rb_slice_last,
+    nbr_req_valid,
+    nbr_req_ready,
+    nbr_req_mb_addr,
+    nbr_rsp_valid,
+    nbr_rsp_ready,
+    nbr_rsp_left_avail,
+    nbr_rsp_top_avail,
+    nbr_rsp_left,
+    nbr_rsp_top,
+    nbr_upd_valid,
+    nbr_upd_ready,
+    nbr_upd_mb_addr,
+    nbr_upd_right,
+    nbr_upd_bottom,
+    tok_valid,
+    tok_ready,
+    tok,
+    done_valid,
+    done_bits,
+    done_cycles
+);
+
+  // The shared include defines more names than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CODE_W = 64;
+  localparam integer LEN_W = 7;
+
+  input wire clk;
+  input wire aresetn;
+  input wire ej_start;
+  input wire [EZ_JOB_W-1:0] ej_job;
+  input wire rb_valid;
+  output wire rb_ready;
+  input wire [EZ_DATA_W-1:0] rb_data;
+  input wire [2:0] rb_kind;
+  input wire rb_mb_last;
+  input wire rb_slice_last;
+  output wire nbr_req_valid;
+  input wire nbr_req_ready;
+  output wire [EZ_MB_ADDR_W-1:0] nbr_req_mb_addr;
+  input wire nbr_rsp_valid;
+  output wire nbr_rsp_ready;
+  input wire nbr_rsp_left_avail;
+  input wire nbr_rsp_top_avail;
+  input wire [EZ_NBR_W-1:0] nbr_rsp_left;
+  input wire [EZ_NBR_W-1:0] nbr_rsp_top;
+  output wire nbr_upd_valid;
+  input wire nbr_upd_ready;
+  output wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
+  output wire [EZ_NBR_W-1:0] nbr_upd_right;
+  output wire [EZ_NBR_W-1:0] nbr_upd_bottom;
+  output wire tok_valid;
+  input wire tok_ready;
+  output wire [EZ_TOK_W-1:0] tok;
+  output wire done_valid;
+  output wire [31:0] done_bits;
+  output wire [31:0] done_cycles;
+
+  // JOB FIELDS
+  wire [1:0] slice_type = ej_job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2];
+  wire chroma = (ej_job[EZ_J_DESC+EZ_D_CHROMA+:2] == 2'd1);
+  wire t8x8_mode = ej_job[EZ_J_DESC+EZ_D_T8X8];
+  wire direct_8x8 = ej_job[EZ_J_DESC+EZ_D_DIRECT8X8];
+  wire [4:0] nref0 = ej_job[EZ_J_DESC+EZ_D_NREF0+:5];
+  wire [4:0] nref1 = ej_job[EZ_J_DESC+EZ_D_NREF1+:5];
+  wire [2:0] header_phase = ej_job[EZ_J_DESC+EZ_D_HDR_BITS+:3];
+
+  // MB LAYER TO WALKER
+  wire first_beat;
+  wire it_valid;
+  wire it_ready;
+  wire [2:0] it_kind;
+  wire [CODE_W-1:0] it_value;
+  wire [LEN_W-1:0] it_length;
+  wire it_slot;
+  wire [1:0] it_sub;
+  wire [2:0] it_class;
+  wire [4:0] it_total;
+  wire [1:0] it_ones;
+  wire [3:0] it_zeros;
+  wire [1:0] it_max;
+  wire it_release;
+  wire lv_wr_en;
+  wire [6:0] lv_wr_addr;
+  wire [15:0] lv_wr_data;
+  wire map_wr_en;
+  wire map_wr_slot;
+  wire [63:0] map_wr_data;
+  wire [1:0] slot_free;
+
+  ez_cavlc_enc_mb u_mb (
+      .clk               (clk),
+      .aresetn           (aresetn),
+      .job_start         (ej_start),
+      .job_slice_type    (slice_type),
+      .job_chroma        (chroma),
+      .job_t8x8_mode     (t8x8_mode),
+      .job_direct_8x8    (direct_8x8),
+      .job_nref0         (nref0),
+      .job_nref1         (nref1),
+      .rb_valid          (rb_valid),
+      .rb_ready          (rb_ready),
+      .rb_data           (rb_data),
+      .rb_kind           (rb_kind),
+      .rb_mb_last        (rb_mb_last),
+      .rb_slice_last     (rb_slice_last),
+      .first_beat        (first_beat),
+      .nbr_req_valid     (nbr_req_valid),
+      .nbr_req_ready     (nbr_req_ready),
+      .nbr_req_mb_addr   (nbr_req_mb_addr),
+      .nbr_rsp_valid     (nbr_rsp_valid),
+      .nbr_rsp_ready     (nbr_rsp_ready),
+      .nbr_rsp_left_avail(nbr_rsp_left_avail),
+      .nbr_rsp_top_avail (nbr_rsp_top_avail),
+      .nbr_rsp_left      (nbr_rsp_left),
+      .nbr_rsp_top       (nbr_rsp_top),
+      .nbr_upd_valid     (nbr_upd_valid),
+      .nbr_upd_ready     (nbr_upd_ready),
+      .nbr_upd_mb_addr   (nbr_upd_mb_addr),
+      .nbr_upd_right     (nbr_upd_right),
+      .nbr_upd_bottom    (nbr_upd_bottom),
+      .it_valid          (it_valid),
+      .it_ready          (it_ready),
+      .it_kind           (it_kind),
+      .it_value          (it_value),
+      .it_length         (it_length),
+      .it_slot           (it_slot),
+      .it_sub            (it_sub),
+      .it_class          (it_class),
+      .it_total          (it_total),
+      .it_ones           (it_ones),
+      .it_zeros          (it_zeros),
+      .it_max            (it_max),
+      .it_release        (it_release),
+      .lv_wr_en          (lv_wr_en),
+      .lv_wr_addr        (lv_wr_addr),
+      .lv_wr_data        (lv_wr_data),
+      .map_wr_en         (map_wr_en),
+      .map_wr_slot       (map_wr_slot),
+      .map_wr_data       (map_wr_data),
+      .slot_free         (slot_free)
+  );
+
+  // WALKER TO ACCUMULATOR
+  wire cd_valid;
+  wire cd_ready;
+  wire [1:0] cd_kind;
+  wire [CODE_W-1:0] cd_value;
+  wire [LEN_W-1:0] cd_length;
+
+  ez_cavlc_enc_walk u_walk (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .job_start  (ej_start),
+      .it_valid   (it_valid),
+      .it_ready   (it_ready),
+      .it_kind    (it_kind),
+      .it_value   (it_value),
+      .it_length  (it_length),
+      .it_slot    (it_slot),
+      .it_sub     (it_sub),
+      .it_class   (it_class),
+      .it_total   (it_total),
+      .it_ones    (it_ones),
+      .it_zeros   (it_zeros),
+      .it_max     (it_max),
+      .it_release (it_release),
+      .lv_wr_en   (lv_wr_en),
+      .lv_wr_addr (lv_wr_addr),
+      .lv_wr_data (lv_wr_data),
+      .map_wr_en  (map_wr_en),
+      .map_wr_slot(map_wr_slot),
+      .map_wr_data(map_wr_data),
+      .slot_free  (slot_free),
+      .cd_valid   (cd_valid),
+      .cd_ready   (cd_ready),
+      .cd_kind    (cd_kind),
+      .cd_value   (cd_value),
+      .cd_length  (cd_length)
+  );
+
+  ez_cavlc_enc_pack u_pack (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .job_start   (ej_start),
+      .header_phase(header_phase),
+      .first_beat  (first_beat),
+      .cd_valid    (cd_valid),
+      .cd_ready    (cd_ready),
+      .cd_kind     (cd_kind),
+      .cd_value    (cd_value),
+      .cd_length   (cd_length),
+      .tok_valid   (tok_valid),
+      .tok_ready   (tok_ready),
+      .tok         (tok),
+      .done_valid  (done_valid),
+      .done_bits   (done_bits),
+      .done_cycles (done_cycles)
+  );
+
+endmodule

@@ -1,0 +1,841 @@
+// CAVLC macroblock layer, record beats in and syntax items out.
+module ez_cavlc_enc_mb (
+    clk,
+    aresetn,
+    job_start,
+    job_slice_type,
+    job_chroma,
+    job_t8x8_mode,
+    job_direct_8x8,
+    job_nref0,
+    job_nref1,
+    rb_valid,
+    rb_ready,
+    rb_data,
+    rb_kind,
+    rb_mb_last,
+    rb_slice_last,
+    first_beat,
+    nbr_req_valid,
+    nbr_req_ready,
+    nbr_req_mb_addr,
+    nbr_rsp_valid,
+    nbr_rsp_ready,
+    nbr_rsp_left_avail,
+    nbr_rsp_top_avail,
+    nbr_rsp_left,
+    nbr_rsp_top,
+    nbr_upd_valid,
+    nbr_upd_ready,
+    nbr_upd_mb_addr,
+    nbr_upd_right,
+    nbr_upd_bottom,
+    it_valid,
+    it_ready,
+    it_kind,
+    it_value,
+    it_length,
+    it_slot,
+    it_sub,
+    it_class,
+    it_total,
+    it_ones,
+    it_zeros,
+    it_max,
+    it_release,
+    lv_wr_en,
+    lv_wr_addr,
+    lv_wr_data,
+    map_wr_en,
+    map_wr_slot,
+    map_wr_data,
+    slot_free
+);
+
+  // The shared include defines more names than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  `include "ez_enc_bin_defs.vh"
+  `include "ez_enc_bin_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ITEM KINDS
+  localparam [2:0] IT_BITS = 3'd0;
+  localparam [2:0] IT_UE = 3'd1;
+  localparam [2:0] IT_SE = 3'd2;
+  localparam [2:0] IT_ALIGN = 3'd3;
+  localparam [2:0] IT_BLOCK = 3'd4;
+  localparam [2:0] IT_END = 3'd5;
+
+  localparam [1:0] MAX_16 = 2'd0;
+  localparam [1:0] MAX_15 = 2'd1;
+  localparam [1:0] MAX_4 = 2'd2;
+
+  localparam integer CODE_W = 64;
+  localparam integer LEN_W = 7;
+  localparam integer TC_W = EZ_N_TC_W;
+  localparam integer POSITIONS = 27;  // DC, 16 luma, 2 chroma DC, 8 chroma AC
+  localparam [4:0] POS_NONE = 5'd31;
+
+  // SYNTAX STEPS
+  localparam [4:0] F_HDR = 5'd0;
+  localparam [4:0] F_RUN = 5'd2;
+  localparam [4:0] F_TYPE = 5'd3;
+  localparam [4:0] F_ALIGN = 5'd4;
+  localparam [4:0] F_PCM = 5'd5;
+  localparam [4:0] F_T8_INTRA = 5'd6;
+  localparam [4:0] F_IPRED = 5'd7;
+  localparam [4:0] F_CPRED = 5'd8;
+  localparam [4:0] F_SUB = 5'd9;
+  localparam [4:0] F_REF = 5'd10;
+  localparam [4:0] F_MVD = 5'd11;
+  localparam [4:0] F_CBP = 5'd12;
+  localparam [4:0] F_T8_INTER = 5'd13;
+  localparam [4:0] F_QP = 5'd14;
+  localparam [4:0] F_RES = 5'd15;
+  localparam [4:0] F_LEVEL = 5'd16;
+  localparam [4:0] F_ITEM = 5'd17;
+  localparam [4:0] F_MB_END = 5'd18;
+  localparam [4:0] F_SLICE_RUN = 5'd19;
+  localparam [4:0] F_END = 5'd20;
+  localparam [4:0] F_IDLE = 5'd21;
+
+  input wire clk;
+  input wire aresetn;
+  input wire job_start;
+  input wire [1:0] job_slice_type;
+  input wire job_chroma;
+  input wire job_t8x8_mode;
+  input wire job_direct_8x8;
+  input wire [4:0] job_nref0;
+  input wire [4:0] job_nref1;
+  input wire rb_valid;
+  output reg rb_ready;
+  input wire [EZ_DATA_W-1:0] rb_data;
+  input wire [2:0] rb_kind;
+  input wire rb_mb_last;
+  input wire rb_slice_last;
+  output wire first_beat;
+  output wire nbr_req_valid;
+  input wire nbr_req_ready;
+  output wire [EZ_MB_ADDR_W-1:0] nbr_req_mb_addr;
+  input wire nbr_rsp_valid;
+  output wire nbr_rsp_ready;
+  input wire nbr_rsp_left_avail;
+  input wire nbr_rsp_top_avail;
+  // Only the TotalCoeff fields of the neighbor edges are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [EZ_NBR_W-1:0] nbr_rsp_left;
+  input wire [EZ_NBR_W-1:0] nbr_rsp_top;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire nbr_upd_valid;
+  input wire nbr_upd_ready;
+  output wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
+  output wire [EZ_NBR_W-1:0] nbr_upd_right;
+  output wire [EZ_NBR_W-1:0] nbr_upd_bottom;
+  output reg it_valid;
+  input wire it_ready;
+  output reg [2:0] it_kind;
+  output reg [CODE_W-1:0] it_value;
+  output reg [LEN_W-1:0] it_length;
+  output reg it_slot;
+  output reg [1:0] it_sub;
+  output reg [2:0] it_class;
+  output reg [4:0] it_total;
+  output reg [1:0] it_ones;
+  output reg [3:0] it_zeros;
+  output reg [1:0] it_max;
+  output reg it_release;
+  output wire lv_wr_en;
+  output wire [6:0] lv_wr_addr;
+  output wire [15:0] lv_wr_data;
+  output wire map_wr_en;
+  output wire map_wr_slot;
+  output wire [63:0] map_wr_data;
+  input wire [1:0] slot_free;
+
+  wire slice_p = (job_slice_type == EZ_SLICE_P);
+  wire slice_b = (job_slice_type == EZ_SLICE_B);
+  wire slice_i = (job_slice_type == EZ_SLICE_I);
+
+  reg [4:0] step_reg;
+  reg [EZ_MB_ADDR_W-1:0] run_reg;  // mb_skip_run so far
+  reg slice_end_reg;  // the job's last beat has been taken
+  reg beats_done_reg;  // the MB's last beat has been taken
+  reg started_reg;
+
+  // ITEM OUTPUT
+  wire emit_free = !it_valid || it_ready;
+
+  // MB HEADER FIELDS
+  reg [EZ_MB_ADDR_W-1:0] mb_addr_reg;
+  reg [5:0] mb_type_reg;
+  reg skip_reg;
+  reg t8x8_reg;
+  reg [5:0] cbp_reg;
+  reg [6:0] qp_delta_reg;
+  reg [1:0] chroma_pred_reg;
+  reg [6:0] pcm_align_reg;
+  reg [15:0] sub_types_reg;
+
+  wire [5:0] h_type = rb_data[EZ_R_MB_TYPE+:6];
+
+  wire [5:0] intra_base = slice_p ? 6'd5 : slice_b ? 6'd23 : 6'd0;
+  wire m_intra = (mb_type_reg >= intra_base);
+  wire [5:0] m_itype = mb_type_reg - intra_base;
+  wire m_nxn = m_intra && (m_itype == 6'd0);
+  wire m_pcm = m_intra && (m_itype == 6'd25);
+  wire m_i16 = m_intra && !m_nxn && !m_pcm;
+  wire m_direct16 = !m_intra && slice_b && (mb_type_reg == 6'd0);
+  wire m_8x8 = !m_intra && (slice_p ? (mb_type_reg == 6'd3 || mb_type_reg == 6'd4) :
+      (mb_type_reg == 6'd22));
+  wire m_ref0 = slice_p && (mb_type_reg == 6'd4);
+  wire [5:0] i16_index = m_itype - 6'd1;
+  wire i16_luma = (i16_index >= 6'd12);
+  wire [1:0] i16_chroma = i16_luma ? i16_index[3:2] - 2'd3 : i16_index[3:2];
+  wire [3:0] cbp_luma = m_i16 ? {4{i16_luma}} : cbp_reg[3:0];
+  wire [1:0] cbp_chroma = !job_chroma ? 2'd0 : m_i16 ? i16_chroma : cbp_reg[5:4];
+
+  // PARTITIONS
+  // Prediction lists of a partition as {L1, L0}.
+  reg [7:0] part_pred;  // 4 x 2 bits
+  reg [11:0] part_count;  // 4 x 3 bits, sub-partitions of each partition
+  reg [3:0] sub_small;  // sub-partitions smaller than 8x8
+  reg [1:0] pair_pred;
+  reg [3:0] sub_type;
+  integer part;
+
+  always @(*) begin
+    part_pred  = 8'd0;
+    part_count = 12'd0;
+    sub_small  = 4'd0;
+    pair_pred  = 2'd0;
+    sub_type   = 4'd0;
+    if (m_8x8) begin
+      for (part = 0; part < 4; part = part + 1) begin
+        sub_type = sub_types_reg[4*part+:4];
+        if (slice_p) begin
+          part_pred[2*part+:2]  = 2'b01;
+          part_count[3*part+:3] = (sub_type == 4'd0) ? 3'd1 : (sub_type == 4'd3) ? 3'd4 : 3'd2;
+          sub_small[part]       = (sub_type != 4'd0);
+        end else begin
+          if (sub_type == 4'd0) part_pred[2*part+:2] = 2'b00;
+          else if (sub_type == 4'd1 || sub_type == 4'd4 || sub_type == 4'd5 || sub_type == 4'd10)
+            part_pred[2*part+:2] = 2'b01;
+          else if (sub_type == 4'd2 || sub_type == 4'd6 || sub_type == 4'd7 || sub_type == 4'd11)
+            part_pred[2*part+:2] = 2'b10;
+          else part_pred[2*part+:2] = 2'b11;
+          part_count[3*part+:3] = (sub_type <= 4'd3) ? 3'd1 : (sub_type <= 4'd9) ? 3'd2 : 3'd4;
+          sub_small[part] = (sub_type == 4'd0) ? !job_direct_8x8 : (sub_type > 4'd3);
+        end
+      end
+    end else if (slice_p) begin
+      part_pred  = (mb_type_reg == 6'd0) ? 8'b0000_0001 : 8'b0000_0101;
+      part_count = (mb_type_reg == 6'd0) ? 12'o0001 : 12'o0011;
+    end else if (!m_direct16) begin
+      if (mb_type_reg <= 6'd3) begin
+        part_pred  = {6'd0, mb_type_reg[1:0]};
+        part_count = 12'o0001;
+      end else begin
+        // B_X_Y_16x8 and B_X_Y_8x16 come in pairs of the same lists
+        case (mb_type_reg[4:1] - 4'd2)
+          4'd0: pair_pred = 2'b01;
+          4'd1: pair_pred = 2'b10;
+          4'd2: pair_pred = 2'b01;
+          4'd3: pair_pred = 2'b10;
+          4'd4: pair_pred = 2'b01;
+          4'd5: pair_pred = 2'b10;
+          default: pair_pred = 2'b11;
+        endcase
+        part_pred[1:0] = pair_pred;
+        case (mb_type_reg[4:1] - 4'd2)
+          4'd0: pair_pred = 2'b01;
+          4'd1: pair_pred = 2'b10;
+          4'd2: pair_pred = 2'b10;
+          4'd3: pair_pred = 2'b01;
+          4'd4: pair_pred = 2'b11;
+          4'd5: pair_pred = 2'b11;
+          4'd6: pair_pred = 2'b01;
+          4'd7: pair_pred = 2'b10;
+          default: pair_pred = 2'b11;
+        endcase
+        part_pred[3:2] = pair_pred;
+        part_count = 12'o0011;
+      end
+    end
+  end
+
+  reg [3:0] ref0_mask;
+  reg [3:0] ref1_mask;
+  reg [6:0] mvd_items;  // mvd components, two per pair
+  always @(*) begin
+    mvd_items = 7'd0;
+    for (part = 0; part < 4; part = part + 1) begin
+      ref0_mask[part] = part_pred[2*part] && (job_nref0 != 5'd0) && !m_ref0;
+      ref1_mask[part] = part_pred[2*part+1] && (job_nref1 != 5'd0);
+      if (part_pred[2*part+:2] == 2'b11)
+        mvd_items = mvd_items + {2'd0, part_count[3*part+:3], 2'd0};
+      else if (part_pred[2*part+:2] != 2'b00)
+        mvd_items = mvd_items + {3'd0, part_count[3*part+:3], 1'b0};
+    end
+  end
+
+  wire no_small = !m_8x8 || (sub_small == 4'd0);
+  wire inter_t8x8 = !m_intra && (cbp_luma != 4'd0) && job_t8x8_mode &&
+      (!m_direct16 || job_direct_8x8) && no_small;
+
+  // STEP COUNTERS
+  reg [6:0] count_reg;  // element within the step
+  reg [3:0] ref_left0_reg;
+  reg [3:0] ref_left1_reg;
+
+  // CBP CODE
+  wire [5:0] cbp_code;
+  ez_cavlc_enc_cbp u_cbp (
+      .chroma  (job_chroma),
+      .intra   (m_intra),
+      .cbp     (job_chroma ? cbp_reg : {2'd0, cbp_reg[3:0]}),
+      .code_num(cbp_code)
+  );
+
+  // NEIGHBORS
+  reg req_pend_reg;
+  reg rsp_have_reg;
+  reg upd_pend_reg;
+  reg left_avail_reg;
+  reg top_avail_reg;
+  reg [8*TC_W-1:0] left_tc_reg;  // luma rows 0-3, Cb rows 0-1, Cr rows 0-1
+  reg [8*TC_W-1:0] top_tc_reg;
+  reg [16*TC_W-1:0] luma_tc_reg;
+  reg [8*TC_W-1:0] chroma_tc_reg;  // Cb 0-3, Cr 0-3
+
+  assign nbr_req_valid   = req_pend_reg;
+  assign nbr_req_mb_addr = mb_addr_reg;
+  assign nbr_rsp_ready   = !req_pend_reg && !rsp_have_reg;
+  assign nbr_upd_valid   = upd_pend_reg;
+  assign nbr_upd_mb_addr = mb_addr_reg;
+
+  // edges of this MB, 16 for I_PCM and 0 for skip
+  reg [8*TC_W-1:0] right_tc;
+  reg [8*TC_W-1:0] bottom_tc;
+  integer edge_index;
+  always @(*) begin
+    for (edge_index = 0; edge_index < 4; edge_index = edge_index + 1) begin
+      right_tc[TC_W*edge_index+:TC_W]  = luma_tc_reg[TC_W*blk_at(2'd3, edge_index[1:0])+:TC_W];
+      bottom_tc[TC_W*edge_index+:TC_W] = luma_tc_reg[TC_W*blk_at(edge_index[1:0], 2'd3)+:TC_W];
+    end
+    for (edge_index = 0; edge_index < 2; edge_index = edge_index + 1) begin
+      right_tc[TC_W*(4+edge_index)+:TC_W]  = chroma_tc_reg[TC_W*(2*edge_index+1)+:TC_W];
+      right_tc[TC_W*(6+edge_index)+:TC_W]  = chroma_tc_reg[TC_W*(4+2*edge_index+1)+:TC_W];
+      bottom_tc[TC_W*(4+edge_index)+:TC_W] = chroma_tc_reg[TC_W*(2+edge_index)+:TC_W];
+      bottom_tc[TC_W*(6+edge_index)+:TC_W] = chroma_tc_reg[TC_W*(6+edge_index)+:TC_W];
+    end
+    if (m_pcm && !skip_reg) begin
+      right_tc  = {8{5'd16}};
+      bottom_tc = {8{5'd16}};
+    end
+  end
+
+  reg [EZ_NBR_W-1:0] edge_flags;
+  always @(*) begin
+    edge_flags = {EZ_NBR_W{1'b0}};
+    edge_flags[EZ_N_SKIP] = skip_reg;
+    edge_flags[EZ_N_INTRA] = m_intra && !skip_reg;
+    edge_flags[EZ_N_PCM] = m_pcm && !skip_reg;
+  end
+
+  assign nbr_upd_right = edge_flags | ({{(EZ_NBR_W - 8 * TC_W) {1'b0}}, right_tc} << EZ_N_TOTAL_COEFF);
+  assign nbr_upd_bottom = edge_flags | ({{(EZ_NBR_W - 8 * TC_W) {1'b0}}, bottom_tc} << EZ_N_TOTAL_COEFF);
+
+  // BLOCK POSITIONS
+  // Position 0 is Intra16x16DC, 1 + luma4x4BlkIdx the luma blocks, 17 + iCbCr
+  // chroma DC and 19 + 4 iCbCr + blkIdx chroma AC.
+  reg [POSITIONS-1:0] expected;
+  always @(*) begin
+    expected = {POSITIONS{1'b0}};
+    expected[0] = m_i16;
+    for (edge_index = 0; edge_index < 16; edge_index = edge_index + 1) begin
+      expected[1+edge_index] = cbp_luma[edge_index/4];
+    end
+    expected[17] = (cbp_chroma != 2'd0);
+    expected[18] = (cbp_chroma != 2'd0);
+    expected[26:19] = {8{cbp_chroma == 2'd2}};
+  end
+
+  reg [POSITIONS-1:0] done_reg;
+  wire [POSITIONS-1:0] pending = expected & ~done_reg;
+  reg [4:0] pending_first;
+  integer pos_index;
+  always @(*) begin
+    pending_first = POS_NONE;
+    for (pos_index = POSITIONS - 1; pos_index >= 0; pos_index = pos_index - 1) begin
+      if (pending[pos_index]) pending_first = pos_index[4:0];
+    end
+  end
+
+  wire [63:0] b_sig = rb_data[EZ_R_SIGMAP+:64];
+  wire [ 3:0] b_cat = rb_data[EZ_R_CAT+:4];
+  wire [ 3:0] b_idx = rb_data[EZ_R_BLK_IDX+:4];
+  reg  [ 4:0] beat_pos;
+  reg  [63:0] beat_map;
+  always @(*) begin
+    case (b_cat)
+      EZ_CAT_LUMA_DC: beat_pos = 5'd0;
+      EZ_CAT_LUMA_AC, EZ_CAT_LUMA_4X4: beat_pos = 5'd1 + {1'b0, b_idx};
+      EZ_CAT_CHROMA_DC: beat_pos = 5'd17 + {1'b0, b_idx};
+      EZ_CAT_CHROMA_AC: beat_pos = 5'd19 + {1'b0, b_idx};
+      default: beat_pos = 5'd1 + {1'b0, b_idx[1:0], 2'b00};
+    endcase
+    for (pos_index = 0; pos_index < 64; pos_index = pos_index + 1) begin
+      if (b_cat == EZ_CAT_LUMA_8X8) beat_map[pos_index] = b_sig[pos_index];
+      else beat_map[pos_index] = (pos_index % 4 == 0) ? b_sig[pos_index/4] : 1'b0;
+    end
+  end
+
+  wire beat_fail = rb_valid && (rb_kind == EZ_RB_FAIL);
+  wire block_here = rb_valid && (rb_kind == EZ_RB_BLOCK);
+  wire block_next = block_here && (pending_first == beat_pos || pending_first == POS_NONE ||
+      pending_first > beat_pos);
+  wire [4:0] gap_limit = block_here ? beat_pos : beats_done_reg ? POS_NONE : 5'd0;
+  wire gap_block = (pending_first != POS_NONE) && (pending_first < gap_limit);
+
+  // BLOCK COLLECTION
+  reg slot_reg;
+  reg [1:0] slot_busy_reg;
+  reg [63:0] left_map_reg;  // positions not yet filled
+  reg [2:0] lane_reg;
+  reg [4:0] blk_pos_reg;  // position of the block being collected
+  reg blk_8x8_reg;
+  reg [1:0] blk_max_reg;
+  reg [4*5-1:0] tc_reg;  // per 4x4 block of the beat
+  reg [4*2-1:0] ones_reg;
+  reg [4*4-1:0] last_reg;  // highest coefficient index seen
+  reg [1:0] item_sub_reg;
+
+  reg [5:0] fill_pos;
+  always @(*) begin
+    fill_pos = 6'd0;
+    for (pos_index = 63; pos_index >= 0; pos_index = pos_index - 1) begin
+      if (left_map_reg[pos_index]) fill_pos = pos_index[5:0];
+    end
+  end
+
+  wire [63:0] left_map_next = left_map_reg & ~(64'd1 << fill_pos);
+  wire [15:0] fill_level = rb_data[16*lane_reg+:16];
+  wire fill_one = (fill_level == 16'd1) || (fill_level == 16'hffff);
+  wire level_here = rb_valid && (rb_kind == EZ_RB_LEVEL);
+  wire fill = (step_reg == F_LEVEL) && level_here;
+
+  assign lv_wr_en = fill;
+  assign lv_wr_addr = {slot_reg, fill_pos};
+  assign lv_wr_data = fill_level;
+  assign map_wr_en = (step_reg == F_RES) && block_next && !gap_block && rsp_have_reg &&
+      !slot_busy_reg[slot_reg];
+  assign map_wr_slot = slot_reg;
+  assign map_wr_data = beat_map;
+
+  // NC OF THE BLOCK TO CODE
+  // The block is the item's luma 4x4 block, or chroma AC block blkIdx of
+  // iCbCr, taken from the position.
+  reg [4:0] nc_pos;
+  reg [3:0] nc_luma;
+  reg nc_is_chroma;
+  reg nc_chroma_cr;
+  reg [1:0] nc_chroma_blk;
+  reg [1:0] nc_x;
+  reg [1:0] nc_y;
+  reg [TC_W-1:0] nc_left;
+  reg [TC_W-1:0] nc_top;
+  reg nc_left_avail;
+  reg nc_top_avail;
+  // nC is the rounded mean, bit 0 of the sum is dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [5:0] nc_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4:0] nc_value;
+  reg [2:0] nc_class;
+
+  always @(*) begin
+    nc_luma = (nc_pos == 5'd0) ? 4'd0 : nc_pos[3:0] - 4'd1;
+    nc_is_chroma = (nc_pos >= 5'd19);
+    nc_chroma_cr = (nc_pos >= 5'd23);
+    nc_chroma_blk = nc_pos[1:0] - 2'd3;
+    if (nc_is_chroma) begin
+      nc_x = {1'b0, nc_chroma_blk[0]};
+      nc_y = {1'b0, nc_chroma_blk[1]};
+    end else begin
+      nc_x = {nc_luma[2], nc_luma[0]};
+      nc_y = {nc_luma[3], nc_luma[1]};
+    end
+    if (nc_is_chroma) begin
+      nc_left_avail = nc_x[0] || left_avail_reg;
+      nc_top_avail = nc_y[0] || top_avail_reg;
+      nc_left = nc_x[0] ? chroma_tc_reg[TC_W*{nc_chroma_cr, nc_chroma_blk - 2'd1}+:TC_W] :
+          left_tc_reg[TC_W*{1'b1, nc_chroma_cr, nc_y[0]}+:TC_W];
+      nc_top = nc_y[0] ? chroma_tc_reg[TC_W*{nc_chroma_cr, nc_chroma_blk - 2'd2}+:TC_W] :
+          top_tc_reg[TC_W*{1'b1, nc_chroma_cr, nc_x[0]}+:TC_W];
+    end else begin
+      nc_left_avail = (nc_x != 2'd0) || left_avail_reg;
+      nc_top_avail = (nc_y != 2'd0) || top_avail_reg;
+      nc_left = (nc_x != 2'd0) ? luma_tc_reg[TC_W*blk_at(nc_x-2'd1, nc_y)+:TC_W] :
+          left_tc_reg[TC_W*{1'b0, nc_y}+:TC_W];
+      nc_top = (nc_y != 2'd0) ? luma_tc_reg[TC_W*blk_at(nc_x, nc_y-2'd1)+:TC_W] :
+          top_tc_reg[TC_W*{1'b0, nc_x}+:TC_W];
+    end
+    nc_sum = {1'b0, nc_left} + {1'b0, nc_top} + 6'd1;
+    if (nc_left_avail && nc_top_avail) nc_value = nc_sum[5:1];
+    else if (nc_left_avail) nc_value = nc_left;
+    else if (nc_top_avail) nc_value = nc_top;
+    else nc_value = 5'd0;
+    if (nc_pos == 5'd17 || nc_pos == 5'd18) nc_class = 3'd4;
+    else if (nc_value < 5'd2) nc_class = 3'd0;
+    else if (nc_value < 5'd4) nc_class = 3'd1;
+    else if (nc_value < 5'd8) nc_class = 3'd2;
+    else nc_class = 3'd3;
+  end
+
+  always @(*) begin
+    if (step_reg == F_ITEM) nc_pos = blk_pos_reg + {3'd0, item_sub_reg};
+    else nc_pos = pending_first;
+  end
+
+  wire [1:0] pos_max = (pending_first == 5'd17 || pending_first == 5'd18) ? MAX_4 :
+      (pending_first >= 5'd19 || (pending_first != 5'd0 && m_i16)) ? MAX_15 : MAX_16;
+
+  // collected block of the item
+  wire [4:0] item_tc = tc_reg[5*item_sub_reg+:5];
+  wire [3:0] item_zeros = last_reg[4*item_sub_reg+:4] + 4'd1 - item_tc[3:0];
+  wire item_last = !blk_8x8_reg || (item_sub_reg == 2'd3);
+  wire [3:0] item_luma = blk_pos_reg[3:0] - 4'd1 + {2'd0, item_sub_reg};
+  wire [2:0] item_chroma = blk_pos_reg[2:0] - 3'd3;
+
+  // ELEMENT OF THE STEP
+  wire [3:0] ipred_entry = rb_data[4*count_reg[3:0]+:4];
+  wire ipred_last = (count_reg[3:0] == (t8x8_reg ? 4'd3 : 4'd15));
+  wire [3:0] sub_entry = rb_data[EZ_R_SUB_TYPE+4*count_reg[1:0]+:4];
+  wire [1:0] ref0_part = ref_left0_reg[0] ? 2'd0 : ref_left0_reg[1] ? 2'd1 :
+      ref_left0_reg[2] ? 2'd2 : 2'd3;
+  wire [1:0] ref1_part = ref_left1_reg[0] ? 2'd0 : ref_left1_reg[1] ? 2'd1 :
+      ref_left1_reg[2] ? 2'd2 : 2'd3;
+  wire ref_list1 = (ref_left0_reg == 4'd0);
+  wire [1:0] ref_part = ref_list1 ? ref1_part : ref0_part;
+  wire [4:0] ref_value = ref_list1 ? rb_data[EZ_R_REF_L1+EZ_R_REF_W*ref_part+:EZ_R_REF_W] :
+      rb_data[EZ_R_REF_L0+EZ_R_REF_W*ref_part+:EZ_R_REF_W];
+  wire ref_one_bit = ((ref_list1 ? job_nref1 : job_nref0) == 5'd1);
+  wire [3:0] ref_left0_next = ref_left0_reg & ~(4'd1 << ref0_part);
+  wire [3:0] ref_left1_next = ref_list1 ? ref_left1_reg & ~(4'd1 << ref1_part) : ref_left1_reg;
+  wire ref_last = (ref_left0_next == 4'd0) && (ref_left1_next == 4'd0);
+  wire [15:0] mvd_value = rb_data[16*count_reg[2:0]+:16];
+  wire mvd_beat_last = (count_reg[2:0] == 3'd7) || (count_reg + 7'd1 == mvd_items);
+  wire pcm_half = count_reg[0];
+  reg [63:0] pcm_value;
+  integer byte_index;
+  always @(*) begin
+    for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
+      pcm_value[63-8*byte_index-:8] = pcm_half ? rb_data[64+8*byte_index+:8] :
+          rb_data[8*byte_index+:8];
+    end
+  end
+
+  task automatic emit;
+    input [2:0] kind;
+    input [CODE_W-1:0] value;
+    input [LEN_W-1:0] length;
+    begin
+      it_valid   <= 1'b1;
+      it_kind    <= kind;
+      it_value   <= value;
+      it_length  <= length;
+      it_release <= 1'b0;
+    end
+  endtask
+
+  // Steps after the prediction beats
+  wire [4:0] after_pred = m_i16 ? F_QP : F_CBP;
+
+  // SEQUENCER
+  always @(*) begin
+    rb_ready = 1'b0;
+    case (step_reg)
+      F_HDR: rb_ready = rb_valid && (beat_fail || (!req_pend_reg && !rsp_have_reg && emit_free));
+      F_IPRED: rb_ready = beat_fail || (emit_free && ipred_last);
+      F_SUB: rb_ready = beat_fail;
+      F_REF: rb_ready = beat_fail || (emit_free && (count_reg != 7'd0) && ref_last);
+      F_MVD: rb_ready = beat_fail || (emit_free && mvd_beat_last);
+      F_PCM: rb_ready = beat_fail || (emit_free && pcm_half);
+      F_RES: rb_ready = beat_fail || map_wr_en;
+      F_LEVEL: rb_ready = beat_fail || (level_here && (lane_reg == 3'd7 || left_map_next == 64'd0));
+      default: rb_ready = 1'b0;
+    endcase
+  end
+
+  assign first_beat = rb_valid && rb_ready && !started_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      step_reg <= F_HDR;
+      run_reg <= {EZ_MB_ADDR_W{1'b0}};
+      slice_end_reg <= 1'b0;
+      beats_done_reg <= 1'b0;
+      started_reg <= 1'b0;
+      it_valid <= 1'b0;
+      req_pend_reg <= 1'b0;
+      rsp_have_reg <= 1'b0;
+      upd_pend_reg <= 1'b0;
+      slot_reg <= 1'b0;
+      slot_busy_reg <= 2'b00;
+      count_reg <= 7'd0;
+      done_reg <= {POSITIONS{1'b0}};
+    end else begin
+      if (it_ready) it_valid <= 1'b0;
+      if (first_beat) started_reg <= 1'b1;
+      if (rb_valid && rb_ready && rb_slice_last) slice_end_reg <= 1'b1;
+      if (rb_valid && rb_ready && rb_mb_last) beats_done_reg <= 1'b1;
+      slot_busy_reg <= slot_busy_reg & ~slot_free;
+
+      // neighbor handshakes
+      if (nbr_req_valid && nbr_req_ready) req_pend_reg <= 1'b0;
+      if (nbr_rsp_valid && nbr_rsp_ready) begin
+        rsp_have_reg <= 1'b1;
+        left_avail_reg <= nbr_rsp_left_avail;
+        top_avail_reg <= nbr_rsp_top_avail;
+        left_tc_reg <= nbr_rsp_left[EZ_N_TOTAL_COEFF+:8*TC_W];
+        top_tc_reg <= nbr_rsp_top[EZ_N_TOTAL_COEFF+:8*TC_W];
+      end
+      if (nbr_upd_valid && nbr_upd_ready) begin
+        upd_pend_reg <= 1'b0;
+        rsp_have_reg <= 1'b0;
+      end
+
+      if (beat_fail && rb_ready) begin
+        step_reg <= F_END;
+        slice_end_reg <= 1'b0;
+      end else begin
+        case (step_reg)
+          F_HDR: begin
+            if (rb_ready) begin
+              mb_addr_reg <= rb_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W];
+              mb_type_reg <= h_type;
+              skip_reg <= rb_data[EZ_R_SKIP];
+              t8x8_reg <= rb_data[EZ_R_T8X8];
+              cbp_reg <= rb_data[EZ_R_CBP+:6];
+              qp_delta_reg <= rb_data[EZ_R_QP_DELTA+:7];
+              chroma_pred_reg <= rb_data[EZ_R_CHROMA_PRED+:2];
+              pcm_align_reg <= rb_data[EZ_R_PCM_ALIGN+:7];
+              sub_types_reg <= 16'd0;
+              req_pend_reg <= 1'b1;
+              luma_tc_reg <= {16 * TC_W{1'b0}};
+              chroma_tc_reg <= {8 * TC_W{1'b0}};
+              done_reg <= {POSITIONS{1'b0}};
+              beats_done_reg <= rb_mb_last;
+              count_reg <= 7'd0;
+              if (rb_data[EZ_R_SKIP]) begin
+                run_reg  <= run_reg + 1'b1;
+                step_reg <= F_MB_END;
+              end else begin
+                step_reg <= slice_i ? F_TYPE : F_RUN;
+              end
+            end
+          end
+          F_RUN: begin
+            if (emit_free) begin
+              emit(IT_UE, {46'd0, run_reg}, 7'd0);
+              run_reg  <= {EZ_MB_ADDR_W{1'b0}};
+              step_reg <= F_TYPE;
+            end
+          end
+          F_TYPE: begin
+            if (emit_free) begin
+              emit(IT_UE, {58'd0, mb_type_reg}, 7'd0);
+              if (m_pcm) step_reg <= F_ALIGN;
+              else if (m_nxn) step_reg <= job_t8x8_mode ? F_T8_INTRA : F_IPRED;
+              else if (m_intra) step_reg <= job_chroma ? F_CPRED : after_pred;
+              else if (m_direct16) step_reg <= F_CBP;
+              else step_reg <= F_SUB;
+              ref_left0_reg <= ref0_mask;
+              ref_left1_reg <= ref1_mask;
+            end
+          end
+          F_ALIGN: begin
+            if (emit_free) begin
+              emit(IT_ALIGN, {57'd0, pcm_align_reg}, 7'd0);
+              step_reg <= F_PCM;
+            end
+          end
+          F_PCM: begin
+            if (rb_valid && emit_free) begin
+              emit(IT_BITS, pcm_value, 7'd64);
+              count_reg <= count_reg + 7'd1;
+              if (pcm_half && rb_mb_last) step_reg <= F_MB_END;
+            end
+          end
+          F_T8_INTRA: begin
+            if (emit_free) begin
+              emit(IT_BITS, {63'd0, t8x8_reg}, 7'd1);
+              step_reg <= F_IPRED;
+            end
+          end
+          F_IPRED: begin
+            if (rb_valid && emit_free) begin
+              if (ipred_entry[3]) emit(IT_BITS, 64'd1, 7'd1);
+              else emit(IT_BITS, {61'd0, ipred_entry[2:0]}, 7'd4);
+              count_reg <= count_reg + 7'd1;
+              if (ipred_last) step_reg <= job_chroma ? F_CPRED : F_CBP;
+            end
+          end
+          F_CPRED: begin
+            if (emit_free) begin
+              emit(IT_UE, {62'd0, chroma_pred_reg}, 7'd0);
+              step_reg <= after_pred;
+            end
+          end
+          F_SUB: begin
+            if (rb_valid && emit_free) begin
+              if (m_8x8 && count_reg[2] == 1'b0) begin
+                emit(IT_UE, {60'd0, sub_entry}, 7'd0);
+                sub_types_reg[4*count_reg[1:0]+:4] <= sub_entry;
+                count_reg <= count_reg + 7'd1;
+              end else begin
+                step_reg  <= F_REF;
+                count_reg <= 7'd0;
+              end
+            end
+          end
+          F_REF: begin
+            // the masks are taken again once the sub-macroblock types are known
+            if (count_reg == 7'd0) begin
+              ref_left0_reg <= ref0_mask;
+              ref_left1_reg <= ref1_mask;
+              count_reg <= 7'd1;
+            end else if (rb_valid && emit_free) begin
+              if (ref_left0_reg != 4'd0 || ref_left1_reg != 4'd0) begin
+                if (ref_one_bit) emit(IT_BITS, {63'd0, !ref_value[0]}, 7'd1);
+                else emit(IT_UE, {59'd0, ref_value}, 7'd0);
+              end
+              ref_left0_reg <= ref_left0_next;
+              ref_left1_reg <= ref_left1_next;
+              if (ref_last) begin
+                count_reg <= 7'd0;
+                step_reg  <= (mvd_items != 7'd0) ? F_MVD : F_CBP;
+              end
+            end
+          end
+          F_MVD: begin
+            if (rb_valid && emit_free) begin
+              emit(IT_SE, {{48{mvd_value[15]}}, mvd_value}, 7'd0);
+              count_reg <= count_reg + 7'd1;
+              if (count_reg + 7'd1 == mvd_items) step_reg <= F_CBP;
+            end
+          end
+          F_CBP: begin
+            if (emit_free) begin
+              emit(IT_UE, {58'd0, cbp_code}, 7'd0);
+              if (inter_t8x8) step_reg <= F_T8_INTER;
+              else if (cbp_luma != 4'd0 || cbp_chroma != 2'd0) step_reg <= F_QP;
+              else step_reg <= F_RES;
+            end
+          end
+          F_T8_INTER: begin
+            if (emit_free) begin
+              emit(IT_BITS, {63'd0, t8x8_reg}, 7'd1);
+              step_reg <= F_QP;
+            end
+          end
+          F_QP: begin
+            if (emit_free) begin
+              emit(IT_SE, {{57{qp_delta_reg[6]}}, qp_delta_reg}, 7'd0);
+              step_reg <= F_RES;
+            end
+          end
+          F_RES: begin
+            if (rsp_have_reg && gap_block) begin
+              // a block that the syntax codes and the record omits
+              if (emit_free) begin
+                emit(IT_BLOCK, 64'd0, 7'd0);
+                it_class <= nc_class;
+                it_total <= 5'd0;
+                it_ones <= 2'd0;
+                it_zeros <= 4'd0;
+                it_max <= pos_max;
+                it_sub <= 2'd0;
+                done_reg[pending_first] <= 1'b1;
+              end
+            end else if (map_wr_en) begin
+              left_map_reg <= beat_map;
+              lane_reg <= 3'd0;
+              blk_pos_reg <= beat_pos;
+              blk_8x8_reg <= (b_cat == EZ_CAT_LUMA_8X8);
+              blk_max_reg <= (b_cat == EZ_CAT_CHROMA_DC) ? MAX_4 :
+                  (b_cat == EZ_CAT_LUMA_AC || b_cat == EZ_CAT_CHROMA_AC) ? MAX_15 : MAX_16;
+              tc_reg <= 20'd0;
+              ones_reg <= 8'd0;
+              last_reg <= 16'd0;
+              item_sub_reg <= 2'd0;
+              slot_busy_reg[slot_reg] <= 1'b1;
+              if (b_cat == EZ_CAT_LUMA_8X8) done_reg[beat_pos+:4] <= 4'hf;
+              else done_reg[beat_pos] <= 1'b1;
+              step_reg <= F_LEVEL;
+            end else if (beats_done_reg && pending_first == POS_NONE) begin
+              step_reg <= F_MB_END;
+            end
+          end
+          F_LEVEL: begin
+            if (level_here) begin
+              left_map_reg <= left_map_next;
+              lane_reg <= lane_reg + 3'd1;
+              tc_reg[5*fill_pos[1:0]+:5] <= tc_reg[5*fill_pos[1:0]+:5] + 5'd1;
+              last_reg[4*fill_pos[1:0]+:4] <= fill_pos[5:2];
+              if (fill_one) begin
+                if (ones_reg[2*fill_pos[1:0]+:2] != 2'd3)
+                  ones_reg[2*fill_pos[1:0]+:2] <= ones_reg[2*fill_pos[1:0]+:2] + 2'd1;
+              end else begin
+                ones_reg[2*fill_pos[1:0]+:2] <= 2'd0;
+              end
+              if (left_map_next == 64'd0) step_reg <= F_ITEM;
+            end
+          end
+          F_ITEM: begin
+            if (emit_free) begin
+              emit(IT_BLOCK, 64'd0, 7'd0);
+              it_slot <= slot_reg;
+              it_sub <= item_sub_reg;
+              it_class <= nc_class;
+              it_total <= item_tc;
+              it_ones <= ones_reg[2*item_sub_reg+:2];
+              it_zeros <= item_zeros;
+              it_max <= blk_max_reg;
+              it_release <= item_last;
+              if (blk_pos_reg != 5'd0 && blk_pos_reg < 5'd17)
+                luma_tc_reg[TC_W*item_luma+:TC_W] <= item_tc;
+              if (blk_pos_reg >= 5'd19) chroma_tc_reg[TC_W*item_chroma+:TC_W] <= item_tc;
+              item_sub_reg <= item_sub_reg + 2'd1;
+              if (item_last) begin
+                slot_reg <= !slot_reg;
+                step_reg <= F_RES;
+              end
+            end
+          end
+          F_MB_END: begin
+            // the update follows the response, or the store never answers
+            if (nbr_upd_valid && nbr_upd_ready) step_reg <= slice_end_reg ? F_SLICE_RUN : F_HDR;
+            else if (rsp_have_reg) upd_pend_reg <= 1'b1;
+          end
+          F_SLICE_RUN: begin
+            if (emit_free) begin
+              if (run_reg != {EZ_MB_ADDR_W{1'b0}}) emit(IT_UE, {46'd0, run_reg}, 7'd0);
+              step_reg <= F_END;
+            end
+          end
+          F_END: begin
+            if (emit_free) begin
+              emit(IT_END, {63'd0, slice_end_reg}, 7'd0);
+              step_reg <= F_IDLE;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,506 @@
+// CAVLC residual walker and code former, items in and left-aligned codes out.
+module ez_cavlc_enc_walk (
+    clk,
+    aresetn,
+    job_start,
+    it_valid,
+    it_ready,
+    it_kind,
+    it_value,
+    it_length,
+    it_slot,
+    it_sub,
+    it_class,
+    it_total,
+    it_ones,
+    it_zeros,
+    it_max,
+    it_release,
+    lv_wr_en,
+    lv_wr_addr,
+    lv_wr_data,
+    map_wr_en,
+    map_wr_slot,
+    map_wr_data,
+    slot_free,
+    cd_valid,
+    cd_ready,
+    cd_kind,
+    cd_value,
+    cd_length
+);
+
+  // ITEM KINDS
+  localparam [2:0] IT_BITS = 3'd0;  // value right-aligned, length 0 to 64
+  localparam [2:0] IT_UE = 3'd1;  // codeNum in value
+  localparam [2:0] IT_SE = 3'd2;  // signed value in [16:0]
+  localparam [2:0] IT_ALIGN = 3'd3;  // pcm alignment bits in [6:0], first in bit 6
+  localparam [2:0] IT_BLOCK = 3'd4;
+  localparam [2:0] IT_END = 3'd5;  // [0] is the stop bit
+
+  // BLOCK SIZES
+  localparam [1:0] MAX_15 = 2'd1;
+  localparam [1:0] MAX_4 = 2'd2;
+
+  // CODE KINDS TO THE PACKER
+  localparam [1:0] CD_BITS = 2'd0;
+  localparam [1:0] CD_ALIGN = 2'd1;
+  localparam [1:0] CD_END = 2'd2;
+
+  // PIPELINE OPERATIONS
+  localparam [2:0] OP_BITS = 3'd0;
+  localparam [2:0] OP_UE = 3'd1;
+  localparam [2:0] OP_SE = 3'd2;
+  localparam [2:0] OP_ALIGN = 3'd3;
+  localparam [2:0] OP_END = 3'd4;
+  localparam [2:0] OP_LEVEL = 3'd5;
+  localparam [2:0] OP_SIGN = 3'd6;
+
+  localparam [1:0] W_IDLE = 2'd0;
+  localparam [1:0] W_COEF = 2'd1;
+  localparam [1:0] W_TAIL = 2'd2;
+
+  localparam integer CODE_W = 64;
+  localparam integer LEN_W = 7;
+  localparam integer RUNS_W = 25;  // longest run_before string of a block
+
+  input wire clk;
+  input wire aresetn;
+  input wire job_start;
+  input wire it_valid;
+  output wire it_ready;
+  input wire [2:0] it_kind;
+  input wire [CODE_W-1:0] it_value;
+  input wire [LEN_W-1:0] it_length;
+  input wire it_slot;
+  input wire [1:0] it_sub;
+  input wire [2:0] it_class;
+  input wire [4:0] it_total;
+  input wire [1:0] it_ones;
+  input wire [3:0] it_zeros;
+  input wire [1:0] it_max;
+  input wire it_release;
+  input wire lv_wr_en;
+  input wire [6:0] lv_wr_addr;
+  input wire [15:0] lv_wr_data;
+  input wire map_wr_en;
+  input wire map_wr_slot;
+  input wire [63:0] map_wr_data;
+  output reg [1:0] slot_free;
+  output wire cd_valid;
+  input wire cd_ready;
+  output wire [1:0] cd_kind;
+  output wire [CODE_W-1:0] cd_value;
+  output wire [LEN_W-1:0] cd_length;
+
+  function [3:0] last_set;
+    input [15:0] bits;
+    integer index;
+    begin
+      last_set = 4'd0;
+      for (index = 0; index < 16; index = index + 1) begin
+        if (bits[index]) last_set = index[3:0];
+      end
+    end
+  endfunction
+
+  function [15:0] sub_map;
+    input [63:0] map;
+    input [1:0] sub;
+    integer index;
+    begin
+      for (index = 0; index < 16; index = index + 1) begin
+        sub_map[index] = map[{index[3:0], sub}];
+      end
+    end
+  endfunction
+
+  reg e_valid_reg;
+  wire advance = !e_valid_reg || cd_ready;
+
+  // SIGNIFICANCE MAPS, ONE PER SLOT
+  reg [63:0] map_reg[0:1];
+
+  always @(posedge clk) begin
+    if (map_wr_en) map_reg[map_wr_slot] <= map_wr_data;
+  end
+
+  // LEVEL BUFFER
+  // Entry {slot, 4i + sub} holds coefficient i of a 4x4 block, so the four
+  // blocks of an 8x8 interleave exactly as the 8x8 scan places them.
+  wire [ 6:0] lv_rd_addr;
+  wire [15:0] lv_rd_data;
+
+  ez_ram_1r1w #(
+      .WIDTH(16),
+      .DEPTH(128)
+  ) u_levels (
+      .clk    (clk),
+      .wr_en  (lv_wr_en),
+      .wr_addr(lv_wr_addr),
+      .wr_data(lv_wr_data),
+      .rd_en  (advance),
+      .rd_addr(lv_rd_addr),
+      .rd_data(lv_rd_data)
+  );
+
+  // CODE TABLES
+  reg  [ 2:0] run_table;
+  reg  [ 3:0] run_value;
+  wire [15:0] token_code;
+  wire [ 4:0] token_length;
+  wire [ 8:0] zeros_code;
+  wire [ 3:0] zeros_length;
+  wire [10:0] run_code;
+  wire [ 3:0] run_length;
+  reg         blk_dc_reg;
+  reg  [ 4:0] blk_total_reg;
+  reg  [ 3:0] blk_zeros_reg;
+
+  ez_cavlc_enc_vlc u_vlc (
+      .token_class (it_class),
+      .token_total (it_total),
+      .token_ones  (it_ones),
+      .token_code  (token_code),
+      .token_length(token_length),
+      .zeros_dc    (blk_dc_reg),
+      .zeros_total (blk_total_reg[3:0]),
+      .zeros_count (blk_zeros_reg),
+      .zeros_code  (zeros_code),
+      .zeros_length(zeros_length),
+      .run_table   (run_table),
+      .run_value   (run_value),
+      .run_code    (run_code),
+      .run_length  (run_length)
+  );
+
+  // STAGE A, ITEMS AND THE COEFFICIENT WALK
+  reg [       1:0] walk_reg;
+  reg              blk_slot_reg;
+  reg [       1:0] blk_sub_reg;
+  reg [       1:0] blk_ones_reg;
+  reg              blk_coded_zeros_reg;  // total_zeros is coded
+  reg              blk_release_reg;
+  reg [       3:0] pos_reg;  // scan position of the coefficient coded next
+  reg [      15:0] rest_reg;  // nonzero positions below it
+  reg [       4:0] index_reg;  // coefficients coded so far
+  reg [       4:0] zeros_left_reg;
+  reg [RUNS_W-1:0] runs_reg;
+  reg [       4:0] runs_length_reg;
+
+  reg              a_valid_reg;
+  reg [       2:0] a_op_reg;
+  reg [CODE_W-1:0] a_value_reg;
+  reg [ LEN_W-1:0] a_length_reg;
+  reg              a_bump_reg;
+  reg              a_block_reg;  // a coeff_token, sets suffixLength
+  reg [       2:0] a_sl_init_reg;
+
+  assign it_ready = (walk_reg == W_IDLE) && advance;
+
+  wire [15:0] item_map = sub_map(map_reg[it_slot], it_sub);
+  wire [ 3:0] item_pos = last_set(item_map);
+  wire [15:0] item_rest = item_map & ~(16'd1 << item_pos);
+
+  wire [ 3:0] next_pos = last_set(rest_reg);
+  wire        has_next = (rest_reg != 16'd0);
+  wire [ 3:0] run = has_next ? pos_reg - next_pos - 4'd1 : pos_reg;
+  wire        last_coef = (index_reg == blk_total_reg - 5'd1);
+  wire        run_coded = !last_coef && (zeros_left_reg != 5'd0);
+
+  always @(*) begin
+    run_table = (zeros_left_reg > 5'd6) ? 3'd6 : zeros_left_reg[2:0] - 3'd1;
+    run_value = run;
+  end
+
+  assign lv_rd_addr = {blk_slot_reg, pos_reg, blk_sub_reg};
+
+  wire [RUNS_W-1:0] runs_shifted = runs_reg << run_length;
+  wire [CODE_W-1:0] tail_zeros = blk_coded_zeros_reg ? {55'd0, zeros_code} : {CODE_W{1'b0}};
+  wire [ LEN_W-1:0] tail_zeros_length = blk_coded_zeros_reg ? {3'd0, zeros_length} : {LEN_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      walk_reg <= W_IDLE;
+      a_valid_reg <= 1'b0;
+      slot_free <= 2'b00;
+    end else begin
+      slot_free <= 2'b00;
+      if (advance) begin
+        a_valid_reg <= 1'b0;
+        a_block_reg <= 1'b0;
+        a_bump_reg  <= 1'b0;
+        case (walk_reg)
+          W_IDLE: begin
+            if (it_valid) begin
+              a_valid_reg  <= 1'b1;
+              a_value_reg  <= it_value;
+              a_length_reg <= it_length;
+              case (it_kind)
+                IT_BITS: a_op_reg <= OP_BITS;
+                IT_UE: a_op_reg <= OP_UE;
+                IT_SE: a_op_reg <= OP_SE;
+                IT_ALIGN: a_op_reg <= OP_ALIGN;
+                IT_END: a_op_reg <= OP_END;
+                default: begin
+                  a_op_reg <= OP_BITS;
+                  a_value_reg <= {48'd0, token_code};
+                  a_length_reg <= {2'd0, token_length};
+                  a_block_reg <= 1'b1;
+                  a_sl_init_reg <= (it_total > 5'd10 && it_ones != 2'd3) ? 3'd1 : 3'd0;
+                end
+              endcase
+              if (it_kind == IT_BLOCK && it_total != 5'd0) begin
+                walk_reg <= W_COEF;
+                blk_slot_reg <= it_slot;
+                blk_sub_reg <= it_sub;
+                blk_total_reg <= it_total;
+                blk_ones_reg <= it_ones;
+                blk_zeros_reg <= it_zeros;
+                blk_dc_reg <= (it_max == MAX_4);
+                blk_coded_zeros_reg <= (it_max == MAX_4) ? (it_total != 5'd4) :
+                    (it_max == MAX_15) ? (it_total != 5'd15) : (it_total != 5'd16);
+                blk_release_reg <= it_release;
+                pos_reg <= item_pos;
+                rest_reg <= item_rest;
+                index_reg <= 5'd0;
+                zeros_left_reg <= {1'b0, it_zeros};
+                runs_reg <= {RUNS_W{1'b0}};
+                runs_length_reg <= 5'd0;
+              end else if (it_kind == IT_BLOCK && it_release) begin
+                slot_free[it_slot] <= 1'b1;
+              end
+            end
+          end
+          W_COEF: begin
+            a_valid_reg <= 1'b1;
+            a_op_reg <= (index_reg < {3'd0, blk_ones_reg}) ? OP_SIGN : OP_LEVEL;
+            a_bump_reg <= (index_reg == {3'd0, blk_ones_reg}) && (blk_ones_reg != 2'd3);
+            if (run_coded) begin
+              runs_reg <= runs_shifted | {14'd0, run_code};
+              runs_length_reg <= runs_length_reg + {1'b0, run_length};
+              zeros_left_reg <= zeros_left_reg - {1'b0, run};
+            end
+            index_reg <= index_reg + 5'd1;
+            pos_reg   <= next_pos;
+            rest_reg  <= rest_reg & ~(16'd1 << next_pos);
+            if (last_coef) walk_reg <= W_TAIL;
+          end
+          default: begin
+            a_valid_reg <= 1'b1;
+            a_op_reg <= OP_BITS;
+            a_value_reg <= (tail_zeros << runs_length_reg) | {39'd0, runs_reg};
+            a_length_reg <= tail_zeros_length + {2'd0, runs_length_reg};
+            walk_reg <= W_IDLE;
+            if (blk_release_reg) slot_free[blk_slot_reg] <= 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  // STAGE B, LEVEL CODE AND SUFFIXLENGTH
+  // levelCode is {|level| - 1, sign}, two less for the first level after
+  // fewer than three trailing ones.
+  wire level_negative = lv_rd_data[15];
+  wire [15:0] abs_minus_one = level_negative ? ~lv_rd_data : lv_rd_data - 16'd1;
+  // The top bit of |level| - 2 is never used, levelCode keeps 15 bits of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] abs_minus_two = level_negative ? ~lv_rd_data - 16'd1 : lv_rd_data - 16'd2;
+  wire [       15:0] level_code = a_bump_reg ? {abs_minus_two[14:0], level_negative} :
+      {abs_minus_one[14:0], level_negative};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2:0] sl_reg;
+  wire [2:0] sl_first = (sl_reg == 3'd0) ? 3'd1 : sl_reg;
+  wire [15:0] sl_limit = 16'd3 << (sl_first - 3'd1);
+  wire [2:0] sl_next = (abs_minus_one >= sl_limit && sl_first != 3'd6) ? sl_first + 3'd1 : sl_first;
+
+  wire [16:0] se_value = a_value_reg[16:0];
+  wire [       17:0] se_code = se_value[16] ? {1'b0, -se_value} << 1 :
+      (se_value == 17'd0) ? 18'd0 : ({1'b0, se_value} << 1) - 18'd1;
+
+  reg b_valid_reg;
+  reg [2:0] b_op_reg;
+  reg [CODE_W-1:0] b_value_reg;
+  reg [LEN_W-1:0] b_length_reg;
+  reg [2:0] b_sl_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      b_valid_reg <= 1'b0;
+      sl_reg <= 3'd0;
+    end else if (advance) begin
+      b_valid_reg  <= a_valid_reg;
+      b_op_reg     <= a_op_reg;
+      b_value_reg  <= a_value_reg;
+      b_length_reg <= a_length_reg;
+      b_sl_reg     <= sl_reg;
+      if (a_valid_reg && a_block_reg) sl_reg <= a_sl_init_reg;
+      case (a_op_reg)
+        OP_SE: begin
+          b_op_reg <= OP_UE;
+          b_value_reg <= {46'd0, se_code};
+        end
+        OP_SIGN: begin
+          b_op_reg <= OP_BITS;
+          b_value_reg <= {63'd0, level_negative};
+          b_length_reg <= 7'd1;
+        end
+        OP_LEVEL: begin
+          b_value_reg <= {48'd0, level_code};
+          if (a_valid_reg) sl_reg <= sl_next;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // STAGE C, PREFIX CLASS
+  wire [15:0] b_code = b_value_reg[15:0];
+  // A short code has a prefix below 15, so five bits hold it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] short_prefix = b_code >> b_sl_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [16:0] regular_limit = 17'd15 << b_sl_reg;
+  wire [16:0] escape_base = (b_sl_reg == 3'd0) ? 17'd30 : regular_limit;
+  wire [16:0] escape = {1'b0, b_code} - escape_base;
+  wire short_code = (b_sl_reg == 3'd0) ? (b_code < 16'd14) : ({1'b0, b_code} < regular_limit);
+  wire mid_code = (b_sl_reg == 3'd0) && !short_code && (b_code < 16'd30);
+  reg [4:0] escape_prefix;
+  reg [4:0] escape_high;
+
+  // Escape prefixes 15 to 19 cover steps that are multiples of 4096, so only
+  // the bits above 11 are adjusted.
+  always @(*) begin
+    if (escape < 17'd4096) begin
+      escape_prefix = 5'd15;
+      escape_high   = escape[16:12];
+    end else if (escape < 17'd12288) begin
+      escape_prefix = 5'd16;
+      escape_high   = escape[16:12] - 5'd1;
+    end else if (escape < 17'd28672) begin
+      escape_prefix = 5'd17;
+      escape_high   = escape[16:12] - 5'd3;
+    end else if (escape < 17'd61440) begin
+      escape_prefix = 5'd18;
+      escape_high   = escape[16:12] - 5'd7;
+    end else begin
+      escape_prefix = 5'd19;
+      escape_high   = escape[16:12] - 5'd15;
+    end
+  end
+
+  // UE codes: codeNum + 1 under its leading zeros
+  wire [19:0] ue_plus_one = b_value_reg[19:0] + 20'd1;
+  reg [4:0] ue_top;
+  integer bit_index;
+  always @(*) begin
+    ue_top = 5'd0;
+    for (bit_index = 0; bit_index < 20; bit_index = bit_index + 1) begin
+      if (ue_plus_one[bit_index]) ue_top = bit_index[4:0];
+    end
+  end
+
+  reg c_valid_reg;
+  reg [2:0] c_op_reg;
+  reg [CODE_W-1:0] c_value_reg;
+  reg [LEN_W-1:0] c_length_reg;
+  reg [4:0] c_prefix_reg;
+  reg [4:0] c_suffix_size_reg;
+  reg [16:0] c_suffix_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      c_valid_reg <= 1'b0;
+    end else if (advance) begin
+      c_valid_reg  <= b_valid_reg;
+      c_op_reg     <= b_op_reg;
+      c_value_reg  <= b_value_reg;
+      c_length_reg <= b_length_reg;
+      case (b_op_reg)
+        OP_UE: begin
+          c_op_reg <= OP_BITS;
+          c_value_reg <= {44'd0, ue_plus_one};
+          c_length_reg <= {1'b0, ue_top, 1'b1};
+        end
+        OP_LEVEL: begin
+          if (short_code) begin
+            c_prefix_reg <= short_prefix[4:0];
+            c_suffix_size_reg <= {2'd0, b_sl_reg};
+            c_suffix_reg <= {1'b0, b_code & ((16'd1 << b_sl_reg) - 16'd1)};
+          end else if (mid_code) begin
+            c_prefix_reg <= 5'd14;
+            c_suffix_size_reg <= 5'd4;
+            c_suffix_reg <= {1'b0, b_code - 16'd14};
+          end else begin
+            c_prefix_reg <= escape_prefix;
+            c_suffix_size_reg <= escape_prefix - 5'd3;
+            c_suffix_reg <= {escape_high, escape[11:0]};
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // STAGE D, LEVEL STRING
+  wire [CODE_W-1:0] level_value = ({{(CODE_W - 17) {1'b0}}, c_suffix_reg}) |
+      ({{(CODE_W - 1) {1'b0}}, 1'b1} << c_suffix_size_reg);
+  wire [LEN_W-1:0] level_length = {2'd0, c_prefix_reg} + {2'd0, c_suffix_size_reg} + 7'd1;
+
+  reg d_valid_reg;
+  reg [2:0] d_op_reg;
+  reg [CODE_W-1:0] d_value_reg;
+  reg [LEN_W-1:0] d_length_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      d_valid_reg <= 1'b0;
+    end else if (advance) begin
+      d_valid_reg  <= c_valid_reg;
+      d_op_reg     <= c_op_reg;
+      d_value_reg  <= c_value_reg;
+      d_length_reg <= c_length_reg;
+      if (c_op_reg == OP_LEVEL) begin
+        d_op_reg <= OP_BITS;
+        d_value_reg <= level_value;
+        d_length_reg <= level_length;
+      end
+    end
+  end
+
+  // STAGE E, LEFT ALIGNMENT
+  reg [1:0] e_kind_reg;
+  reg [CODE_W-1:0] e_value_reg;
+  reg [LEN_W-1:0] e_length_reg;
+  wire [LEN_W-1:0] align_shift = 7'd64 - d_length_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) begin
+      e_valid_reg <= 1'b0;
+    end else if (advance) begin
+      e_valid_reg  <= d_valid_reg;
+      e_length_reg <= d_length_reg;
+      case (d_op_reg)
+        OP_ALIGN: begin
+          e_kind_reg  <= CD_ALIGN;
+          e_value_reg <= {d_value_reg[6:0], 57'd0};
+        end
+        OP_END: begin
+          e_kind_reg  <= CD_END;
+          e_value_reg <= {63'd0, d_value_reg[0]};
+        end
+        default: begin
+          e_kind_reg  <= CD_BITS;
+          e_value_reg <= (d_length_reg == 7'd0) ? {CODE_W{1'b0}} : d_value_reg << align_shift;
+        end
+      endcase
+    end
+  end
+
+  assign cd_valid  = e_valid_reg;
+  assign cd_kind   = e_kind_reg;
+  assign cd_value  = e_value_reg;
+  assign cd_length = e_length_reg;
+
+endmodule
