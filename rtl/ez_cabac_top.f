@@ -14,6 +14,12 @@ rtl/ez_bin_slot.v
 rtl/ez_bin_type.v
 rtl/ez_bin_ueg.v
 rtl/ez_cabac_top.v
+rtl/ez_cavlc_enc.v
+rtl/ez_cavlc_enc_cbp.v
+rtl/ez_cavlc_enc_mb.v
+rtl/ez_cavlc_enc_pack.v
+rtl/ez_cavlc_enc_vlc.v
+rtl/ez_cavlc_enc_walk.v
 rtl/ez_cavlc_dec.v
 rtl/ez_cavlc_dec_bits.v
 rtl/ez_cavlc_dec_cbp.v
