@@ -1,0 +1,1135 @@
+// CAVLC slice data parser of the decode engine.
+module ez_cavlc_dec (
+    clk,
+    aresetn,
+    kill,
+    start,
+    slice_type,
+    first_mb,
+    pic_size,
+    chroma,
+    t8x8_mode,
+    direct8x8,
+    nref0,
+    nref1,
+    bit_phase,
+    rbsp_valid,
+    rbsp_ready,
+    rbsp_data,
+    rbsp_last,
+    rbsp_bits,
+    req_valid,
+    req_ready,
+    req_mb_addr,
+    rsp_valid,
+    rsp_ready,
+    rsp_left_avail,
+    rsp_top_avail,
+    rsp_left,
+    rsp_top,
+    upd_valid,
+    upd_ready,
+    upd_mb_addr,
+    upd_right,
+    upd_bottom,
+    beat_valid,
+    beat_ready,
+    beat_data,
+    beat_kind,
+    mb_addr,
+    idle,
+    slice_end,
+    syntax_error,
+    overrun,
+    trunc
+);
+
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire aresetn;
+  input wire kill;
+  input wire start;
+  input wire [1:0] slice_type;
+  input wire [EZ_MB_ADDR_W-1:0] first_mb;
+  input wire [EZ_MB_ADDR_W-1:0] pic_size;
+  input wire chroma;
+  input wire t8x8_mode;
+  input wire direct8x8;
+  input wire [4:0] nref0;
+  input wire [4:0] nref1;
+  input wire [2:0] bit_phase;  // RBSP bit position of slice_data() modulo 8
+  input wire rbsp_valid;
+  output wire rbsp_ready;
+  input wire [31:0] rbsp_data;
+  input wire rbsp_last;
+  input wire [5:0] rbsp_bits;
+  output wire req_valid;
+  input wire req_ready;
+  output wire [EZ_MB_ADDR_W-1:0] req_mb_addr;
+  input wire rsp_valid;
+  output wire rsp_ready;
+  input wire rsp_left_avail;
+  input wire rsp_top_avail;
+  input wire [EZ_NBR_W-1:0] rsp_left;
+  input wire [EZ_NBR_W-1:0] rsp_top;
+  output wire upd_valid;
+  input wire upd_ready;
+  output wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
+  output reg [EZ_NBR_W-1:0] upd_right;
+  output reg [EZ_NBR_W-1:0] upd_bottom;
+  output wire beat_valid;
+  input wire beat_ready;
+  output wire [EZ_DATA_W-1:0] beat_data;
+  output wire [1:0] beat_kind;
+  output wire [EZ_MB_ADDR_W-1:0] mb_addr;
+  output wire idle;
+  output reg slice_end;
+  output reg syntax_error;
+  output reg overrun;
+  output reg trunc;
+
+  localparam [1:0] KIND_BODY = 2'd0;
+  localparam [1:0] KIND_HEADER = 2'd1;
+
+  localparam [4:0] M_IDLE = 5'd0;
+  localparam [4:0] M_RUN = 5'd1;
+  localparam [4:0] M_RUN_CHECK = 5'd2;
+  localparam [4:0] M_SKIP_REQ = 5'd3;
+  localparam [4:0] M_SKIP_RSP = 5'd4;
+  localparam [4:0] M_SKIP_UPD = 5'd5;
+  localparam [4:0] M_SKIP_HDR = 5'd6;
+  localparam [4:0] M_MORE = 5'd7;
+  localparam [4:0] M_MB_REQ = 5'd8;
+  localparam [4:0] M_MB_RSP = 5'd9;
+  localparam [4:0] M_MB_TYPE = 5'd10;
+  localparam [4:0] M_PCM_ALIGN = 5'd11;
+  localparam [4:0] M_PCM_DATA = 5'd12;
+  localparam [4:0] M_T8X8_INTRA = 5'd13;
+  localparam [4:0] M_PRED = 5'd14;
+  localparam [4:0] M_INTRA_BEAT = 5'd15;
+  localparam [4:0] M_CHROMA_PRED = 5'd16;
+  localparam [4:0] M_SUB = 5'd17;
+  localparam [4:0] M_REF = 5'd18;
+  localparam [4:0] M_INTER_BEAT = 5'd19;
+  localparam [4:0] M_MVD = 5'd20;
+  localparam [4:0] M_MVD_BEAT = 5'd21;
+  localparam [4:0] M_CBP = 5'd22;
+  localparam [4:0] M_CBP_NEXT = 5'd23;
+  localparam [4:0] M_T8X8 = 5'd24;
+  localparam [4:0] M_QP_DELTA = 5'd25;
+  localparam [4:0] M_BLOCK = 5'd26;
+  localparam [4:0] M_MB_UPD = 5'd27;
+  localparam [4:0] M_COMMIT = 5'd28;
+  localparam [4:0] M_END = 5'd29;
+  localparam [4:0] M_ERROR_WAIT = 5'd30;
+  localparam [4:0] M_HALT = 5'd31;
+
+  // residual stages
+  localparam [2:0] B_LUMA_DC = 3'd0;
+  localparam [2:0] B_LUMA = 3'd1;
+  localparam [2:0] B_CHROMA_DC = 3'd2;
+  localparam [2:0] B_CHROMA_AC = 3'd3;
+  localparam [2:0] B_WAIT = 3'd4;
+
+  localparam [1:0] PRED_L0 = 2'd1;
+  localparam [1:0] PRED_L1 = 2'd2;
+  localparam [1:0] PRED_BI = 2'd3;
+
+  localparam [6:0] UE_FAIL_LEN = 7'd32;  // bits read before 32 leading zeros fail
+  localparam [4:0] PCM_TC = 5'd16;
+
+  // SLICE STATE
+  reg [4:0] state_reg;
+  reg [1:0] slice_type_reg;
+  reg [EZ_MB_ADDR_W-1:0] mb_addr_reg;
+  reg [EZ_MB_ADDR_W-1:0] pic_size_reg;
+  reg chroma_reg;
+  reg t8x8_mode_reg;
+  reg direct8x8_reg;
+  reg [4:0] nref0_reg;
+  reg [4:0] nref1_reg;
+  reg [2:0] phase_reg;
+  reg [31:0] run_reg;
+  reg [31:0] error_end_reg;
+
+  wire slice_i = slice_type_reg == EZ_SLICE_I;
+  wire slice_b = slice_type_reg == EZ_SLICE_B;
+
+  // NEIGHBORS
+  reg [EZ_NBR_W-1:0] left_reg;
+  reg [EZ_NBR_W-1:0] top_reg;
+  reg left_avail_reg;
+  reg top_avail_reg;
+
+  // MACROBLOCK FIELDS
+  reg [5:0] mb_type_reg;
+  reg intra_reg;
+  reg i_nxn_reg;
+  reg i16_reg;
+  reg pcm_reg;
+  reg direct16_reg;
+  reg p8x8_reg;
+  reg ref0_reg;
+  reg [2:0] parts_reg;
+  reg [1:0] part_pred0_reg;
+  reg [1:0] part_pred1_reg;
+  reg t8x8_reg;
+  reg [3:0] cbp_luma_reg;
+  reg [1:0] cbp_chroma_reg;
+  reg [6:0] qp_delta_reg;
+  reg [1:0] chroma_pred_reg;
+  reg [6:0] pcm_align_reg;
+  reg [5:0] block_count_reg;
+  reg [63:0] pred_reg;
+  reg [15:0] sub_type_reg;
+  reg [19:0] ref_l0_reg;
+  reg [19:0] ref_l1_reg;
+  reg [4:0] total_luma_reg[0:15];  // raster order of 4x4 blocks
+  reg [4:0] total_chroma_reg[0:7];  // Cb then Cr, raster order
+
+  // ELEMENT COUNTERS
+  reg [4:0] count_reg;
+  reg [1:0] list_reg;
+  reg [1:0] part_reg;
+  reg [1:0] subpart_reg;
+  reg comp_reg;
+  reg mvd_bad_reg;
+  reg [1:0] pair_reg;
+  reg [127:0] work_beat_reg;  // PCM or MVD beat being filled
+  reg [4:0] pcm_beats_reg;
+  reg [2:0] stage_reg;
+  reg [2:0] kind_reg;  // stage of the block in the residual decoder
+  reg [3:0] block_reg;
+
+  // OUTPUT REGISTER
+  reg out_valid_reg;
+  reg [EZ_DATA_W-1:0] out_data_reg;
+  reg [1:0] out_kind_reg;
+  wire out_free = !out_valid_reg || beat_ready;
+
+  assign beat_valid = out_valid_reg;
+  assign beat_data  = out_data_reg;
+  assign beat_kind  = out_kind_reg;
+
+  // BIT WINDOW
+  wire [6:0] mb_take;
+  wire [6:0] resid_take;
+  wire [63:0] window;
+  wire window_ok;
+  wire [31:0] pos;
+  wire one_valid;
+  wire [31:0] one_pos;
+  wire stop_known;
+  wire one_after_pos;
+  wire one_at_pos;
+  wire waiting = (state_reg == M_RUN_CHECK && !one_at_pos) ||
+      ((state_reg == M_MORE || state_reg == M_COMMIT) && !one_after_pos) ||
+      state_reg == M_ERROR_WAIT;
+
+  ez_cavlc_dec_bits u_bits (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .clear     (start && state_reg == M_IDLE && !kill),
+      .halt      (kill || (state_reg == M_IDLE && !start) || state_reg == M_HALT),
+      .scan      (waiting),
+      .rbsp_valid(rbsp_valid),
+      .rbsp_ready(rbsp_ready),
+      .rbsp_data (rbsp_data),
+      .rbsp_last (rbsp_last),
+      .rbsp_bits (rbsp_bits),
+      .take_len  (mb_take | resid_take),
+      .window    (window),
+      .window_ok (window_ok),
+      .pos       (pos),
+      .one_valid (one_valid),
+      .one_pos   (one_pos),
+      .stop_known(stop_known)
+  );
+
+  // Positions against the last one bit seen. A read ending at or before it
+  // is complete, and past it the stop bit decides once it is known.
+  assign one_after_pos = one_valid && one_pos > pos;
+  assign one_at_pos = one_valid && one_pos >= pos;
+  wire one_at_error = one_valid && one_pos >= error_end_reg;
+
+  // EXP-GOLOMB
+  reg [5:0] zeros;
+  integer i;
+  always @(*) begin
+    zeros = 6'd32;
+    for (i = 0; i < 32; i = i + 1) if (window[32+i]) zeros = 6'd31 - i[5:0];
+  end
+
+  wire ue_fail = zeros[5];
+  wire [6:0] ue_len = {zeros, 1'b1};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] ue_top = window >> (7'd63 - {zeros, 1'b0});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] ue_value = ue_top[31:0] - 32'd1;
+  wire [31:0] se_mag = ue_value[0] ? (ue_value >> 1) + 32'd1 : ue_value >> 1;
+  wire se_neg = !ue_value[0];
+  wire [15:0] se_value = se_neg ? 16'd0 - se_mag[15:0] : se_mag[15:0];
+  wire se_mvd_range = se_neg ? se_mag <= 32'd32768 : se_mag <= 32'd32767;
+  wire se_qp_range = se_neg ? se_mag <= 32'd26 : se_mag <= 32'd25;
+
+  // MB TYPE
+  wire [31:0] type_max = slice_i ? 32'd25 : slice_b ? 32'd48 : 32'd30;
+  wire [5:0] type_value = ue_value[5:0];
+  wire [5:0] intra_base = slice_i ? 6'd0 : slice_b ? 6'd23 : 6'd5;
+  wire type_intra = type_value >= intra_base;
+  wire [5:0] itype = type_value - intra_base;
+  wire [3:0] i16_group = itype[5:2] - {3'd0, itype[1:0] == 2'd0};  // (itype - 1) / 4
+  wire [1:0] i16_chroma = i16_group >= 4'd3 ? i16_group[1:0] - 2'd3 : i16_group[1:0];
+
+  reg [1:0] b_pred0;
+  reg [1:0] b_pred1;
+  always @(*) begin
+    case (type_value[4:1] - 4'd2)  // (mb_type - 4) / 2
+      4'd0: {b_pred0, b_pred1} = {PRED_L0, PRED_L0};
+      4'd1: {b_pred0, b_pred1} = {PRED_L1, PRED_L1};
+      4'd2: {b_pred0, b_pred1} = {PRED_L0, PRED_L1};
+      4'd3: {b_pred0, b_pred1} = {PRED_L1, PRED_L0};
+      4'd4: {b_pred0, b_pred1} = {PRED_L0, PRED_BI};
+      4'd5: {b_pred0, b_pred1} = {PRED_L1, PRED_BI};
+      4'd6: {b_pred0, b_pred1} = {PRED_BI, PRED_L0};
+      4'd7: {b_pred0, b_pred1} = {PRED_BI, PRED_L1};
+      default: {b_pred0, b_pred1} = {PRED_BI, PRED_BI};
+    endcase
+  end
+
+  // SUB-MB PARTITIONS
+  wire [3:0] part_sub = sub_type_reg[4*part_reg+:4];
+  reg  [1:0] sub_pred;
+  reg  [2:0] sub_parts;
+  always @(*) begin
+    if (!slice_b) begin
+      sub_pred  = PRED_L0;
+      sub_parts = part_sub == 4'd0 ? 3'd1 : part_sub == 4'd3 ? 3'd4 : 3'd2;
+    end else begin
+      case (part_sub)
+        4'd0: sub_pred = 2'd0;
+        4'd1, 4'd4, 4'd5, 4'd10: sub_pred = PRED_L0;
+        4'd2, 4'd6, 4'd7, 4'd11: sub_pred = PRED_L1;
+        default: sub_pred = PRED_BI;
+      endcase
+      sub_parts = part_sub <= 4'd3 ? 3'd1 : part_sub <= 4'd9 ? 3'd2 : 3'd4;
+    end
+  end
+  wire part_direct = p8x8_reg && slice_b && part_sub == 4'd0;
+  wire [1:0] part_pred = p8x8_reg ? sub_pred : part_reg == 2'd0 ? part_pred0_reg : part_pred1_reg;
+  wire [2:0] part_count = p8x8_reg ? 3'd4 : parts_reg;
+  wire part_last = {1'b0, part_reg} == part_count - 3'd1;
+  wire part_uses_list = (part_pred & (list_reg[0] ? PRED_L1 : PRED_L0)) != 2'd0 && !part_direct;
+  wire [4:0] nref_list = list_reg[0] ? nref1_reg : nref0_reg;
+  wire ref_coded = part_uses_list && !ref0_reg && nref_list != 5'd0;
+  wire ref_by_bit = nref_list == 5'd1;
+  wire [31:0] ref_value = ref_by_bit ? {31'd0, !window[63]} : ue_value;
+  wire [6:0] ref_len = ref_by_bit ? 7'd1 : ue_len;
+
+  // 8x8 TRANSFORM FLAG OF INTER MBS
+  reg subs_whole;
+  integer s;
+  always @(*) begin
+    subs_whole = 1'b1;
+    for (s = 0; s < 4; s = s + 1) begin
+      if (slice_b && sub_type_reg[4*s+:4] == 4'd0) begin
+        if (!direct8x8_reg) subs_whole = 1'b0;
+      end else if (slice_b ? sub_type_reg[4*s+:4] > 4'd3 : sub_type_reg[4*s+:4] != 4'd0) begin
+        subs_whole = 1'b0;
+      end
+    end
+  end
+  wire t8x8_coded = !i_nxn_reg && t8x8_mode_reg && cbp_luma_reg != 4'd0 &&
+      (direct16_reg ? direct8x8_reg : !p8x8_reg || subs_whole);
+
+  // CODED BLOCK PATTERN
+  wire [5:0] cbp_value;
+  ez_cavlc_dec_cbp u_cbp (
+      .code   (ue_value[5:0]),
+      .intra  (intra_reg),
+      .mono   (!chroma_reg),
+      .pattern(cbp_value)
+  );
+  wire [31:0] cbp_limit = chroma_reg ? 32'd48 : 32'd16;
+
+  // PCM
+  wire [2:0] pcm_bits = 3'd0 - (phase_reg + pos[2:0]);
+  wire [6:0] pcm_mask = ~(7'h7f >> pcm_bits);
+  wire [31:0] pcm_word = {window[39:32], window[47:40], window[55:48], window[63:56]};
+  wire [4:0] pcm_total = chroma_reg ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
+
+  // RESIDUAL BLOCK SELECTION
+  wire [3:0] luma_raster = {block_reg[3], block_reg[1], block_reg[2], block_reg[0]};
+  wire [1:0] luma_x = luma_raster[1:0];
+  wire [1:0] luma_y = luma_raster[3:2];
+  wire chroma_x = block_reg[0];
+  wire chroma_y = block_reg[1];
+  wire chroma_c = block_reg[2];
+
+  reg [4:0] count_a;
+  reg [4:0] count_b;
+  reg avail_a;
+  reg avail_b;
+  always @(*) begin
+    if (stage_reg == B_CHROMA_AC) begin
+      avail_a = chroma_x || left_avail_reg;
+      avail_b = chroma_y || top_avail_reg;
+      count_a = chroma_x ? total_chroma_reg[{chroma_c, chroma_y, 1'b0}] :
+          left_reg[EZ_N_TOTAL_COEFF+20+10*chroma_c+5*chroma_y+:EZ_N_TC_W];
+      count_b = chroma_y ? total_chroma_reg[{chroma_c, 1'b0, chroma_x}] :
+          top_reg[EZ_N_TOTAL_COEFF+20+10*chroma_c+5*chroma_x+:EZ_N_TC_W];
+    end else begin
+      avail_a = luma_x != 2'd0 || left_avail_reg;
+      avail_b = luma_y != 2'd0 || top_avail_reg;
+      count_a = luma_x != 2'd0 ? total_luma_reg[{luma_y, luma_x - 2'd1}] :
+          left_reg[EZ_N_TOTAL_COEFF+5*luma_y+:EZ_N_TC_W];
+      count_b = luma_y != 2'd0 ? total_luma_reg[{luma_y - 2'd1, luma_x}] :
+          top_reg[EZ_N_TOTAL_COEFF+5*luma_x+:EZ_N_TC_W];
+    end
+  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] count_sum = {1'b0, count_a} + {1'b0, count_b} + 6'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4:0] block_nc = avail_a && avail_b ? count_sum[5:1] : avail_a ? count_a :
+      avail_b ? count_b : 5'd0;
+
+  wire luma_coded = cbp_luma_reg[block_reg[3:2]];
+  wire chroma_coded = chroma_reg && cbp_chroma_reg != 2'd0;
+  reg block_start;
+  reg [3:0] block_cat;
+  reg [3:0] block_index;
+  reg [4:0] block_max;
+  always @(*) begin
+    block_start = 1'b0;
+    block_cat   = EZ_CAT_LUMA_4X4;
+    block_index = block_reg;
+    block_max   = 5'd16;
+    if (state_reg == M_BLOCK) begin
+      case (stage_reg)
+        B_LUMA_DC: begin
+          block_start = 1'b1;
+          block_cat   = EZ_CAT_LUMA_DC;
+        end
+        B_LUMA: begin
+          block_start = luma_coded;
+          if (t8x8_reg) begin
+            block_cat   = EZ_CAT_LUMA_8X8;
+            block_index = {2'b00, block_reg[3:2]};
+          end else if (i16_reg) begin
+            block_cat = EZ_CAT_LUMA_AC;
+            block_max = 5'd15;
+          end
+        end
+        B_CHROMA_DC: begin
+          block_start = 1'b1;
+          block_cat   = EZ_CAT_CHROMA_DC;
+          block_max   = 5'd4;
+        end
+        B_CHROMA_AC: begin
+          block_start = 1'b1;
+          block_cat   = EZ_CAT_CHROMA_AC;
+          block_max   = 5'd15;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  wire resid_busy;
+  wire resid_done;
+  wire [4:0] resid_total;
+  wire resid_emitted;
+  wire resid_error;
+  wire [6:0] resid_error_len;
+  wire resid_beat_valid;
+  wire [EZ_DATA_W-1:0] resid_beat_data;
+  wire resid_owns_out = stage_reg == B_WAIT && state_reg == M_BLOCK;
+
+  ez_cavlc_dec_resid u_resid (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .kill      (kill),
+      .start     (block_start),
+      .cat       (block_cat),
+      .index     (block_index),
+      .max_coeff (block_max),
+      .nc        (block_nc),
+      .nc_dc     (stage_reg == B_CHROMA_DC),
+      .sub       (block_reg[1:0]),
+      .eight     (t8x8_reg && stage_reg == B_LUMA),
+      .flush     (!t8x8_reg || stage_reg != B_LUMA || block_reg[1:0] == 2'd3),
+      .window    (window),
+      .window_ok (window_ok),
+      .take_len  (resid_take),
+      .busy      (resid_busy),
+      .done      (resid_done),
+      .total     (resid_total),
+      .emitted   (resid_emitted),
+      .error     (resid_error),
+      .error_len (resid_error_len),
+      .beat_valid(resid_beat_valid),
+      .beat_ready(out_free && resid_owns_out),
+      .beat_data (resid_beat_data)
+  );
+
+  // ELEMENT LENGTHS
+  reg [6:0] take;
+  always @(*) begin
+    take = 7'd0;
+    if (window_ok && !kill) begin
+      case (state_reg)
+        M_RUN, M_MB_TYPE, M_CHROMA_PRED, M_SUB, M_CBP: if (!ue_fail) take = ue_len;
+        M_PCM_ALIGN: take = {4'd0, pcm_bits};
+        M_PCM_DATA: if (count_reg[1:0] != 2'd3 || out_free) take = 7'd32;
+        M_T8X8_INTRA, M_T8X8: take = 7'd1;
+        M_PRED: take = window[63] ? 7'd1 : 7'd4;
+        M_REF: if (ref_coded && (ref_by_bit || !ue_fail)) take = ref_len;
+        M_MVD: begin
+          if (part_uses_list && !ue_fail && (!comp_reg || pair_reg != 2'd3 || out_free))
+            take = ue_len;
+        end
+        M_QP_DELTA: if (!ue_fail && se_qp_range) take = ue_len;
+        default: ;
+      endcase
+    end
+  end
+  assign mb_take = take;
+
+  // NEIGHBOR EDGES
+  integer e;
+  always @(*) begin
+    upd_right = {EZ_NBR_W{1'b0}};
+    if (state_reg == M_SKIP_UPD) begin
+      upd_right[EZ_N_SKIP] = 1'b1;
+      upd_right[EZ_N_B_SKIP_DIRECT] = slice_b;
+      upd_bottom = upd_right;
+    end else begin
+      upd_right[EZ_N_INTRA] = intra_reg;
+      upd_right[EZ_N_PCM] = pcm_reg;
+      upd_right[EZ_N_I_NXN] = i_nxn_reg;
+      upd_right[EZ_N_I16X16] = i16_reg;
+      upd_right[EZ_N_B_SKIP_DIRECT] = direct16_reg;
+      upd_right[EZ_N_T8X8] = t8x8_reg;
+      upd_right[EZ_N_CHROMA_PRED_NZ] = intra_reg && !pcm_reg && chroma_pred_reg != 2'd0;
+      upd_right[EZ_N_CBP_LUMA+:4] = pcm_reg ? 4'hf : cbp_luma_reg;
+      upd_right[EZ_N_CBP_CHROMA+:2] = pcm_reg ? 2'd2 : cbp_chroma_reg;
+      upd_bottom = upd_right;
+      for (e = 0; e < 4; e = e + 1) begin
+        upd_right[EZ_N_TOTAL_COEFF+EZ_N_TC_W*e+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_luma_reg[4*e+3];
+        upd_bottom[EZ_N_TOTAL_COEFF+EZ_N_TC_W*e+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_luma_reg[12+e];
+      end
+      upd_right[EZ_N_TOTAL_COEFF+20+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[1];
+      upd_right[EZ_N_TOTAL_COEFF+25+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[3];
+      upd_right[EZ_N_TOTAL_COEFF+30+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[5];
+      upd_right[EZ_N_TOTAL_COEFF+35+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[7];
+      upd_bottom[EZ_N_TOTAL_COEFF+20+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[2];
+      upd_bottom[EZ_N_TOTAL_COEFF+25+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[3];
+      upd_bottom[EZ_N_TOTAL_COEFF+30+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[6];
+      upd_bottom[EZ_N_TOTAL_COEFF+35+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[7];
+    end
+  end
+
+  assign req_valid = state_reg == M_SKIP_REQ && mb_addr_reg < pic_size_reg ||
+      state_reg == M_MB_REQ && mb_addr_reg < pic_size_reg;
+  assign req_mb_addr = mb_addr_reg;
+  assign rsp_ready = state_reg == M_SKIP_RSP || state_reg == M_MB_RSP;
+  assign upd_valid = state_reg == M_SKIP_UPD || state_reg == M_MB_UPD;
+  assign upd_mb_addr = mb_addr_reg;
+
+  // OWN BEATS
+  reg own_valid;
+  reg [EZ_DATA_W-1:0] own_data;
+  reg own_header;
+  always @(*) begin
+    own_valid  = 1'b0;
+    own_data   = {EZ_DATA_W{1'b0}};
+    own_header = 1'b0;
+    case (state_reg)
+      M_SKIP_HDR: begin
+        own_valid = 1'b1;
+        own_header = 1'b1;
+        own_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg;
+        own_data[EZ_R_SKIP] = 1'b1;
+        own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
+      end
+      M_COMMIT: begin
+        own_valid = one_after_pos || (stop_known && one_at_pos);
+        own_header = 1'b1;
+        own_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg;
+        own_data[EZ_R_MB_TYPE+:6] = mb_type_reg;
+        own_data[EZ_R_T8X8] = t8x8_reg;
+        own_data[EZ_R_CBP+:6] = {cbp_chroma_reg, cbp_luma_reg} & {6{!i16_reg && !pcm_reg}};
+        own_data[EZ_R_QP_DELTA+:7] = qp_delta_reg;
+        own_data[EZ_R_CHROMA_PRED+:2] = chroma_pred_reg;
+        own_data[EZ_R_PCM_ALIGN+:7] = pcm_align_reg;
+        own_data[EZ_R_BLOCKS+:6] = block_count_reg;
+        own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
+      end
+      M_INTRA_BEAT: begin
+        own_valid = 1'b1;
+        own_data[63:0] = pred_reg;
+        own_data[EZ_R_TAG+:4] = EZ_TAG_INTRA;
+      end
+      M_INTER_BEAT: begin
+        own_valid = 1'b1;
+        own_data[EZ_R_SUB_TYPE+:16] = sub_type_reg;
+        own_data[EZ_R_REF_L0+:20] = ref_l0_reg;
+        own_data[EZ_R_REF_L1+:20] = ref_l1_reg;
+        own_data[EZ_R_TAG+:4] = EZ_TAG_INTER;
+      end
+      M_MVD_BEAT: begin
+        own_valid = 1'b1;
+        own_data  = work_beat_reg;
+      end
+      M_MVD: begin
+        own_valid = window_ok && part_uses_list && comp_reg && pair_reg == 2'd3 && !ue_fail;
+        own_data = work_beat_reg;
+        own_data[112+:16] = se_value;
+      end
+      M_PCM_DATA: begin
+        own_valid = window_ok && count_reg[1:0] == 2'd3;
+        own_data  = {pcm_word, work_beat_reg[95:0]};
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      out_valid_reg <= 1'b0;
+      out_data_reg  <= {EZ_DATA_W{1'b0}};
+      out_kind_reg  <= KIND_BODY;
+    end else if (out_free) begin
+      out_valid_reg <= 1'b0;
+      if (resid_owns_out && resid_beat_valid) begin
+        out_valid_reg <= 1'b1;
+        out_data_reg  <= resid_beat_data;
+        out_kind_reg  <= KIND_BODY;
+      end else if (own_valid && !kill && !resid_owns_out) begin
+        out_valid_reg <= 1'b1;
+        out_data_reg  <= own_data;
+        out_kind_reg  <= own_header ? KIND_HEADER : KIND_BODY;
+      end
+    end
+  end
+
+  wire pending = (req_valid && !req_ready) || (upd_valid && !upd_ready);
+  assign mb_addr = mb_addr_reg;
+  assign idle = (state_reg == M_IDLE || state_reg == M_HALT) && !out_valid_reg && !resid_busy;
+
+  // SEQUENCE
+  integer k;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      state_reg <= M_IDLE;
+      slice_type_reg <= EZ_SLICE_I;
+      mb_addr_reg <= {EZ_MB_ADDR_W{1'b0}};
+      pic_size_reg <= {EZ_MB_ADDR_W{1'b0}};
+      chroma_reg <= 1'b0;
+      t8x8_mode_reg <= 1'b0;
+      direct8x8_reg <= 1'b0;
+      nref0_reg <= 5'd0;
+      nref1_reg <= 5'd0;
+      phase_reg <= 3'd0;
+      run_reg <= 32'd0;
+      error_end_reg <= 32'd0;
+      left_reg <= {EZ_NBR_W{1'b0}};
+      top_reg <= {EZ_NBR_W{1'b0}};
+      left_avail_reg <= 1'b0;
+      top_avail_reg <= 1'b0;
+      mb_type_reg <= 6'd0;
+      intra_reg <= 1'b0;
+      i_nxn_reg <= 1'b0;
+      i16_reg <= 1'b0;
+      pcm_reg <= 1'b0;
+      direct16_reg <= 1'b0;
+      p8x8_reg <= 1'b0;
+      ref0_reg <= 1'b0;
+      parts_reg <= 3'd1;
+      part_pred0_reg <= 2'd0;
+      part_pred1_reg <= 2'd0;
+      t8x8_reg <= 1'b0;
+      cbp_luma_reg <= 4'd0;
+      cbp_chroma_reg <= 2'd0;
+      qp_delta_reg <= 7'd0;
+      chroma_pred_reg <= 2'd0;
+      pcm_align_reg <= 7'd0;
+      block_count_reg <= 6'd0;
+      pred_reg <= 64'd0;
+      sub_type_reg <= 16'd0;
+      ref_l0_reg <= 20'd0;
+      ref_l1_reg <= 20'd0;
+      for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
+      for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
+      count_reg <= 5'd0;
+      list_reg <= 2'd0;
+      part_reg <= 2'd0;
+      subpart_reg <= 2'd0;
+      comp_reg <= 1'b0;
+      mvd_bad_reg <= 1'b0;
+      pair_reg <= 2'd0;
+      work_beat_reg <= 128'd0;
+      pcm_beats_reg <= 5'd0;
+      stage_reg <= B_LUMA_DC;
+      kind_reg <= B_LUMA_DC;
+      block_reg <= 4'd0;
+      slice_end <= 1'b0;
+      syntax_error <= 1'b0;
+      overrun <= 1'b0;
+      trunc <= 1'b0;
+    end else begin
+      slice_end <= 1'b0;
+      if (kill) begin
+        syntax_error <= 1'b0;
+        overrun <= 1'b0;
+        trunc <= 1'b0;
+        if (!pending) state_reg <= M_IDLE;
+      end else begin
+        case (state_reg)
+          M_IDLE: begin
+            if (start) begin
+              slice_type_reg <= slice_type;
+              mb_addr_reg <= first_mb;
+              pic_size_reg <= pic_size;
+              chroma_reg <= chroma;
+              t8x8_mode_reg <= t8x8_mode;
+              direct8x8_reg <= direct8x8;
+              nref0_reg <= nref0;
+              nref1_reg <= nref1;
+              phase_reg <= bit_phase;
+              state_reg <= slice_type == EZ_SLICE_I ? M_MB_REQ : M_RUN;
+            end
+          end
+
+          // SKIP RUN
+          M_RUN: begin
+            if (window_ok) begin
+              run_reg <= ue_value;
+              if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else begin
+                state_reg <= M_RUN_CHECK;
+              end
+            end
+          end
+
+          M_RUN_CHECK: begin
+            if (one_at_pos) begin
+              state_reg <= run_reg == 32'd0 ? M_MB_REQ : M_SKIP_REQ;
+            end else if (stop_known) begin
+              trunc <= 1'b1;
+              state_reg <= M_HALT;
+            end
+          end
+
+          M_SKIP_REQ: begin
+            if (mb_addr_reg >= pic_size_reg) begin
+              overrun   <= 1'b1;
+              state_reg <= M_HALT;
+            end else if (req_ready) begin
+              state_reg <= M_SKIP_RSP;
+            end
+          end
+
+          M_SKIP_RSP: if (rsp_valid) state_reg <= M_SKIP_UPD;
+
+          M_SKIP_UPD: if (upd_ready) state_reg <= M_SKIP_HDR;
+
+          M_SKIP_HDR: begin
+            if (out_free) begin
+              mb_addr_reg <= mb_addr_reg + 18'd1;
+              run_reg <= run_reg - 32'd1;
+              state_reg <= run_reg == 32'd1 ? M_MORE : M_SKIP_REQ;
+            end
+          end
+
+          M_MORE: begin
+            if (one_after_pos) state_reg <= M_MB_REQ;
+            else if (stop_known) state_reg <= M_END;
+          end
+
+          // MB START
+          M_MB_REQ: begin
+            if (mb_addr_reg >= pic_size_reg) begin
+              overrun   <= 1'b1;
+              state_reg <= M_HALT;
+            end else if (req_ready) begin
+              state_reg <= M_MB_RSP;
+            end
+          end
+
+          M_MB_RSP: begin
+            if (rsp_valid) begin
+              left_reg <= rsp_left;
+              top_reg <= rsp_top;
+              left_avail_reg <= rsp_left_avail;
+              top_avail_reg <= rsp_top_avail;
+              t8x8_reg <= 1'b0;
+              cbp_luma_reg <= 4'd0;
+              cbp_chroma_reg <= 2'd0;
+              qp_delta_reg <= 7'd0;
+              chroma_pred_reg <= 2'd0;
+              pcm_align_reg <= 7'd0;
+              block_count_reg <= 6'd0;
+              pred_reg <= 64'd0;
+              sub_type_reg <= 16'd0;
+              ref_l0_reg <= 20'd0;
+              ref_l1_reg <= 20'd0;
+              for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
+              for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
+              count_reg <= 5'd0;
+              list_reg <= 2'd0;
+              part_reg <= 2'd0;
+              subpart_reg <= 2'd0;
+              comp_reg <= 1'b0;
+              mvd_bad_reg <= 1'b0;
+              pair_reg <= 2'd0;
+              work_beat_reg <= 128'd0;
+              pcm_beats_reg <= 5'd0;
+              stage_reg <= B_LUMA_DC;
+              block_reg <= 4'd0;
+              state_reg <= M_MB_TYPE;
+            end
+          end
+
+          // MB TYPE
+          M_MB_TYPE: begin
+            if (window_ok) begin
+              mb_type_reg <= type_value;
+              intra_reg <= type_intra;
+              i_nxn_reg <= type_intra && itype == 6'd0;
+              i16_reg <= type_intra && itype != 6'd0 && itype != 6'd25;
+              pcm_reg <= type_intra && itype == 6'd25;
+              direct16_reg <= slice_b && type_value == 6'd0;
+              p8x8_reg <= !type_intra && (slice_b ? type_value == 6'd22 : type_value >= 6'd3);
+              ref0_reg <= !slice_b && !type_intra && type_value == 6'd4;
+              parts_reg <= slice_b ? (type_value <= 6'd3 ? 3'd1 : 3'd2) :
+                  (type_value == 6'd0 ? 3'd1 : 3'd2);
+              part_pred0_reg <= !slice_b ? PRED_L0 : type_value <= 6'd3 ? type_value[1:0] : b_pred0;
+              part_pred1_reg <= !slice_b ? PRED_L0 : b_pred1;
+              if (type_intra && itype != 6'd0 && itype != 6'd25) begin
+                cbp_luma_reg   <= itype >= 6'd13 ? 4'hf : 4'h0;
+                cbp_chroma_reg <= i16_chroma;
+              end
+              if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (ue_value > type_max) begin
+                error_end_reg <= pos + {25'd0, ue_len};
+                state_reg <= M_ERROR_WAIT;
+              end else if (type_intra && itype == 6'd25) begin
+                state_reg <= M_PCM_ALIGN;
+              end else if (type_intra && itype == 6'd0) begin
+                state_reg <= t8x8_mode_reg ? M_T8X8_INTRA : M_PRED;
+              end else if (type_intra) begin
+                state_reg <= chroma_reg ? M_CHROMA_PRED : M_QP_DELTA;
+              end else if (slice_b && type_value == 6'd0) begin
+                state_reg <= M_CBP;
+              end else if (slice_b ? type_value == 6'd22 : type_value >= 6'd3) begin
+                state_reg <= M_SUB;
+              end else begin
+                state_reg <= M_REF;
+              end
+            end
+          end
+
+          // I_PCM
+          M_PCM_ALIGN: begin
+            if (window_ok) begin
+              pcm_align_reg <= window[63:57] & pcm_mask;
+              state_reg <= M_PCM_DATA;
+            end
+          end
+
+          M_PCM_DATA: begin
+            if (take != 7'd0) begin
+              work_beat_reg[32*count_reg[1:0]+:32] <= pcm_word;
+              count_reg <= count_reg + 5'd1;
+              if (count_reg[1:0] == 2'd3) begin
+                pcm_beats_reg <= pcm_beats_reg + 5'd1;
+                if (pcm_beats_reg == pcm_total - 5'd1) state_reg <= M_MB_UPD;
+              end
+            end
+          end
+
+          // INTRA PREDICTION
+          M_T8X8_INTRA: begin
+            if (window_ok) begin
+              t8x8_reg  <= window[63];
+              state_reg <= M_PRED;
+            end
+          end
+
+          M_PRED: begin
+            if (window_ok) begin
+              pred_reg[4*count_reg[3:0]+:4] <= window[63] ? 4'b1000 : {1'b0, window[62:60]};
+              count_reg <= count_reg + 5'd1;
+              if (count_reg == (t8x8_reg ? 5'd3 : 5'd15)) state_reg <= M_INTRA_BEAT;
+            end
+          end
+
+          M_INTRA_BEAT: if (out_free) state_reg <= chroma_reg ? M_CHROMA_PRED : M_CBP;
+
+          M_CHROMA_PRED: begin
+            if (window_ok) begin
+              chroma_pred_reg <= ue_value[1:0];
+              if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (ue_value > 32'd3) begin
+                error_end_reg <= pos + {25'd0, ue_len};
+                state_reg <= M_ERROR_WAIT;
+              end else begin
+                state_reg <= i16_reg ? M_QP_DELTA : M_CBP;
+              end
+            end
+          end
+
+          // INTER PREDICTION
+          M_SUB: begin
+            if (window_ok) begin
+              sub_type_reg[4*count_reg[1:0]+:4] <= ue_value[3:0];
+              count_reg <= count_reg + 5'd1;
+              if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (ue_value > (slice_b ? 32'd12 : 32'd3)) begin
+                error_end_reg <= pos + {25'd0, ue_len};
+                state_reg <= M_ERROR_WAIT;
+              end else if (count_reg[1:0] == 2'd3) begin
+                state_reg <= M_REF;
+              end
+            end
+          end
+
+          M_REF: begin
+            if (window_ok) begin
+              if (ref_coded && !ref_by_bit && ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (ref_coded && ref_value > {27'd0, nref_list}) begin
+                error_end_reg <= pos + {25'd0, ref_len};
+                state_reg <= M_ERROR_WAIT;
+              end else begin
+                if (ref_coded && list_reg[0]) ref_l1_reg[5*part_reg+:5] <= ref_value[4:0];
+                if (ref_coded && !list_reg[0]) ref_l0_reg[5*part_reg+:5] <= ref_value[4:0];
+                part_reg <= part_reg + 2'd1;
+                if (part_last) begin
+                  part_reg <= 2'd0;
+                  list_reg <= list_reg + 2'd1;
+                  if (list_reg[0]) state_reg <= M_INTER_BEAT;
+                end
+              end
+            end
+          end
+
+          M_INTER_BEAT: begin
+            if (out_free) begin
+              list_reg  <= 2'd0;
+              part_reg  <= 2'd0;
+              state_reg <= M_MVD;
+            end
+          end
+
+          M_MVD: begin
+            if (window_ok) begin
+              if (!part_uses_list) begin
+                part_reg <= part_reg + 2'd1;
+                if (part_last) begin
+                  part_reg <= 2'd0;
+                  list_reg <= list_reg + 2'd1;
+                  if (list_reg[0]) begin
+                    state_reg <= pair_reg != 2'd0 ? M_MVD_BEAT : M_CBP;
+                  end
+                end
+              end else if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (comp_reg && (mvd_bad_reg || !se_mvd_range)) begin
+                error_end_reg <= pos + {25'd0, ue_len};
+                state_reg <= M_ERROR_WAIT;
+              end else if (take != 7'd0) begin
+                work_beat_reg[32*pair_reg+16*comp_reg+:16] <= se_value;
+                comp_reg <= !comp_reg;
+                if (!comp_reg) mvd_bad_reg <= !se_mvd_range;
+                if (comp_reg) begin
+                  pair_reg <= pair_reg + 2'd1;
+                  if (pair_reg == 2'd3) work_beat_reg <= 128'd0;
+                  subpart_reg <= subpart_reg + 2'd1;
+                  if ({1'b0, subpart_reg} == (p8x8_reg ? sub_parts : 3'd1) - 3'd1) begin
+                    subpart_reg <= 2'd0;
+                    part_reg <= part_reg + 2'd1;
+                    if (part_last) begin
+                      part_reg <= 2'd0;
+                      list_reg <= list_reg + 2'd1;
+                      if (list_reg[0]) begin
+                        state_reg <= pair_reg != 2'd3 ? M_MVD_BEAT : M_CBP;
+                      end
+                    end
+                  end
+                end
+              end
+            end
+          end
+
+          M_MVD_BEAT: begin
+            if (out_free) begin
+              work_beat_reg <= 128'd0;
+              pair_reg <= 2'd0;
+              state_reg <= M_CBP;
+            end
+          end
+
+          // CODED BLOCK PATTERN AND TRANSFORM SIZE
+          M_CBP: begin
+            if (window_ok) begin
+              cbp_luma_reg   <= cbp_value[3:0];
+              cbp_chroma_reg <= cbp_value[5:4];
+              if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (ue_value >= cbp_limit) begin
+                error_end_reg <= pos + {25'd0, ue_len};
+                state_reg <= M_ERROR_WAIT;
+              end else begin
+                state_reg <= M_CBP_NEXT;
+              end
+            end
+          end
+
+          M_CBP_NEXT: begin
+            if (t8x8_coded) state_reg <= M_T8X8;
+            else if (cbp_luma_reg != 4'd0 || cbp_chroma_reg != 2'd0) state_reg <= M_QP_DELTA;
+            else state_reg <= M_MB_UPD;
+          end
+
+          M_T8X8: begin
+            if (window_ok) begin
+              t8x8_reg  <= window[63];
+              state_reg <= M_QP_DELTA;
+            end
+          end
+
+          M_QP_DELTA: begin
+            if (window_ok) begin
+              qp_delta_reg <= se_value[6:0];
+              if (ue_fail) begin
+                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                state_reg <= M_ERROR_WAIT;
+              end else if (!se_qp_range) begin
+                error_end_reg <= pos + {25'd0, ue_len};
+                state_reg <= M_ERROR_WAIT;
+              end else begin
+                stage_reg <= i16_reg ? B_LUMA_DC : B_LUMA;
+                block_reg <= 4'd0;
+                state_reg <= M_BLOCK;
+              end
+            end
+          end
+
+          // RESIDUAL
+          M_BLOCK: begin
+            case (stage_reg)
+              B_WAIT: begin
+                if (resid_error) begin
+                  error_end_reg <= pos + {25'd0, resid_error_len};
+                  state_reg <= M_ERROR_WAIT;
+                end
+                if (resid_emitted) block_count_reg <= block_count_reg + 6'd1;
+                if (resid_done) begin
+                  block_reg <= block_reg + 4'd1;
+                  stage_reg <= kind_reg;
+                  case (kind_reg)
+                    B_LUMA_DC: begin
+                      block_reg <= 4'd0;
+                      stage_reg <= B_LUMA;
+                    end
+                    B_LUMA: begin
+                      total_luma_reg[luma_raster] <= resid_total;
+                      if (block_reg == 4'd15) begin
+                        block_reg <= 4'd0;
+                        stage_reg <= B_CHROMA_DC;
+                        if (!chroma_coded) state_reg <= M_MB_UPD;
+                      end
+                    end
+                    B_CHROMA_DC: begin
+                      if (block_reg[0]) begin
+                        block_reg <= 4'd0;
+                        stage_reg <= B_CHROMA_AC;
+                        if (cbp_chroma_reg != 2'd2) state_reg <= M_MB_UPD;
+                      end
+                    end
+                    default: begin
+                      total_chroma_reg[block_reg[2:0]] <= resid_total;
+                      if (block_reg == 4'd7) state_reg <= M_MB_UPD;
+                    end
+                  endcase
+                end
+              end
+              B_LUMA: begin
+                if (luma_coded) begin
+                  kind_reg  <= B_LUMA;
+                  stage_reg <= B_WAIT;
+                end else if (block_reg[3:2] == 2'd3) begin
+                  block_reg <= 4'd0;
+                  stage_reg <= B_CHROMA_DC;
+                  if (!chroma_coded) state_reg <= M_MB_UPD;
+                end else begin
+                  block_reg <= block_reg + 4'd4;
+                end
+              end
+              default: begin
+                kind_reg  <= stage_reg;
+                stage_reg <= B_WAIT;
+              end
+            endcase
+          end
+
+          // MB END
+          M_MB_UPD: if (upd_ready) state_reg <= M_COMMIT;
+
+          M_COMMIT: begin
+            if (one_after_pos || stop_known) begin
+              if (!one_at_pos) begin
+                trunc <= 1'b1;
+                state_reg <= M_HALT;
+              end else if (out_free) begin
+                mb_addr_reg <= mb_addr_reg + 18'd1;
+                if (!one_after_pos) state_reg <= M_END;
+                else state_reg <= slice_i ? M_MB_REQ : M_RUN;
+              end
+            end
+          end
+
+          M_END: begin
+            if (!out_valid_reg) begin
+              slice_end <= 1'b1;
+              state_reg <= M_IDLE;
+            end
+          end
+
+          // ERRORS
+          M_ERROR_WAIT: begin
+            if (one_at_error) begin
+              syntax_error <= 1'b1;
+              state_reg <= M_HALT;
+            end else if (stop_known) begin
+              trunc <= 1'b1;
+              state_reg <= M_HALT;
+            end
+          end
+
+          M_HALT: ;
+
+          default: state_reg <= M_IDLE;
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,421 @@
+// CAVLC residual block decoder with the block and level beats of its record.
+module ez_cavlc_dec_resid (
+    clk,
+    aresetn,
+    kill,
+    start,
+    cat,
+    index,
+    max_coeff,
+    nc,
+    nc_dc,
+    sub,
+    eight,
+    flush,
+    window,
+    window_ok,
+    take_len,
+    busy,
+    done,
+    total,
+    emitted,
+    error,
+    error_len,
+    beat_valid,
+    beat_ready,
+    beat_data
+);
+
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire aresetn;
+  input wire kill;
+  input wire start;
+  input wire [3:0] cat;
+  input wire [3:0] index;
+  input wire [4:0] max_coeff;  // 4, 15 or 16
+  input wire [4:0] nc;  // 0 to 16
+  input wire nc_dc;  // chroma DC, nC of -1
+  input wire [1:0] sub;  // 4x4 block of an 8x8 block
+  input wire eight;
+  input wire flush;  // emit the beats after this block
+  input wire [63:0] window;
+  input wire window_ok;
+  output reg [6:0] take_len;
+  output wire busy;
+  output reg done;
+  output reg [4:0] total;
+  output reg emitted;
+  output reg error;
+  output reg [6:0] error_len;
+  output reg beat_valid;
+  input wire beat_ready;
+  output reg [EZ_DATA_W-1:0] beat_data;
+
+  localparam [2:0] R_IDLE = 3'd0;
+  localparam [2:0] R_TOKEN = 3'd1;
+  localparam [2:0] R_LEVEL = 3'd2;
+  localparam [2:0] R_ZEROS = 3'd3;
+  localparam [2:0] R_PLACE = 3'd4;
+  localparam [2:0] R_BLOCK = 3'd5;
+  localparam [2:0] R_LEVELS = 3'd6;
+  localparam [2:0] R_PUSH = 3'd7;
+
+  localparam [6:0] NO_MATCH_LEN = 7'd19;  // bits a failed table search reads
+  localparam [6:0] PREFIX_FAIL_LEN = 7'd29;
+  localparam [5:0] PREFIX_LIMIT = 6'd29;
+
+  // BLOCK STATE
+  reg [2:0] state_reg;
+  reg [3:0] cat_reg;
+  reg [3:0] index_reg;
+  reg [4:0] max_reg;
+  reg [1:0] sub_reg;
+  reg eight_reg;
+  reg flush_reg;
+  reg [4:0] total_reg;
+  reg [1:0] ones_reg;
+  reg [4:0] count_reg;  // level or placement index
+  reg [2:0] suffix_reg;  // suffixLength
+  reg [4:0] zeros_left_reg;
+  reg [4:0] place_reg;  // scan position of the next level to place
+  reg [15:0] level_reg[0:15];  // decode order, highest frequency first
+
+  // COEFFICIENT STORE
+  reg [15:0] coef_reg[0:63];
+  reg [63:0] sig_reg;
+  reg [63:0] left_reg;  // coefficients not yet in a level beat
+  reg [2:0] lane_reg;
+  reg [127:0] lanes_reg;
+
+  assign busy = state_reg != R_IDLE;
+
+  // CODE TABLES
+  reg [4:0] nc_reg;
+  reg nc_dc_reg;
+  wire [2:0] token_class = nc_dc_reg ? 3'd4 : nc_reg < 5'd2 ? 3'd0 : nc_reg < 5'd4 ? 3'd1 :
+      nc_reg < 5'd8 ? 3'd2 : 3'd3;
+  wire token_hit;
+  wire [4:0] token_len;
+  wire [4:0] token_total;
+  wire [1:0] token_ones;
+  wire zeros_hit;
+  wire [3:0] zeros_len;
+  wire [3:0] zeros_value;
+  wire run_hit;
+  wire [3:0] run_len;
+  wire [3:0] run_value;
+  wire [2:0] run_table = zeros_left_reg > 5'd6 ? 3'd6 : zeros_left_reg[2:0] - 3'd1;
+
+  ez_cavlc_dec_vlc u_vlc (
+      .token_class(token_class),
+      .token_bits (window[63:48]),
+      .token_hit  (token_hit),
+      .token_len  (token_len),
+      .token_total(token_total),
+      .token_ones (token_ones),
+      .zeros_index(total_reg[3:0]),
+      .zeros_dc   (max_reg == 5'd4),
+      .zeros_bits (window[63:55]),
+      .zeros_hit  (zeros_hit),
+      .zeros_len  (zeros_len),
+      .zeros_value(zeros_value),
+      .run_table  (run_table),
+      .run_bits   (window[63:53]),
+      .run_hit    (run_hit),
+      .run_len    (run_len),
+      .run_value  (run_value)
+  );
+
+  // LEVEL
+  reg [5:0] prefix;
+  integer i;
+  always @(*) begin
+    prefix = 6'd32;
+    for (i = 0; i < 32; i = i + 1) if (window[32+i]) prefix = 6'd31 - i[5:0];
+  end
+
+  wire prefix_fail = prefix >= PREFIX_LIMIT;
+  wire [4:0] suffix_size = (prefix == 6'd14 && suffix_reg == 3'd0) ? 5'd4 :
+      (prefix >= 6'd15) ? prefix[4:0] - 5'd3 : {2'b00, suffix_reg};
+  // The suffix is at most 25 bits, so the upper half of the shifted window holds it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] after_prefix = window << (prefix + 6'd1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] suffix_value = after_prefix[63:32] >> (6'd32 - {1'b0, suffix_size});
+  wire [31:0] prefix_part = {28'd0, prefix >= 6'd15 ? 4'd15 : prefix[3:0]} << suffix_reg;
+  wire [31:0] escape_base = (prefix >= 6'd15 && suffix_reg == 3'd0) ? 32'd15 : 32'd0;
+  wire [31:0] escape_high = (prefix >= 6'd16) ? (32'd1 << (prefix - 6'd3)) - 32'd4096 : 32'd0;
+  wire bump = count_reg == {3'd0, ones_reg} && ones_reg != 2'd3;
+  wire [31:0] level_code = prefix_part + suffix_value + escape_base + escape_high +
+      (bump ? 32'd2 : 32'd0);
+  wire [31:0] level_mag = (level_code >> 1) + 32'd1;
+  wire level_neg = level_code[0];
+  wire level_range = level_neg ? level_mag <= 32'd32768 : level_mag <= 32'd32767;
+  wire [15:0] level_value = level_neg ? 16'd0 - level_mag[15:0] : level_mag[15:0];
+  wire [6:0] level_len = {1'b0, prefix} + 7'd1 + {2'b00, suffix_size};
+  wire [2:0] suffix_first = suffix_reg == 3'd0 ? 3'd1 : suffix_reg;
+  wire [31:0] suffix_limit = 32'd3 << (suffix_first - 3'd1);
+  wire [2:0] suffix_next = (level_mag > suffix_limit && suffix_first < 3'd6) ?
+      suffix_first + 3'd1 : suffix_first;
+
+  wire [4:0] last_level = total_reg - 5'd1;
+  wire [5:0] place_at = eight_reg ? {place_reg[3:0], sub_reg} : {1'b0, place_reg};
+  wire [4:0] zeros_room = max_reg - total_reg;
+
+  // LOWEST COEFFICIENT NOT YET OUTPUT
+  reg [5:0] lowest;
+  always @(*) begin
+    lowest = 6'd0;
+    for (i = 63; i >= 0; i = i - 1) if (left_reg[i]) lowest = i[5:0];
+  end
+  wire [63:0] left_after = left_reg & ~(64'd1 << lowest);
+
+  // BEATS
+  always @(*) begin
+    beat_valid = 1'b0;
+    beat_data  = {EZ_DATA_W{1'b0}};
+    if (state_reg == R_BLOCK) begin
+      beat_valid = 1'b1;
+      beat_data[EZ_R_SIGMAP+:64] = sig_reg;
+      beat_data[EZ_R_CAT+:4] = cat_reg;
+      beat_data[EZ_R_BLK_IDX+:4] = index_reg;
+      beat_data[EZ_R_TAG+:4] = EZ_TAG_BLOCK;
+    end else if (state_reg == R_PUSH) begin
+      beat_valid = 1'b1;
+      beat_data  = lanes_reg;
+    end
+  end
+
+  // ELEMENT LENGTHS
+  always @(*) begin
+    take_len = 7'd0;
+    if (window_ok && !kill) begin
+      case (state_reg)
+        R_TOKEN: if (token_hit && token_total <= max_reg) take_len = {2'b00, token_len};
+        R_LEVEL: begin
+          if (count_reg < {3'd0, ones_reg}) take_len = 7'd1;
+          else if (!prefix_fail && level_range) take_len = level_len;
+        end
+        R_ZEROS: if (zeros_hit && {1'b0, zeros_value} <= zeros_room) take_len = {3'd0, zeros_len};
+        R_PLACE: begin
+          if (count_reg != last_level && zeros_left_reg != 5'd0 && run_hit &&
+              {1'b0, run_value} <= zeros_left_reg)
+            take_len = {3'd0, run_len};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // SEQUENCE
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      state_reg <= R_IDLE;
+      cat_reg <= 4'd0;
+      index_reg <= 4'd0;
+      max_reg <= 5'd0;
+      sub_reg <= 2'd0;
+      eight_reg <= 1'b0;
+      flush_reg <= 1'b0;
+      nc_reg <= 5'd0;
+      nc_dc_reg <= 1'b0;
+      total_reg <= 5'd0;
+      ones_reg <= 2'd0;
+      count_reg <= 5'd0;
+      suffix_reg <= 3'd0;
+      zeros_left_reg <= 5'd0;
+      place_reg <= 5'd0;
+      sig_reg <= 64'd0;
+      left_reg <= 64'd0;
+      lane_reg <= 3'd0;
+      lanes_reg <= 128'd0;
+      done <= 1'b0;
+      total <= 5'd0;
+      emitted <= 1'b0;
+      error <= 1'b0;
+      error_len <= 7'd0;
+    end else begin
+      done <= 1'b0;
+      emitted <= 1'b0;
+      error <= 1'b0;
+      if (kill) begin
+        state_reg <= R_IDLE;
+        sig_reg   <= 64'd0;
+      end else begin
+        case (state_reg)
+          R_IDLE: begin
+            if (start) begin
+              cat_reg <= cat;
+              index_reg <= index;
+              max_reg <= max_coeff;
+              sub_reg <= sub;
+              eight_reg <= eight;
+              flush_reg <= flush;
+              nc_reg <= nc;
+              nc_dc_reg <= nc_dc;
+              state_reg <= R_TOKEN;
+            end
+          end
+
+          // COEFF_TOKEN
+          R_TOKEN: begin
+            if (window_ok) begin
+              total_reg  <= token_total;
+              ones_reg   <= token_ones;
+              count_reg  <= 5'd0;
+              suffix_reg <= (token_total > 5'd10 && token_ones != 2'd3) ? 3'd1 : 3'd0;
+              if (!token_hit) begin
+                error <= 1'b1;
+                error_len <= NO_MATCH_LEN;
+                state_reg <= R_IDLE;
+              end else if (token_total > max_reg) begin
+                error <= 1'b1;
+                error_len <= {2'b00, token_len};
+                state_reg <= R_IDLE;
+              end else if (token_total == 5'd0) begin
+                total <= 5'd0;
+                if (flush_reg && sig_reg != 64'd0) begin
+                  state_reg <= R_BLOCK;
+                end else begin
+                  done <= 1'b1;
+                  state_reg <= R_IDLE;
+                end
+              end else begin
+                state_reg <= R_LEVEL;
+              end
+            end
+          end
+
+          // TRAILING ONES AND LEVELS
+          R_LEVEL: begin
+            if (window_ok) begin
+              if (count_reg < {3'd0, ones_reg}) begin
+                level_reg[count_reg[3:0]] <= window[63] ? 16'hffff : 16'd1;
+              end else if (prefix_fail) begin
+                error <= 1'b1;
+                error_len <= PREFIX_FAIL_LEN;
+                state_reg <= R_IDLE;
+              end else if (!level_range) begin
+                error <= 1'b1;
+                error_len <= level_len;
+                state_reg <= R_IDLE;
+              end else begin
+                level_reg[count_reg[3:0]] <= level_value;
+                suffix_reg <= suffix_next;
+              end
+              if (count_reg < {3'd0, ones_reg} || (!prefix_fail && level_range)) begin
+                count_reg <= count_reg + 5'd1;
+                if (count_reg == last_level) begin
+                  count_reg <= 5'd0;
+                  if (total_reg < max_reg) begin
+                    state_reg <= R_ZEROS;
+                  end else begin
+                    zeros_left_reg <= 5'd0;
+                    place_reg <= last_level;
+                    state_reg <= R_PLACE;
+                  end
+                end
+              end
+            end
+          end
+
+          // TOTAL_ZEROS
+          R_ZEROS: begin
+            if (window_ok) begin
+              if (!zeros_hit) begin
+                error <= 1'b1;
+                error_len <= NO_MATCH_LEN;
+                state_reg <= R_IDLE;
+              end else if ({1'b0, zeros_value} > zeros_room) begin
+                error <= 1'b1;
+                error_len <= {3'd0, zeros_len};
+                state_reg <= R_IDLE;
+              end else begin
+                zeros_left_reg <= {1'b0, zeros_value};
+                place_reg <= last_level + {1'b0, zeros_value};
+                state_reg <= R_PLACE;
+              end
+            end
+          end
+
+          // RUN_BEFORE AND PLACEMENT
+          R_PLACE: begin
+            if (window_ok) begin
+              if (count_reg == last_level) begin
+                coef_reg[place_at] <= level_reg[count_reg[3:0]];
+                sig_reg[place_at] <= 1'b1;
+                total <= total_reg;
+                if (flush_reg) begin
+                  state_reg <= R_BLOCK;
+                end else begin
+                  done <= 1'b1;
+                  state_reg <= R_IDLE;
+                end
+              end else if (zeros_left_reg == 5'd0) begin
+                coef_reg[place_at] <= level_reg[count_reg[3:0]];
+                sig_reg[place_at] <= 1'b1;
+                place_reg <= place_reg - 5'd1;
+                count_reg <= count_reg + 5'd1;
+              end else if (!run_hit) begin
+                error <= 1'b1;
+                error_len <= NO_MATCH_LEN;
+                state_reg <= R_IDLE;
+              end else if ({1'b0, run_value} > zeros_left_reg) begin
+                error <= 1'b1;
+                error_len <= {3'd0, run_len};
+                state_reg <= R_IDLE;
+              end else begin
+                coef_reg[place_at] <= level_reg[count_reg[3:0]];
+                sig_reg[place_at] <= 1'b1;
+                place_reg <= place_reg - 5'd1 - {1'b0, run_value};
+                zeros_left_reg <= zeros_left_reg - {1'b0, run_value};
+                count_reg <= count_reg + 5'd1;
+              end
+            end
+          end
+
+          // BLOCK BEAT
+          R_BLOCK: begin
+            if (beat_ready) begin
+              emitted   <= 1'b1;
+              left_reg  <= sig_reg;
+              lane_reg  <= 3'd0;
+              lanes_reg <= 128'd0;
+              state_reg <= R_LEVELS;
+            end
+          end
+
+          // LEVEL BEATS
+          R_LEVELS: begin
+            lanes_reg[16*lane_reg+:16] <= coef_reg[lowest];
+            left_reg <= left_after;
+            lane_reg <= lane_reg + 3'd1;
+            if (lane_reg == 3'd7 || left_after == 64'd0) state_reg <= R_PUSH;
+          end
+
+          R_PUSH: begin
+            if (beat_ready) begin
+              lanes_reg <= 128'd0;
+              lane_reg  <= 3'd0;
+              if (left_reg == 64'd0) begin
+                sig_reg <= 64'd0;
+                done <= 1'b1;
+                state_reg <= R_IDLE;
+              end else begin
+                state_reg <= R_LEVELS;
+              end
+            end
+          end
+
+          default: state_reg <= R_IDLE;
+        endcase
+      end
+    end
+  end
+
+endmodule
