@@ -1,0 +1,164 @@
+// Assertions on the CAVLC decoder: its streams, error flags and bit window.
+module ez_cavlc_dec_chk (
+    input wire         clk,
+    input wire         aresetn,
+    input wire         kill,
+    input wire         start,
+    input wire         rbsp_valid,
+    input wire         rbsp_ready,
+    input wire         req_valid,
+    input wire         req_ready,
+    input wire [ 17:0] req_mb_addr,
+    input wire         upd_valid,
+    input wire         upd_ready,
+    input wire [ 17:0] upd_mb_addr,
+    input wire         beat_valid,
+    input wire         beat_ready,
+    input wire [127:0] beat_data,
+    input wire [  1:0] beat_kind,
+    input wire [ 17:0] mb_addr,
+    input wire         idle,
+    input wire         slice_end,
+    input wire         syntax_error,
+    input wire         overrun,
+    input wire         trunc,
+    input wire [  6:0] mb_take,
+    input wire [  6:0] resid_take,
+    input wire         window_ok
+);
+
+  wire flagged = syntax_error || overrun || trunc;
+
+  // STREAMS
+  ez_hs_chk #(
+      .WIDTH(130)
+  ) u_beat_chk (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .valid  (beat_valid),
+      .ready  (beat_ready),
+      .data   ({beat_kind, beat_data})
+  );
+
+  ez_hs_chk #(
+      .WIDTH(18)
+  ) u_req_chk (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .valid  (req_valid),
+      .ready  (req_ready),
+      .data   (req_mb_addr)
+  );
+
+  ez_hs_chk #(
+      .WIDTH(18)
+  ) u_upd_chk (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .valid  (upd_valid),
+      .ready  (upd_ready),
+      .data   (upd_mb_addr)
+  );
+
+  // MB ORDER
+  // Updates follow the requests one for one, and header beats name
+  // consecutive MBs within a job.
+  reg [17:0] req_last_reg;
+  reg [17:0] header_next_reg;
+  reg header_seen_reg;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      req_last_reg <= 18'd0;
+      header_next_reg <= 18'd0;
+      header_seen_reg <= 1'b0;
+    end else begin
+      if (req_valid && req_ready) req_last_reg <= req_mb_addr;
+      if (start && idle) header_seen_reg <= 1'b0;
+      if (beat_valid && beat_ready && beat_kind == 2'd1) begin
+        header_seen_reg <= 1'b1;
+        header_next_reg <= beat_data[17:0] + 18'd1;
+      end
+    end
+  end
+
+  update_follows_request :
+  assert property (@(posedge clk) disable iff (!aresetn) upd_valid |-> upd_mb_addr == req_last_reg)
+  else $error("neighbor update for an MB that was not requested last");
+
+  headers_in_order :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      beat_valid && beat_kind == 2'd1 && header_seen_reg |-> beat_data[17:0] == header_next_reg)
+  else $error("MB header beats out of order");
+
+  beat_kind_legal :
+  assert property (@(posedge clk) disable iff (!aresetn) beat_valid |-> beat_kind <= 2'd1)
+  else $error("beat kind other than body or header");
+
+  // ERROR FLAGS
+  one_flag :
+  assert property (@(posedge clk) disable iff (!aresetn) $onehot0({syntax_error, overrun, trunc}))
+  else $error("more than one error flag");
+
+  flag_held :
+  assert property (@(posedge clk) disable iff (!aresetn) flagged && !kill |=> $stable(
+      {syntax_error, overrun, trunc, mb_addr}
+  ))
+  else $error("error flag or MB address changed before kill");
+
+  end_alone :
+  assert property (@(posedge clk) disable iff (!aresetn) slice_end |-> !flagged && !beat_valid)
+  else $error("slice end with an error flag or a beat held");
+
+  end_pulse :
+  assert property (@(posedge clk) disable iff (!aresetn) slice_end |=> !slice_end)
+  else $error("slice end longer than one cycle");
+
+  // BIT WINDOW
+  one_reader :
+  assert property (@(posedge clk) disable iff (!aresetn) mb_take == 7'd0 || resid_take == 7'd0)
+  else $error("MB layer and residual decoder read bits in the same cycle");
+
+  take_with_window :
+  assert property (@(posedge clk) disable iff (!aresetn) (mb_take | resid_take) != 7'd0 |-> window_ok)
+  else $error("bits read past the filled window");
+
+  window_bound :
+  assert property (@(posedge clk) disable iff (!aresetn) (mb_take | resid_take) <= 7'd64)
+  else $error("element longer than the window");
+
+  // KNOWN CONTROL
+  control_known :
+  assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(
+      {rbsp_ready, req_valid, upd_valid, beat_valid, idle, slice_end, flagged}
+  ))
+  else $error("CAVLC decoder control is unknown");
+
+endmodule
+
+bind ez_cavlc_dec ez_cavlc_dec_chk u_cavlc_dec_chk (
+    .clk         (clk),
+    .aresetn     (aresetn),
+    .kill        (kill),
+    .start       (start),
+    .rbsp_valid  (rbsp_valid),
+    .rbsp_ready  (rbsp_ready),
+    .req_valid   (req_valid),
+    .req_ready   (req_ready),
+    .req_mb_addr (req_mb_addr),
+    .upd_valid   (upd_valid),
+    .upd_ready   (upd_ready),
+    .upd_mb_addr (upd_mb_addr),
+    .beat_valid  (beat_valid),
+    .beat_ready  (beat_ready),
+    .beat_data   (beat_data),
+    .beat_kind   (beat_kind),
+    .mb_addr     (mb_addr),
+    .idle        (idle),
+    .slice_end   (slice_end),
+    .syntax_error(syntax_error),
+    .overrun     (overrun),
+    .trunc       (trunc),
+    .mb_take     (mb_take),
+    .resid_take  (resid_take),
+    .window_ok   (window_ok)
+);
