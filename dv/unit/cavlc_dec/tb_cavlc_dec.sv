@@ -1,0 +1,535 @@
+module tb_cavlc_dec;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  import "DPI-C" function int cv_gen(
+    input int seed,
+    input int slice_type,
+    input int width,
+    input int pic_size,
+    input int first_mb,
+    input int mb_count,
+    input int chroma,
+    input int t8x8,
+    input int direct8x8,
+    input int nref0,
+    input int nref1
+  );
+  import "DPI-C" function int cv_knob(
+    input int id,
+    input int value
+  );
+  import "DPI-C" function int cv_coeffs();
+  import "DPI-C" function int cv_phase();
+  import "DPI-C" function int cv_bits();
+  import "DPI-C" function int cv_word(input int i);
+  import "DPI-C" function void cv_flip(input int bit_index);
+  import "DPI-C" function void cv_cut(input int bits);
+  import "DPI-C" function int cv_decode(input int pic_size);
+  import "DPI-C" function int cv_err_mb();
+  import "DPI-C" function int cv_mb_count();
+  import "DPI-C" function int cv_beats();
+  import "DPI-C" function int cv_beat_word(
+    input int i,
+    input int w
+  );
+
+  // GENERATOR KNOB IDS
+  localparam int G_PCM_PCT = 65;
+  localparam int G_I16_PCT = 66;
+  localparam int G_T8X8_PCT = 67;
+  localparam int G_CBP_PCT = 68;
+  localparam int G_CBF_PCT = 69;
+  localparam int G_DENSITY = 70;
+  localparam int G_LEVEL_MAX = 71;
+  localparam int G_LEVEL_LIMIT_PCT = 72;
+  localparam int G_QPD_PCT = 73;
+  localparam int G_SKIP_PCT = 74;
+  localparam int G_INTRA_PCT = 75;
+  localparam int G_MVD_MAX = 76;
+  localparam int G_MVD_LIMIT_PCT = 77;
+  localparam int G_ANY_MODES = 78;
+  localparam int G_PCM_ALIGN_RANDOM = 79;
+  localparam int G_HEAVY = 80;
+
+  // SETTINGS
+  int stall_pct = 20;
+  int gap_pct = 10;
+  int failures = 0;
+  int slices = 0;
+  int base_seed = 1;
+
+  logic clk = 1'b0;
+  logic aresetn = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  logic kill = 1'b0;
+  logic start = 1'b0;
+  logic [1:0] slice_type = 2'd0;
+  logic [17:0] first_mb = '0;
+  logic [17:0] pic_size = '0;
+  logic [9:0] width_mbs = '0;
+  logic chroma = 1'b0;
+  logic t8x8_mode = 1'b0;
+  logic direct8x8 = 1'b0;
+  logic [4:0] nref0 = '0;
+  logic [4:0] nref1 = '0;
+  logic [2:0] bit_phase = '0;
+  logic rbsp_valid;
+  logic rbsp_ready;
+  logic [31:0] rbsp_data;
+  logic rbsp_last;
+  logic [5:0] rbsp_bits;
+  logic req_valid;
+  logic req_ready;
+  logic [17:0] req_mb_addr;
+  logic rsp_valid;
+  logic rsp_ready;
+  logic rsp_left_avail;
+  logic rsp_top_avail;
+  logic [EZ_NBR_W-1:0] rsp_left;
+  logic [EZ_NBR_W-1:0] rsp_top;
+  logic upd_valid;
+  logic upd_ready;
+  logic [17:0] upd_mb_addr;
+  logic [EZ_NBR_W-1:0] upd_right;
+  logic [EZ_NBR_W-1:0] upd_bottom;
+  logic beat_valid;
+  logic beat_ready = 1'b0;
+  logic [127:0] beat_data;
+  logic [1:0] beat_kind;
+  logic [17:0] mb_addr;
+  logic idle;
+  logic slice_end;
+  logic syntax_error;
+  logic overrun;
+  logic trunc;
+  logic nbr_start = 1'b0;
+
+  ez_cavlc_dec u_dut (
+      .clk           (clk),
+      .aresetn       (aresetn),
+      .kill          (kill),
+      .start         (start),
+      .slice_type    (slice_type),
+      .first_mb      (first_mb),
+      .pic_size      (pic_size),
+      .chroma        (chroma),
+      .t8x8_mode     (t8x8_mode),
+      .direct8x8     (direct8x8),
+      .nref0         (nref0),
+      .nref1         (nref1),
+      .bit_phase     (bit_phase),
+      .rbsp_valid    (rbsp_valid),
+      .rbsp_ready    (rbsp_ready),
+      .rbsp_data     (rbsp_data),
+      .rbsp_last     (rbsp_last),
+      .rbsp_bits     (rbsp_bits),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_mb_addr   (req_mb_addr),
+      .rsp_valid     (rsp_valid),
+      .rsp_ready     (rsp_ready),
+      .rsp_left_avail(rsp_left_avail),
+      .rsp_top_avail (rsp_top_avail),
+      .rsp_left      (rsp_left),
+      .rsp_top       (rsp_top),
+      .upd_valid     (upd_valid),
+      .upd_ready     (upd_ready),
+      .upd_mb_addr   (upd_mb_addr),
+      .upd_right     (upd_right),
+      .upd_bottom    (upd_bottom),
+      .beat_valid    (beat_valid),
+      .beat_ready    (beat_ready),
+      .beat_data     (beat_data),
+      .beat_kind     (beat_kind),
+      .mb_addr       (mb_addr),
+      .idle          (idle),
+      .slice_end     (slice_end),
+      .syntax_error  (syntax_error),
+      .overrun       (overrun),
+      .trunc         (trunc)
+  );
+
+  ez_nbr_store u_nbr (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .slice_start    (nbr_start),
+      .slice_first_mb (first_mb),
+      .slice_width_mbs(width_mbs),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req_mb_addr    (req_mb_addr),
+      .rsp_valid      (rsp_valid),
+      .rsp_ready      (rsp_ready),
+      .rsp_left_avail (rsp_left_avail),
+      .rsp_top_avail  (rsp_top_avail),
+      .rsp_left       (rsp_left),
+      .rsp_top        (rsp_top),
+      .upd_valid      (upd_valid),
+      .upd_ready      (upd_ready),
+      .upd_mb_addr    (upd_mb_addr),
+      .upd_right      (upd_right),
+      .upd_bottom     (upd_bottom)
+  );
+
+  // RBSP WORDS
+  // Words come from the model with random gaps, as the front end gives them.
+  int word_index = 0;
+  int word_count = 0;
+  int data_bits = 0;
+  logic feeding = 1'b0;
+  logic offer = 1'b0;
+
+  assign rbsp_valid = feeding && offer;
+  logic [31:0] words[$];
+  always_comb rbsp_data = word_index < words.size() ? words[word_index] : 32'd0;
+  assign rbsp_last = word_index == word_count - 1;
+  assign rbsp_bits = rbsp_last ? 6'(data_bits - 32 * (word_count - 1)) : 6'd32;
+
+  always @(posedge clk) begin
+    offer <= $urandom_range(99) >= gap_pct;
+    if (rbsp_valid && rbsp_ready) begin
+      word_index <= word_index + 1;
+      if (rbsp_last) feeding <= 1'b0;
+    end
+  end
+
+  // RECORD SINK
+  // Beats of an MB are held until its header beat commits them, as the
+  // record emitter does.
+  logic [127:0] held[$];
+  logic [127:0] got[$];
+  int headers = 0;
+  longint cycle_count = 0;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    beat_ready  <= $urandom_range(99) >= stall_pct;
+    if (beat_valid && beat_ready) begin
+      if (beat_kind == 2'd1) begin
+        got.push_back(beat_data);
+        foreach (held[i]) got.push_back(held[i]);
+        held.delete();
+        headers++;
+      end else begin
+        held.push_back(beat_data);
+      end
+    end
+  end
+
+  // FLAGS
+  // The flags are held until kill, so the first cycle of each is logged.
+  int flag_status = -1;
+  int flag_mb = -1;
+  int end_pulses = 0;
+
+  always @(posedge clk) begin
+    if (slice_end) end_pulses <= end_pulses + 1;
+    if (flag_status < 0) begin
+      if (syntax_error) flag_status <= EZ_ST_DEC_SYNTAX;
+      if (trunc) flag_status <= EZ_ST_DEC_TRUNC;
+      if (overrun) flag_status <= EZ_ST_DEC_OVERRUN;
+      if (syntax_error || trunc || overrun) flag_mb <= int'(mb_addr);
+    end
+  end
+
+  // TRACE
+  logic trace = 1'b0;
+  logic trace_all = 1'b0;
+  initial trace = $test$plusargs("trace");
+  initial trace_all = $test$plusargs("trace_all");
+  always @(posedge clk)
+    if (trace && (u_dut.u_bits.take_len != 0 || trace_all))
+      $display("%0d state %0d stage %0d resid %0d pos %0d take %0d window %h ok %0d fill %0d", cycle_count, u_dut.state_reg,
+               u_dut.stage_reg, u_dut.u_resid.state_reg, u_dut.pos, u_dut.u_bits.take_len, u_dut.window, u_dut.window_ok, u_dut.u_bits.fill_reg);
+
+  task automatic check(input bit ok, input string name, input string what);
+    if (!ok) begin
+      $error("%s: %s", name, what);
+      failures++;
+    end
+  endtask
+
+  typedef struct {
+    string name;
+    int seed;
+    int slice_type;
+    int width;
+    int pic_size;
+    int first_mb;
+    int mb_count;
+    int chroma;
+    int t8x8;
+    int direct8x8;
+    int nref0;
+    int nref1;
+    int flips;  // bits flipped at random
+    int cut;  // slice data bits kept, 0 for all
+    int decode_pic_size;  // 0 for the encoded size
+    int metric;  // counts towards the throughput figure
+  } slice_t;
+
+  longint metric_coeffs = 0;
+  longint metric_cycles = 0;
+  real metric_lowest = 1.0e9;
+
+  task automatic run_slice(input slice_t s);
+    int status;
+    int expected_status;
+    int expected_mbs;
+    int expected_err;
+    int beats;
+    int coeffs;
+    int pic;
+    longint started;
+    logic [127:0] expected[$];
+    int flags;
+
+    status = cv_gen(s.seed, s.slice_type, s.width, s.pic_size, s.first_mb, s.mb_count, s.chroma, s.t8x8,
+                    s.direct8x8, s.nref0, s.nref1);
+    if (status != EZ_ST_OK) begin
+      $error("%s: the model did not encode the slice (%0h)", s.name, status);
+      failures++;
+      return;
+    end
+    coeffs = cv_coeffs();
+    for (int f = 0; f < s.flips; f++) cv_flip($urandom_range(cv_bits() - 1));
+    if (s.cut > 0) cv_cut(s.cut);
+    pic = s.decode_pic_size > 0 ? s.decode_pic_size : s.pic_size;
+    expected_status = cv_decode(pic);
+    expected_mbs = cv_mb_count();
+    expected_err = cv_err_mb();
+    beats = cv_beats();
+    for (int i = 0; i < beats; i++) begin
+      logic [127:0] b;
+      for (int w = 0; w < 4; w++) b[32*w+:32] = 32'(cv_beat_word(i, w));
+      expected.push_back(b);
+    end
+
+    // START
+    held.delete();
+    got.delete();
+    headers = 0;
+    flag_status = -1;
+    flag_mb = -1;
+    end_pulses = 0;
+    data_bits = cv_bits();
+    word_count = (data_bits + 31) / 32;
+    word_index = 0;
+    words.delete();
+    for (int i = 0; i < word_count; i++) words.push_back(32'(cv_word(i)));
+    slice_type <= 2'(s.slice_type);
+    first_mb <= 18'(s.first_mb);
+    pic_size <= 18'(pic);
+    width_mbs <= 10'(s.width);
+    chroma <= s.chroma != 0;
+    t8x8_mode <= s.t8x8 != 0;
+    direct8x8 <= s.direct8x8 != 0;
+    nref0 <= 5'(s.nref0);
+    nref1 <= 5'(s.nref1);
+    bit_phase <= 3'(cv_phase());
+    @(posedge clk);
+    nbr_start <= 1'b1;
+    start <= 1'b1;
+    feeding <= word_count > 0;
+    @(posedge clk);
+    nbr_start <= 1'b0;
+    start <= 1'b0;
+    started = cycle_count;
+
+    fork
+      begin
+        do @(posedge clk); while (!(end_pulses > 0 || flag_status >= 0));
+      end
+      begin
+        repeat (200000 + 4 * data_bits) @(posedge clk);
+        $error("%s: the decoder neither ended nor failed", s.name);
+        failures++;
+      end
+    join_any
+    disable fork;
+
+    if (flag_status >= 0) begin
+      repeat ($urandom_range(5)) @(posedge clk);
+      kill <= 1'b1;
+      do @(posedge clk); while (!idle);
+      kill <= 1'b0;
+    end else if (s.metric) begin
+      real rate;
+      rate = real'(coeffs) / real'(cycle_count - started);
+      metric_coeffs += coeffs;
+      metric_cycles += cycle_count - started;
+      if (rate < metric_lowest) metric_lowest = rate;
+    end
+    feeding <= 1'b0;
+    repeat (4) @(posedge clk);
+
+    // RESULTS
+    flags = flag_status >= 0 ? flag_status : EZ_ST_OK;
+    check(flags == expected_status, s.name, $sformatf("status %0h, expected %0h", flags, expected_status));
+    check(end_pulses == (expected_status == EZ_ST_OK), s.name, $sformatf("%0d slice_end pulses", end_pulses));
+    if (expected_status != EZ_ST_OK && flag_status >= 0)
+      check(flag_mb == expected_err, s.name, $sformatf("failing MB %0d, expected %0d", flag_mb, expected_err));
+    check(headers == expected_mbs, s.name, $sformatf("%0d MBs, expected %0d", headers, expected_mbs));
+    check(got.size() == expected.size(), s.name, $sformatf("%0d beats, expected %0d", got.size(), expected.size()));
+    for (int i = 0; i < got.size() && i < expected.size(); i++)
+      if (got[i] !== expected[i]) begin
+        check(1'b0, s.name, $sformatf("beat %0d is %h, expected %h", i, got[i], expected[i]));
+        break;
+      end
+    slices++;
+    $display("%s: type %0d, %0d MBs, %0d bits, status %0h at MB %0d, %0d cycles", s.name, s.slice_type,
+             headers, data_bits, flags, flag_mb, cycle_count - started);
+  endtask
+
+  // RANDOM SLICES
+  function automatic slice_t random_slice(input string name, input int seed);
+    slice_t s;
+    int height;
+    s.name = name;
+    s.seed = seed;
+    s.slice_type = $urandom_range(2);
+    case ($urandom_range(9))
+      0: s.width = 1;
+      1: s.width = 2;
+      default: s.width = $urandom_range(3, 12);
+    endcase
+    height = $urandom_range(1, 5);
+    s.pic_size = s.width * height;
+    s.first_mb = $urandom_range(1) ? 0 : $urandom_range(s.pic_size - 1);
+    s.mb_count = $urandom_range(1) ? 0 : $urandom_range(1, s.pic_size - s.first_mb);
+    s.chroma = $urandom_range(3) != 0;
+    s.t8x8 = $urandom_range(1);
+    s.direct8x8 = $urandom_range(1);
+    s.nref0 = $urandom_range(3) == 0 ? 0 : $urandom_range(3) == 0 ? 1 : $urandom_range(2, 15);
+    s.nref1 = $urandom_range(3) == 0 ? 0 : $urandom_range(3) == 0 ? 1 : $urandom_range(2, 15);
+    s.flips = 0;
+    s.cut = 0;
+    s.decode_pic_size = 0;
+    s.metric = 0;
+    return s;
+  endfunction
+
+  task automatic random_knobs();
+    void'(cv_knob(G_PCM_PCT, $urandom_range(3) == 0 ? 30 : 5));
+    void'(cv_knob(G_I16_PCT, $urandom_range(10, 50)));
+    void'(cv_knob(G_T8X8_PCT, 50));
+    void'(cv_knob(G_CBP_PCT, $urandom_range(20, 90)));
+    void'(cv_knob(G_CBF_PCT, $urandom_range(30, 100)));
+    void'(cv_knob(G_DENSITY, $urandom_range(5, 100)));
+    void'(cv_knob(G_LEVEL_MAX, $urandom_range(3) == 0 ? 1 : $urandom_range(2, 3000)));
+    void'(cv_knob(G_LEVEL_LIMIT_PCT, $urandom_range(3) == 0 ? 20 : 2));
+    void'(cv_knob(G_QPD_PCT, 30));
+    void'(cv_knob(G_SKIP_PCT, $urandom_range(3) == 0 ? 70 : 20));
+    void'(cv_knob(G_INTRA_PCT, 15));
+    void'(cv_knob(G_MVD_MAX, $urandom_range(1) ? 64 : 2000));
+    void'(cv_knob(G_MVD_LIMIT_PCT, $urandom_range(3) == 0 ? 20 : 2));
+    void'(cv_knob(G_ANY_MODES, 1));
+    void'(cv_knob(G_PCM_ALIGN_RANDOM, 1));
+    void'(cv_knob(G_HEAVY, 0));
+  endtask
+
+  initial begin
+    slice_t s;
+    if ($value$plusargs("seed=%d", base_seed)) void'($urandom(base_seed));
+    repeat (4) @(posedge clk);
+    aresetn <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // LEGAL SLICES
+    for (int n = 0; n < 40; n++) begin
+      random_knobs();
+      s = random_slice($sformatf("legal_%0d", n), base_seed * 1000 + n);
+      run_slice(s);
+    end
+
+    // CORNERS
+    random_knobs();
+    void'(cv_knob(G_LEVEL_LIMIT_PCT, 60));
+    s = random_slice("deep_escapes", base_seed * 1000 + 100);
+    s.slice_type = EZ_SLICE_I;
+    run_slice(s);
+
+    random_knobs();
+    void'(cv_knob(G_LEVEL_MAX, 1));
+    void'(cv_knob(G_DENSITY, 100));
+    void'(cv_knob(G_CBF_PCT, 100));
+    void'(cv_knob(G_CBP_PCT, 100));
+    s = random_slice("full_trailing_ones", base_seed * 1000 + 101);
+    run_slice(s);
+
+    random_knobs();
+    void'(cv_knob(G_SKIP_PCT, 90));
+    s = random_slice("skip_runs", base_seed * 1000 + 102);
+    s.slice_type = EZ_SLICE_P;
+    s.width = 3;
+    s.pic_size = 15;
+    s.first_mb = 1;
+    s.mb_count = 0;
+    run_slice(s);
+
+    random_knobs();
+    void'(cv_knob(G_PCM_PCT, 60));
+    void'(cv_knob(G_INTRA_PCT, 60));
+    for (int w = 1; w <= 2; w++) begin
+      s = random_slice($sformatf("pcm_width_%0d", w), base_seed * 1000 + 103 + w);
+      s.width = w;
+      s.pic_size = 6 * w;
+      s.first_mb = 0;
+      s.mb_count = 0;
+      run_slice(s);
+    end
+
+    // CORRUPTED AND TRUNCATED SLICES
+    for (int n = 0; n < 30; n++) begin
+      random_knobs();
+      s = random_slice($sformatf("corrupt_%0d", n), base_seed * 1000 + 200 + n);
+      case (n % 3)
+        0: s.flips = $urandom_range(1, 3);
+        1: s.cut = -1;
+        default: begin
+          s.mb_count = 0;
+          s.decode_pic_size = s.first_mb + 1 + $urandom_range(s.pic_size - s.first_mb - 1);
+        end
+      endcase
+      if (s.cut < 0) begin
+        void'(cv_gen(s.seed, s.slice_type, s.width, s.pic_size, s.first_mb, s.mb_count, s.chroma, s.t8x8,
+                     s.direct8x8, s.nref0, s.nref1));
+        s.cut = $urandom_range(1, cv_bits());
+      end
+      run_slice(s);
+    end
+
+    // COEFFICIENT-HEAVY SLICES
+    for (int n = 0; n < 6; n++) begin
+      random_knobs();
+      void'(cv_knob(G_HEAVY, 1));
+      void'(cv_knob(G_PCM_PCT, 0));
+      void'(cv_knob(G_SKIP_PCT, 0));
+      void'(cv_knob(G_LEVEL_MAX, 40));
+      void'(cv_knob(G_LEVEL_LIMIT_PCT, 2));
+      s = random_slice($sformatf("heavy_%0d", n), base_seed * 1000 + 300 + n);
+      s.slice_type = n % 2 == 0 ? EZ_SLICE_I : EZ_SLICE_P;
+      s.width = 8;
+      s.pic_size = 16;
+      s.first_mb = 0;
+      s.mb_count = 0;
+      s.metric = 1;
+      run_slice(s);
+    end
+
+    if (metric_cycles > 0) begin
+      $display("METRIC cavlc_dec_coeffs_per_cycle %0.3f", real'(metric_coeffs) / real'(metric_cycles));
+      $display("METRIC cavlc_dec_coeffs_per_cycle_lowest %0.3f", metric_lowest);
+    end
+    $display("%0d slices", slices);
+    $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
+    if (failures != 0) $error("%0d checks failed", failures);
+    $finish;
+  end
+
+endmodule
