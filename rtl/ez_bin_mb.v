@@ -160,16 +160,6 @@ module ez_bin_mb (
   localparam [8:0] CTX_SKIP_B = 9'd24;
   localparam [8:0] CTX_TYPE_B = 9'd27;
 
-  // luma4x4BlkIdx from 4x4 column and row
-  function [4:0] count16;
-    input [15:0] bits;
-    integer i;
-    begin
-      count16 = 5'd0;
-      for (i = 0; i < 16; i = i + 1) count16 = count16 + {4'd0, bits[i]};
-    end
-  endfunction
-
   // STATE
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -201,14 +191,6 @@ module ez_bin_mb (
   reg top_avail_reg;
   reg [EZ_NBR_W-1:0] left_reg;
   reg [EZ_NBR_W-1:0] top_reg;
-
-  // CODED BLOCKS OF THIS MB
-  reg [15:0] luma_cbf_reg;
-  reg luma_dc_cbf_reg;
-  reg [1:0] chroma_dc_cbf_reg;
-  reg [7:0] chroma_ac_cbf_reg;
-  reg [4:0] luma_tc_reg[0:15];
-  reg [4:0] chroma_tc_reg[0:7];
 
   // MB TYPE FIELDS
   // Intra types of P and B slices follow their inter types.
@@ -322,6 +304,12 @@ module ez_bin_mb (
     end
   end
 
+  wire luma_dc_cbf;
+  wire [15:0] luma_cbf;
+  wire [1:0] chroma_dc_cbf;
+  wire [7:0] chroma_ac_cbf;
+  wire [16*EZ_N_TC_W-1:0] luma_tc;
+  wire [8*EZ_N_TC_W-1:0] chroma_tc;
   wire [SLOT_W-1:0] slot;
   wire [3:0] slot_cat;
   wire [3:0] slot_idx;
@@ -338,8 +326,8 @@ module ez_bin_mb (
       .top_avail    (top_avail_reg),
       .left_edge    (left_reg),
       .top_edge     (top_reg),
-      .luma_cbf     (luma_cbf_reg),
-      .chroma_ac_cbf(chroma_ac_cbf_reg),
+      .luma_cbf     (luma_cbf),
+      .chroma_ac_cbf(chroma_ac_cbf),
       .slot         (slot),
       .slot_cat     (slot_cat),
       .slot_idx     (slot_idx),
@@ -474,19 +462,6 @@ module ez_bin_mb (
   assign upd_mb_addr = mb_addr_reg;
 
   // OUTGOING EDGES
-  wire [16*EZ_N_TC_W-1:0] luma_tc_flat;
-  wire [ 8*EZ_N_TC_W-1:0] chroma_tc_flat;
-
-  genvar tc_block;
-  generate
-    for (tc_block = 0; tc_block < 16; tc_block = tc_block + 1) begin : g_luma_tc
-      assign luma_tc_flat[EZ_N_TC_W*tc_block+:EZ_N_TC_W] = luma_tc_reg[tc_block];
-    end
-    for (tc_block = 0; tc_block < 8; tc_block = tc_block + 1) begin : g_chroma_tc
-      assign chroma_tc_flat[EZ_N_TC_W*tc_block+:EZ_N_TC_W] = chroma_tc_reg[tc_block];
-    end
-  endgenerate
-
   ez_bin_edge u_edge (
       .is_skip       (is_skip),
       .is_intra      (is_intra),
@@ -499,12 +474,12 @@ module ez_bin_mb (
       .chroma_pred_nz(is_intra && !is_pcm && chroma_reg && (chroma_pred_reg != 2'd0)),
       .cbp_luma      (cbp_luma),
       .cbp_chroma    (is_pcm ? 2'd2 : cbp_chroma),
-      .luma_dc_cbf   (luma_dc_cbf_reg),
-      .luma_cbf      (luma_cbf_reg),
-      .chroma_dc_cbf (chroma_dc_cbf_reg),
-      .chroma_ac_cbf (chroma_ac_cbf_reg),
-      .luma_tc       (luma_tc_flat),
-      .chroma_tc     (chroma_tc_flat),
+      .luma_dc_cbf   (luma_dc_cbf),
+      .luma_cbf      (luma_cbf),
+      .chroma_dc_cbf (chroma_dc_cbf),
+      .chroma_ac_cbf (chroma_ac_cbf),
+      .luma_tc       (luma_tc),
+      .chroma_tc     (chroma_tc),
       .in_right_ref  (in_right_ref),
       .in_bottom_ref (in_bottom_ref),
       .in_right_mvd  (in_right_mvd),
@@ -525,6 +500,26 @@ module ez_bin_mb (
   end
 
   wire rb_fire = rb_valid && rb_ready;
+
+  // CODED BLOCKS
+  ez_bin_cbf u_cbf (
+      .clk          (clk),
+      .aresetn      (aresetn),
+      .clear        (hdr_take),
+      .slot_go      (slot_go),
+      .slot_present (slot_present),
+      .slot_cat     (slot_cat),
+      .luma_blk     (luma_blk),
+      .chroma_ac    (slot_chroma_ac),
+      .dc_c         (dc_c),
+      .sigmap       (rb_data[63:0]),
+      .luma_dc_cbf  (luma_dc_cbf),
+      .luma_cbf     (luma_cbf),
+      .chroma_dc_cbf(chroma_dc_cbf),
+      .chroma_ac_cbf(chroma_ac_cbf),
+      .luma_tc      (luma_tc),
+      .chroma_tc    (chroma_tc)
+  );
 
   // SPECIAL BUNDLES
   always @(*) begin
@@ -613,10 +608,6 @@ module ez_bin_mb (
       pcm_align_reg <= 7'd0;
       left_avail_reg <= 1'b0;
       top_avail_reg <= 1'b0;
-      luma_cbf_reg <= 16'd0;
-      luma_dc_cbf_reg <= 1'b0;
-      chroma_dc_cbf_reg <= 2'd0;
-      chroma_ac_cbf_reg <= 8'd0;
     end else begin
       state_reg <= state_next;
 
@@ -649,10 +640,6 @@ module ez_bin_mb (
         pcm_align_reg <= rb_data[EZ_R_PCM_ALIGN+:7];
         pred_reg <= 5'd0;
         pcm_beats_reg <= 5'd0;
-        luma_cbf_reg <= 16'd0;
-        luma_dc_cbf_reg <= 1'b0;
-        chroma_dc_cbf_reg <= 2'd0;
-        chroma_ac_cbf_reg <= 8'd0;
       end
 
       if (state_reg == S_RSP && rsp_valid) begin
@@ -667,67 +654,18 @@ module ez_bin_mb (
 
       if (state_reg == S_QP_DELTA && element_done) slots_reg <= slots_init;
 
-      if (slot_go) begin
-        slots_reg[slot] <= 1'b0;
-        if (slot_present) begin
-          case (slot_cat)
-            EZ_CAT_LUMA_DC: luma_dc_cbf_reg <= 1'b1;
-            EZ_CAT_CHROMA_DC: chroma_dc_cbf_reg[dc_c] <= 1'b1;
-            EZ_CAT_CHROMA_AC: chroma_ac_cbf_reg[slot_chroma_ac[2:0]] <= 1'b1;
-            EZ_CAT_LUMA_8X8: luma_cbf_reg[{luma_blk[3:2], 2'b00}+:4] <= 4'hf;
-            default: luma_cbf_reg[luma_blk] <= 1'b1;
-          endcase
-        end
-      end
+      if (slot_go) slots_reg[slot] <= 1'b0;
 
       if (state_reg == S_EOS && element_done) prev_qp_nz_reg <= qp_coded && (qp_delta_reg != 7'd0);
     end
   end
 
   // DATA REGISTERS
-  integer tc_index;
   always @(posedge clk) begin
     if (intra_take) intra_reg <= rb_data[63:0];
     if (state_reg == S_RSP && rsp_valid) begin
       left_reg <= rsp_left;
       top_reg  <= rsp_top;
-    end
-    if (hdr_take) begin
-      for (tc_index = 0; tc_index < 16; tc_index = tc_index + 1) luma_tc_reg[tc_index] <= 5'd0;
-      for (tc_index = 0; tc_index < 8; tc_index = tc_index + 1) chroma_tc_reg[tc_index] <= 5'd0;
-    end
-    if (slot_go && slot_present) begin
-      case (slot_cat)
-        EZ_CAT_CHROMA_AC: chroma_tc_reg[slot_chroma_ac[2:0]] <= count16(rb_data[15:0]);
-        EZ_CAT_LUMA_8X8: begin
-          for (tc_index = 0; tc_index < 4; tc_index = tc_index + 1) begin
-            luma_tc_reg[{
-              luma_blk[3:2], tc_index[1:0]
-            }] <= count16(
-                {
-                  rb_data[60+tc_index],
-                  rb_data[56+tc_index],
-                  rb_data[52+tc_index],
-                  rb_data[48+tc_index],
-                  rb_data[44+tc_index],
-                  rb_data[40+tc_index],
-                  rb_data[36+tc_index],
-                  rb_data[32+tc_index],
-                  rb_data[28+tc_index],
-                  rb_data[24+tc_index],
-                  rb_data[20+tc_index],
-                  rb_data[16+tc_index],
-                  rb_data[12+tc_index],
-                  rb_data[8+tc_index],
-                  rb_data[4+tc_index],
-                  rb_data[0+tc_index]
-                }
-            );
-          end
-        end
-        EZ_CAT_LUMA_AC, EZ_CAT_LUMA_4X4: luma_tc_reg[luma_blk] <= count16(rb_data[15:0]);
-        default: ;
-      endcase
     end
   end
 

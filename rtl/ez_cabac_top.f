@@ -6,6 +6,7 @@ rtl/ez_bae_low.v
 rtl/ez_bae_range.v
 rtl/ez_bin_bundle.v
 rtl/ez_bin_cbf.v
+rtl/ez_bin_cbf.v
 rtl/ez_bin_edge.v
 rtl/ez_bin_inter.v
 rtl/ez_bin_mb.v

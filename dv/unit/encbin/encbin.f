@@ -2,6 +2,7 @@
 rtl/ez_ram_1r1w.v
 rtl/ez_nbr_store.v
 rtl/ez_bin_bundle.v
+rtl/ez_bin_cbf.v
 rtl/ez_bin_ueg.v
 rtl/ez_bin_resid.v
 rtl/ez_bin_inter.v
