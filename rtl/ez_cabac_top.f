@@ -61,5 +61,7 @@ rtl/ez_sched_engine.v
 rtl/ez_sched_hdr.v
 rtl/ez_sched_loader.v
 rtl/ez_sched_queues.v
+rtl/ez_sched_loader.v
+rtl/ez_sched_queues.v
 rtl/ez_sched_regs.v
 rtl/ez_skid.v

@@ -238,9 +238,6 @@ module ez_sched (
   output wire sx_purge_keep;
   input wire [15:0] sx_drop_inc;
 
-  localparam integer QUEUES = EZ_QUEUES;
-  localparam [7:0] SLOT_BASE = 8'd192;
-
   // REGISTER FILE
   wire [ 15:0] q_enable;
   wire [ 15:0] q_decode;
@@ -319,125 +316,87 @@ module ez_sched (
       .cpl_event_err_mb(cpl_event_err_mb)
   );
 
-  // RING POINTERS
-  function [15:0] ring_mask;
-    input [3:0] size_log2;
-    begin
-      ring_mask = (16'd1 << size_log2) - 16'd1;
-    end
-  endfunction
-
-  reg [15:0] desc_head_reg[0:QUEUES-1];
-  reg [15:0] cpl_alloc_reg[0:QUEUES-1];  // next completion slot to reserve
-  reg [15:0] cpl_tail_reg[0:QUEUES-1];
+  // QUEUES
   wire [15:0] q_take;
-  wire [15:0] q_unpick;  // a replaced lookahead job goes back to its ring
-  wire [15:0] unpick_index;
-  integer q;
-  always @(posedge clk) begin
-    if (!aresetn) begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        desc_head_reg[q] <= 16'd0;
-        cpl_alloc_reg[q] <= 16'd0;
-        cpl_tail_reg[q]  <= 16'd0;
-      end
-    end else begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        if (q_take[q]) begin
-          desc_head_reg[q] <= (desc_head_reg[q] + 16'd1) & ring_mask(q_desc_size[4*q+:4]);
-          cpl_alloc_reg[q] <= (cpl_alloc_reg[q] + 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
-        end
-        if (q_unpick[q]) begin
-          desc_head_reg[q] <= unpick_index;
-          cpl_alloc_reg[q] <= (cpl_alloc_reg[q] - 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
-        end
-        if (cpl_event_valid && cpl_event_queue == q[3:0])
-          cpl_tail_reg[q] <= (cpl_tail_reg[q] + 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
-      end
-    end
-  end
-
-  // ELIGIBILITY
-  // Ring and room checks are registered. Enable, the cache flag and the stream
-  // head are applied unregistered so a disable or a pick is seen at once.
-  reg  [15:0] ring_ok_reg;
-  reg  [15:0] live_enc_reg;
-  reg  [15:0] live_dec_reg;
-  reg         sx_claimed_reg;
-  reg  [ 3:0] sx_claim_queue_reg;
-
-  wire [15:0] stream_encode = q_stream & ~q_decode;
+  wire [15:0] q_unpick;
   wire [15:0] posted;
   wire [15:0] room;
-
-  genvar g;
-  generate
-    for (g = 0; g < QUEUES; g = g + 1) begin : g_ring
-      wire [15:0] desc_mask = ring_mask(q_desc_size[4*g+:4]);
-      wire [15:0] cpl_mask = ring_mask(q_cpl_size[4*g+:4]);
-      wire [15:0] reserved = (cpl_alloc_reg[g] - q_cpl_head[16*g+:16]) & cpl_mask;
-      assign posted[g] = (desc_head_reg[g] != (q_desc_tail[16*g+:16] & desc_mask));
-      assign room[g] = (reserved < cpl_mask);
-      assign q_desc_head[16*g+:16] = desc_head_reg[g];
-      assign q_cpl_tail[16*g+:16] = cpl_tail_reg[g];
-    end
-  endgenerate
-
-  wire any_live_stream = |(q_enable & stream_encode & ~q_batch & posted);
-
-  always @(posedge clk) begin
-    if (!aresetn) begin
-      ring_ok_reg  <= 16'd0;
-      live_enc_reg <= 16'd0;
-      live_dec_reg <= 16'd0;
-    end else begin
-      ring_ok_reg  <= posted & room;
-      live_enc_reg <= ~q_batch | (stream_encode & {16{any_live_stream}});
-      live_dec_reg <= ~q_batch;
-    end
-  end
-
-  wire [15:0] sx_head_match = (sx_head_valid && !sx_claimed_reg) ? (16'd1 << sx_head_tid) : 16'd0;
-  // A queue whose head descriptor is still being fetched stays eligible, and
-  // its engine waits for the fetch, so that priority and weighted turns hold.
-  wire [15:0] base_ok = ring_ok_reg & q_enable;
-  wire [15:0] elig_enc = base_ok & ~q_decode & (~q_stream | sx_head_match);
-  wire [15:0] elig_dec = base_ok & q_decode;
-
-  // ENGINE STATE
-  wire [3:0] enc_lookahead_queue;
-  wire [3:0] dec_lookahead_queue;
+  wire [15:0] elig_enc;
+  wire [15:0] elig_dec;
+  wire [15:0] live_enc;
+  wire [15:0] live_dec;
+  wire enc_prefetch_batch;
+  wire dec_prefetch_batch;
   wire enc_replace;
   wire dec_replace;
+  wire stream_claim;
+  wire [3:0] pick_queue;
+  wire loader_busy;
+  wire [3:0] loader_queue;
+  wire enc_replaceable;
+  wire [3:0] enc_lookahead_queue;
+  wire [15:0] enc_lookahead_index;
+  wire dec_replaceable;
+  wire [3:0] dec_lookahead_queue;
+  wire [15:0] dec_lookahead_index;
+
+  ez_sched_queues u_queues (
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .q_enable           (q_enable),
+      .q_decode           (q_decode),
+      .q_batch            (q_batch),
+      .q_stream           (q_stream),
+      .q_desc_size        (q_desc_size),
+      .q_desc_tail        (q_desc_tail),
+      .q_cpl_size         (q_cpl_size),
+      .q_cpl_head         (q_cpl_head),
+      .q_disable          (q_disable),
+      .q_take             (q_take),
+      .stream_claim       (stream_claim),
+      .claim_queue        (pick_queue),
+      .loader_busy        (loader_busy),
+      .cpl_event_valid    (cpl_event_valid),
+      .cpl_event_queue    (cpl_event_queue),
+      .enc_replaceable    (enc_replaceable),
+      .enc_lookahead_queue(enc_lookahead_queue),
+      .enc_lookahead_index(enc_lookahead_index),
+      .dec_replaceable    (dec_replaceable),
+      .dec_lookahead_queue(dec_lookahead_queue),
+      .dec_lookahead_index(dec_lookahead_index),
+      .sx_head_valid      (sx_head_valid),
+      .sx_head_tid        (sx_head_tid),
+      .q_desc_head        (q_desc_head),
+      .q_cpl_tail         (q_cpl_tail),
+      .posted             (posted),
+      .room               (room),
+      .elig_enc           (elig_enc),
+      .elig_dec           (elig_dec),
+      .live_enc           (live_enc),
+      .live_dec           (live_dec),
+      .enc_prefetch_batch (enc_prefetch_batch),
+      .dec_prefetch_batch (dec_prefetch_batch),
+      .enc_replace        (enc_replace),
+      .dec_replace        (dec_replace),
+      .q_unpick           (q_unpick),
+      .sx_q_enabled       (sx_q_enabled),
+      .sx_purge           (sx_purge),
+      .sx_purge_keep      (sx_purge_keep)
+  );
 
   // ARBITERS
-  reg loader_busy_reg;
-  reg pick_turn_reg;  // decode first when set
-  wire enc_look_free;
-  wire enc_ticket_room;
-  wire dec_look_free;
-  wire dec_ticket_room;
+  wire enc_take;
+  wire dec_take;
   wire enc_grant_valid;
   wire [3:0] enc_grant_queue;
   wire dec_grant_valid;
   wire [3:0] dec_grant_queue;
 
-  wire        enc_can = !loader_busy_reg && enc_look_free && enc_ticket_room && enc_grant_valid &&
-      q_cached[enc_grant_queue];
-  wire        dec_can = !loader_busy_reg && dec_look_free && dec_ticket_room && dec_grant_valid &&
-      q_cached[dec_grant_queue];
-  wire dec_take = dec_can && (pick_turn_reg || !enc_can);
-  wire enc_take = enc_can && !dec_take;
-  wire pick = enc_take || dec_take;
-  wire [3:0] pick_queue = dec_take ? dec_grant_queue : enc_grant_queue;
-
-  assign q_take = pick ? (16'd1 << pick_queue) : 16'd0;
-
   ez_sched_arb u_enc_arb (
       .clk         (clk),
       .aresetn     (aresetn),
       .eligible    (elig_enc),
-      .live        (live_enc_reg),
+      .live        (live_enc),
       .weight      (q_weight),
       .take        (enc_take),
       .refund      (enc_replace),
@@ -450,7 +409,7 @@ module ez_sched (
       .clk         (clk),
       .aresetn     (aresetn),
       .eligible    (elig_dec),
-      .live        (live_dec_reg),
+      .live        (live_dec),
       .weight      (q_weight),
       .take        (dec_take),
       .refund      (dec_replace),
@@ -460,76 +419,70 @@ module ez_sched (
   );
 
   // LOADER
-  // A pick reads the descriptor rows into the engine's lookahead register and,
-  // for encode, copies the cached header rows into the lookahead header slot,
-  // so the queue's entry can be refilled at once.
+  wire enc_look_free;
+  wire enc_ticket_room;
+  wire dec_look_free;
+  wire dec_ticket_room;
   wire [15:0] q_desc_err;
   wire [15:0] q_fetch_err;
-  reg loader_decode_reg;
-  reg [3:0] loader_queue_reg;
-  reg [15:0] loader_index_reg;
-  reg loader_abort_reg;
-  reg loader_stream_reg;
-  reg loader_live_reg;
-  reg [7:0] loader_bad_reg;
-  reg [3:0] loader_rows_reg;
-  reg [3:0] loader_issue_reg;
-  reg loader_data_reg;
-  reg [3:0] loader_data_row_reg;
-  reg loader_done_reg;
-  reg look_slot_reg;
+  wire enc_handover;
+  wire loader_read;
+  wire [7:0] loader_addr;
+  wire copy_en;
+  wire [7:0] copy_addr;
+  wire look_slot;
+  wire loader_decode;
+  wire loader_beat;
+  wire [1:0] loader_row;
+  wire loader_done;
+  wire [15:0] loader_index;
+  wire loader_abort;
+  wire loader_stream;
+  wire loader_live;
+  wire [7:0] loader_bad;
 
-  wire loader_read = loader_busy_reg && (loader_issue_reg != loader_rows_reg);
-  wire [7:0] loader_queue_row = {loader_queue_reg, 3'd0} + {1'b0, loader_queue_reg, 2'd0};
-  wire [7:0] loader_addr = loader_queue_row + {4'd0, loader_issue_reg};
-  wire loader_last = loader_data_reg && (loader_data_row_reg + 4'd1 == loader_rows_reg);
-  wire [  7:0] pick_bad = q_fetch_err[pick_queue] ? EZ_ST_BUS_ERR :
-      (q_desc_err[pick_queue] ? EZ_ST_DESC_ERR : EZ_ST_OK);
-
-  always @(posedge clk) begin
-    if (!aresetn) begin
-      loader_busy_reg     <= 1'b0;
-      loader_decode_reg   <= 1'b0;
-      loader_queue_reg    <= 4'd0;
-      loader_index_reg    <= 16'd0;
-      loader_abort_reg    <= 1'b0;
-      loader_stream_reg   <= 1'b0;
-      loader_live_reg     <= 1'b0;
-      loader_bad_reg      <= 8'd0;
-      loader_rows_reg     <= 4'd0;
-      loader_issue_reg    <= 4'd0;
-      loader_data_reg     <= 1'b0;
-      loader_data_row_reg <= 4'd0;
-      loader_done_reg     <= 1'b0;
-      pick_turn_reg       <= 1'b0;
-    end else begin
-      loader_data_reg     <= loader_read;
-      loader_data_row_reg <= loader_issue_reg;
-      loader_done_reg     <= loader_last;
-      if (loader_read) loader_issue_reg <= loader_issue_reg + 4'd1;
-      if (loader_busy_reg && q_abort[loader_queue_reg]) loader_abort_reg <= 1'b1;
-      if (loader_done_reg) loader_busy_reg <= 1'b0;
-
-      if (pick) begin
-        loader_busy_reg   <= 1'b1;
-        loader_decode_reg <= dec_take;
-        loader_queue_reg  <= pick_queue;
-        loader_index_reg  <= desc_head_reg[pick_queue];
-        loader_abort_reg  <= q_abort[pick_queue];
-        loader_stream_reg <= q_stream[pick_queue];
-        loader_live_reg   <= dec_take ? live_dec_reg[pick_queue] : live_enc_reg[pick_queue];
-        loader_bad_reg    <= pick_bad;
-        loader_rows_reg   <= (dec_take || pick_bad != EZ_ST_OK) ? 4'd4 : 4'd12;
-        loader_issue_reg  <= 4'd0;
-        pick_turn_reg     <= enc_take;
-      end
-    end
-  end
-
-  wire         loader_beat = loader_data_reg && (loader_data_row_reg < 4'd4);
-  wire         copy_en = loader_data_reg && (loader_data_row_reg >= 4'd4);
-  wire [  2:0] copy_row = loader_data_row_reg[2:0] - 3'd4;
-  wire [  7:0] copy_addr = SLOT_BASE + {4'd0, look_slot_reg, 3'd0} + {5'd0, copy_row};
+  ez_sched_loader u_loader (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .enc_grant_valid(enc_grant_valid),
+      .enc_grant_queue(enc_grant_queue),
+      .dec_grant_valid(dec_grant_valid),
+      .dec_grant_queue(dec_grant_queue),
+      .enc_look_free  (enc_look_free),
+      .enc_ticket_room(enc_ticket_room),
+      .dec_look_free  (dec_look_free),
+      .dec_ticket_room(dec_ticket_room),
+      .q_cached       (q_cached),
+      .q_desc_err     (q_desc_err),
+      .q_fetch_err    (q_fetch_err),
+      .q_abort        (q_abort),
+      .q_stream       (q_stream),
+      .q_desc_head    (q_desc_head),
+      .live_enc       (live_enc),
+      .live_dec       (live_dec),
+      .enc_handover   (enc_handover),
+      .enc_take       (enc_take),
+      .dec_take       (dec_take),
+      .pick_queue     (pick_queue),
+      .q_take         (q_take),
+      .stream_claim   (stream_claim),
+      .busy           (loader_busy),
+      .read           (loader_read),
+      .read_addr      (loader_addr),
+      .copy_en        (copy_en),
+      .copy_addr      (copy_addr),
+      .look_slot      (look_slot),
+      .load_decode    (loader_decode),
+      .load_beat      (loader_beat),
+      .load_row       (loader_row),
+      .load_done      (loader_done),
+      .load_queue     (loader_queue),
+      .load_index     (loader_index),
+      .load_abort     (loader_abort),
+      .load_stream    (loader_stream),
+      .load_live      (loader_live),
+      .load_bad_status(loader_bad)
+  );
 
   // HEAD CACHE
   wire         hdr_request;
@@ -548,7 +501,7 @@ module ez_sched (
       .q_posted     (posted),
       .q_take       (q_take),
       .q_drop       (q_disable | q_unpick),
-      .q_block      (loader_busy_reg ? (16'd1 << loader_queue_reg) : 16'd0),
+      .q_block      (loader_busy ? (16'd1 << loader_queue) : 16'd0),
       .rd0_cmd_valid(rd0_cmd_valid),
       .rd0_cmd_ready(rd0_cmd_ready),
       .rd0_cmd_addr (rd0_cmd_addr),
@@ -572,7 +525,6 @@ module ez_sched (
   );
 
   // ENGINES
-  wire enc_handover;
   wire hdr_busy;
   wire hdr_err;
   wire enc_cpl_valid;
@@ -588,42 +540,22 @@ module ez_sched (
   wire [3:0] dec_running_queue;
   wire dec_lookahead;
   wire dec_handover;
-  wire [15:0] enc_lookahead_index;
-  wire [15:0] dec_lookahead_index;
-  wire enc_replaceable;
-  wire dec_replaceable;
 
-  // LIVE REPLACES BATCH
-  // A live queue that becomes eligible while the lookahead job is a batch job
-  // whose input was not fetched yet sends that job back to its ring. Batch
-  // input is fetched at pick time only while no live queue of the engine is
-  // enabled, so a replacement never has input to discard. A job of a queue
-  // that was disabled or aborted since its pick is never sent back.
-  wire enc_prefetch_batch = ~|(q_enable & ~q_decode & ~q_batch);
-  wire dec_prefetch_batch = ~|(q_enable & q_decode & ~q_batch);
-  assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] &&
-      |(elig_enc & live_enc_reg) && !loader_busy_reg;
-  assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] &&
-      |(elig_dec & live_dec_reg) && !loader_busy_reg;
-
-  assign q_unpick = (enc_replace ? (16'd1 << enc_lookahead_queue) : 16'd0) |
-      (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);
-  assign unpick_index = enc_replace ? enc_lookahead_index : dec_lookahead_index;
   ez_sched_engine #(
       .DECODE(0)
   ) u_enc (
       .clk            (clk),
       .aresetn        (aresetn),
-      .load_beat_valid(loader_beat && !loader_decode_reg),
-      .load_beat_row  (loader_data_row_reg[1:0]),
+      .load_beat_valid(loader_beat && !loader_decode),
+      .load_beat_row  (loader_row),
       .load_beat_data (cache_rd_data),
-      .load_done      (loader_done_reg && !loader_decode_reg),
-      .load_queue     (loader_queue_reg),
-      .load_index     (loader_index_reg),
-      .load_abort     (loader_abort_reg),
-      .load_stream    (loader_stream_reg),
-      .load_bad_status(loader_bad_reg),
-      .load_live      (loader_live_reg),
+      .load_done      (loader_done && !loader_decode),
+      .load_queue     (loader_queue),
+      .load_index     (loader_index),
+      .load_abort     (loader_abort),
+      .load_stream    (loader_stream),
+      .load_bad_status(loader_bad),
+      .load_live      (loader_live),
       .prefetch_batch (enc_prefetch_batch),
       .replace        (enc_replace),
       .q_abort        (q_abort),
@@ -669,16 +601,16 @@ module ez_sched (
   ) u_dec (
       .clk            (clk),
       .aresetn        (aresetn),
-      .load_beat_valid(loader_beat && loader_decode_reg),
-      .load_beat_row  (loader_data_row_reg[1:0]),
+      .load_beat_valid(loader_beat && loader_decode),
+      .load_beat_row  (loader_row),
       .load_beat_data (cache_rd_data),
-      .load_done      (loader_done_reg && loader_decode_reg),
-      .load_queue     (loader_queue_reg),
-      .load_index     (loader_index_reg),
-      .load_abort     (loader_abort_reg),
-      .load_stream    (loader_stream_reg),
-      .load_bad_status(loader_bad_reg),
-      .load_live      (loader_live_reg),
+      .load_done      (loader_done && loader_decode),
+      .load_queue     (loader_queue),
+      .load_index     (loader_index),
+      .load_abort     (loader_abort),
+      .load_stream    (loader_stream),
+      .load_bad_status(loader_bad),
+      .load_live      (loader_live),
       .prefetch_batch (dec_prefetch_batch),
       .replace        (dec_replace),
       .q_abort        (q_abort),
@@ -719,11 +651,6 @@ module ez_sched (
       .replaceable    (dec_replaceable)
   );
 
-  always @(posedge clk) begin
-    if (!aresetn) look_slot_reg <= 1'b0;
-    else if (enc_handover) look_slot_reg <= ~look_slot_reg;
-  end
-
   // HEADER STREAM
   ez_sched_hdr u_hdr (
       .clk          (clk),
@@ -731,7 +658,7 @@ module ez_sched (
       .start        (enc_handover),
       .start_bits   (enc_job[EZ_D_HDR_BITS+:13]),
       .start_addr   (enc_job[EZ_D_HDR_ADDR+:40]),
-      .start_slot   (look_slot_reg),
+      .start_slot   (look_slot),
       .rd_request   (hdr_request),
       .rd_grant     (hdr_grant),
       .rd_addr      (hdr_addr),
@@ -788,40 +715,6 @@ module ez_sched (
       .q_cpl_issue   (q_cpl_issue)
   );
 
-  // STREAM INPUT CONTROL
-  // A picked stream-fed job owns the packet at the head of the buffer until
-  // the engine starts reading it, which the head flag dropping shows. The purge
-  // of a disabled or aborted queue goes out in the next cycle, so the buffer
-  // counts only the packets it holds then. When the owned packet is still
-  // unread the keep flag goes with it, because the engine drains that packet
-  // even when the job was aborted. A job that ends with a descriptor or fetch
-  // error never runs, so it leaves the packet to the queue's next job.
-  reg  [15:0] purge_reg;
-  reg         purge_keep_reg;
-  wire        claim_unread = sx_claimed_reg && sx_head_valid;
-
-  always @(posedge clk) begin
-    if (!aresetn) begin
-      sx_claimed_reg     <= 1'b0;
-      sx_claim_queue_reg <= 4'd0;
-      purge_reg          <= 16'd0;
-      purge_keep_reg     <= 1'b0;
-    end else begin
-      if (enc_take && q_stream[pick_queue] && pick_bad == EZ_ST_OK) begin
-        sx_claimed_reg     <= 1'b1;
-        sx_claim_queue_reg <= pick_queue;
-      end else if (!sx_head_valid || (enc_replace && sx_claim_queue_reg == enc_lookahead_queue)) begin
-        sx_claimed_reg <= 1'b0;
-      end
-      purge_reg      <= q_disable;
-      purge_keep_reg <= claim_unread && q_disable[sx_claim_queue_reg];
-    end
-  end
-
-  assign sx_q_enabled = q_enable & stream_encode;
-  assign sx_purge = purge_reg;
-  assign sx_purge_keep = purge_keep_reg;
-
   // STATUS
   assign q_running = (enc_running ? (16'd1 << enc_running_queue) : 16'd0) |
       (dec_running ? (16'd1 << dec_running_queue) : 16'd0);
@@ -830,9 +723,10 @@ module ez_sched (
   assign enc_status = {enc_running_queue, 2'd0, enc_lookahead, enc_running};
   assign dec_status = {dec_running_queue, 2'd0, dec_lookahead, dec_running};
 
-  // Byte counts of the write clients are reported by the engines instead.
+  // Byte counts of the write clients are reported by the engines instead, and
+  // the room flags are kept for the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{wr1_done_bytes, wr2_done_bytes, dec_done_est, q_cpl_issue, dec_handover};
+  wire unused_top = ^{wr1_done_bytes, wr2_done_bytes, dec_done_est, q_cpl_issue, dec_handover, room};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -7,6 +7,8 @@ rtl/ez_ram_1r1w.v
 rtl/ez_sched_regs.v
 rtl/ez_sched_arb.v
 rtl/ez_head_cache.v
+rtl/ez_sched_queues.v
+rtl/ez_sched_loader.v
 rtl/ez_sched_engine.v
 rtl/ez_sched_hdr.v
 rtl/ez_sched_cpl.v

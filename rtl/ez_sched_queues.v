@@ -1,0 +1,235 @@
+// Queue ring pointers, eligibility, live replacement and stream input control.
+module ez_sched_queues (
+    clk,
+    aresetn,
+    q_enable,
+    q_decode,
+    q_batch,
+    q_stream,
+    q_desc_size,
+    q_desc_tail,
+    q_cpl_size,
+    q_cpl_head,
+    q_disable,
+    q_take,
+    stream_claim,
+    claim_queue,
+    loader_busy,
+    cpl_event_valid,
+    cpl_event_queue,
+    enc_replaceable,
+    enc_lookahead_queue,
+    enc_lookahead_index,
+    dec_replaceable,
+    dec_lookahead_queue,
+    dec_lookahead_index,
+    sx_head_valid,
+    sx_head_tid,
+    q_desc_head,
+    q_cpl_tail,
+    posted,
+    room,
+    elig_enc,
+    elig_dec,
+    live_enc,
+    live_dec,
+    enc_prefetch_batch,
+    dec_prefetch_batch,
+    enc_replace,
+    dec_replace,
+    q_unpick,
+    sx_q_enabled,
+    sx_purge,
+    sx_purge_keep
+);
+
+  // The shared include defines more names than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire aresetn;
+
+  input wire [15:0] q_enable;
+  input wire [15:0] q_decode;
+  input wire [15:0] q_batch;
+  input wire [15:0] q_stream;
+  input wire [63:0] q_desc_size;
+  input wire [255:0] q_desc_tail;
+  input wire [63:0] q_cpl_size;
+  input wire [255:0] q_cpl_head;
+  input wire [15:0] q_disable;
+
+  input wire [15:0] q_take;
+  input wire stream_claim;  // a good stream-fed encode job was picked
+  input wire [3:0] claim_queue;
+  input wire loader_busy;
+  input wire cpl_event_valid;
+  input wire [3:0] cpl_event_queue;
+
+  input wire enc_replaceable;
+  input wire [3:0] enc_lookahead_queue;
+  input wire [15:0] enc_lookahead_index;
+  input wire dec_replaceable;
+  input wire [3:0] dec_lookahead_queue;
+  input wire [15:0] dec_lookahead_index;
+
+  input wire sx_head_valid;
+  input wire [3:0] sx_head_tid;
+
+  output wire [255:0] q_desc_head;
+  output wire [255:0] q_cpl_tail;
+  output wire [15:0] posted;
+  output wire [15:0] room;
+  output wire [15:0] elig_enc;
+  output wire [15:0] elig_dec;
+  output wire [15:0] live_enc;
+  output wire [15:0] live_dec;
+  output wire enc_prefetch_batch;
+  output wire dec_prefetch_batch;
+  output wire enc_replace;
+  output wire dec_replace;
+  output wire [15:0] q_unpick;  // a replaced lookahead job goes back to its ring
+  output wire [15:0] sx_q_enabled;
+  output wire [15:0] sx_purge;
+  output wire sx_purge_keep;
+
+  localparam integer QUEUES = EZ_QUEUES;
+
+  // RING POINTERS
+  function [15:0] ring_mask;
+    input [3:0] size_log2;
+    begin
+      ring_mask = (16'd1 << size_log2) - 16'd1;
+    end
+  endfunction
+
+  reg [15:0] desc_head_reg[0:QUEUES-1];
+  reg [15:0] cpl_alloc_reg[0:QUEUES-1];  // next completion slot to reserve
+  reg [15:0] cpl_tail_reg[0:QUEUES-1];
+  wire [15:0] unpick_index = enc_replace ? enc_lookahead_index : dec_lookahead_index;
+  integer q;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        desc_head_reg[q] <= 16'd0;
+        cpl_alloc_reg[q] <= 16'd0;
+        cpl_tail_reg[q]  <= 16'd0;
+      end
+    end else begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        if (q_take[q]) begin
+          desc_head_reg[q] <= (desc_head_reg[q] + 16'd1) & ring_mask(q_desc_size[4*q+:4]);
+          cpl_alloc_reg[q] <= (cpl_alloc_reg[q] + 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
+        end
+        if (q_unpick[q]) begin
+          desc_head_reg[q] <= unpick_index;
+          cpl_alloc_reg[q] <= (cpl_alloc_reg[q] - 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
+        end
+        if (cpl_event_valid && cpl_event_queue == q[3:0])
+          cpl_tail_reg[q] <= (cpl_tail_reg[q] + 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
+      end
+    end
+  end
+
+  // ELIGIBILITY
+  // Ring and room checks are registered. Enable, the cache flag and the stream
+  // head are applied unregistered so a disable or a pick is seen at once.
+  reg  [15:0] ring_ok_reg;
+  reg  [15:0] live_enc_reg;
+  reg  [15:0] live_dec_reg;
+  reg         sx_claimed_reg;
+  reg  [ 3:0] sx_claim_queue_reg;
+
+  wire [15:0] stream_encode = q_stream & ~q_decode;
+
+  genvar g;
+  generate
+    for (g = 0; g < QUEUES; g = g + 1) begin : g_ring
+      wire [15:0] desc_mask = ring_mask(q_desc_size[4*g+:4]);
+      wire [15:0] cpl_mask = ring_mask(q_cpl_size[4*g+:4]);
+      wire [15:0] reserved = (cpl_alloc_reg[g] - q_cpl_head[16*g+:16]) & cpl_mask;
+      assign posted[g] = (desc_head_reg[g] != (q_desc_tail[16*g+:16] & desc_mask));
+      assign room[g] = (reserved < cpl_mask);
+      assign q_desc_head[16*g+:16] = desc_head_reg[g];
+      assign q_cpl_tail[16*g+:16] = cpl_tail_reg[g];
+    end
+  endgenerate
+
+  wire any_live_stream = |(q_enable & stream_encode & ~q_batch & posted);
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      ring_ok_reg  <= 16'd0;
+      live_enc_reg <= 16'd0;
+      live_dec_reg <= 16'd0;
+    end else begin
+      ring_ok_reg  <= posted & room;
+      live_enc_reg <= ~q_batch | (stream_encode & {16{any_live_stream}});
+      live_dec_reg <= ~q_batch;
+    end
+  end
+
+  wire [15:0] sx_head_match = (sx_head_valid && !sx_claimed_reg) ? (16'd1 << sx_head_tid) : 16'd0;
+  // A queue whose head descriptor is still being fetched stays eligible, and
+  // its engine waits for the fetch, so that priority and weighted turns hold.
+  wire [15:0] base_ok = ring_ok_reg & q_enable;
+
+  assign elig_enc = base_ok & ~q_decode & (~q_stream | sx_head_match);
+  assign elig_dec = base_ok & q_decode;
+  assign live_enc = live_enc_reg;
+  assign live_dec = live_dec_reg;
+
+  // LIVE REPLACES BATCH
+  // A live queue that becomes eligible while the lookahead job is a batch job
+  // whose input was not fetched yet sends that job back to its ring. Batch
+  // input is fetched at pick time only while no live queue of the engine is
+  // enabled, so a replacement never has input to discard. A job of a queue
+  // that was disabled or aborted since its pick is never sent back.
+  assign enc_prefetch_batch = ~|(q_enable & ~q_decode & ~q_batch);
+  assign dec_prefetch_batch = ~|(q_enable & q_decode & ~q_batch);
+  assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] &&
+      |(elig_enc & live_enc_reg) && !loader_busy;
+  assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] &&
+      |(elig_dec & live_dec_reg) && !loader_busy;
+
+  assign q_unpick = (enc_replace ? (16'd1 << enc_lookahead_queue) : 16'd0) |
+      (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);
+
+  // STREAM INPUT CONTROL
+  // A picked stream-fed job owns the packet at the head of the buffer until
+  // the engine starts reading it, which the head flag dropping shows. The purge
+  // of a disabled or aborted queue goes out in the next cycle, so the buffer
+  // counts only the packets it holds then. When the owned packet is still
+  // unread the keep flag goes with it, because the engine drains that packet
+  // even when the job was aborted. A job that ends with a descriptor or fetch
+  // error never runs, so it leaves the packet to the queue's next job.
+  reg  [15:0] purge_reg;
+  reg         purge_keep_reg;
+  wire        claim_unread = sx_claimed_reg && sx_head_valid;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      sx_claimed_reg     <= 1'b0;
+      sx_claim_queue_reg <= 4'd0;
+      purge_reg          <= 16'd0;
+      purge_keep_reg     <= 1'b0;
+    end else begin
+      if (stream_claim) begin
+        sx_claimed_reg     <= 1'b1;
+        sx_claim_queue_reg <= claim_queue;
+      end else if (!sx_head_valid || (enc_replace && sx_claim_queue_reg == enc_lookahead_queue)) begin
+        sx_claimed_reg <= 1'b0;
+      end
+      purge_reg      <= q_disable;
+      purge_keep_reg <= claim_unread && q_disable[sx_claim_queue_reg];
+    end
+  end
+
+  assign sx_q_enabled = q_enable & stream_encode;
+  assign sx_purge = purge_reg;
+  assign sx_purge_keep = purge_keep_reg;
+
+endmodule
