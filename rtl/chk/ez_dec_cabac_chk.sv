@@ -35,6 +35,7 @@ module ez_dec_cabac_chk (
 );
 
   localparam [2:0] KIND_REGULAR = 3'd0;
+  localparam [2:0] KIND_BYPASS = 3'd1;
   localparam [2:0] KIND_TERMINATE = 3'd2;
   localparam [2:0] KIND_INIT = 3'd3;
 
@@ -85,6 +86,28 @@ module ez_dec_cabac_chk (
       dec_wr_data1
   ))
   else $error("pStateIdx above 62 written back");
+
+  // CONTEXT AGREEMENT POINT
+  // The neighbor update of an MB marks the bank that holds the states after
+  // it, so every bin of the MB fires before the update handshake, and no bin
+  // of the next MB fires before its neighbor request.
+  reg  mb_open_reg;
+  wire upd_taken = nbr_upd_valid && nbr_upd_ready;
+  wire bin_fire = fire && (eng_kind == KIND_REGULAR || eng_kind == KIND_BYPASS);
+
+  always @(posedge clk) begin
+    if (!aresetn || flush) mb_open_reg <= 1'b0;
+    else if (nbr_req_valid && nbr_req_ready) mb_open_reg <= 1'b1;
+    else if (upd_taken) mb_open_reg <= 1'b0;
+  end
+
+  bins_before_update :
+  assert property (@(posedge clk) disable iff (!aresetn) upd_taken |-> !bin_fire)
+  else $error("a bin fires in the cycle of the neighbor update");
+
+  bins_inside_mb :
+  assert property (@(posedge clk) disable iff (!aresetn) bin_fire |-> mb_open_reg)
+  else $error("a bin fires outside an MB's neighbor request and update");
 
   // JOBS
   one_done_per_job :
