@@ -84,8 +84,31 @@ int cv_gen(int seed, int slice_type, int width, int pic_size, int first_mb, int 
     return status;
 }
 
-/* Nonzero coefficients of the generated records. */
-int cv_coeffs(void)
+/* Takes a slice NAL unit and its parameters as the model's command-line tool writes them. */
+int cv_load(const char *params, const char *nal)
+{
+    if (ez_model_load_params(params) || ez_model_buf_load(EZ_BUF_NAL, nal) < 0)
+        return -1;
+    hdr_bits = ez_model_get(EZ_P_HDR_BITS);
+    memset(&slice, 0, sizeof slice);
+    slice.entropy = 1;
+    slice.slice_type = ez_model_get(EZ_P_SLICE_TYPE);
+    slice.chroma = ez_model_get(EZ_P_CHROMA);
+    slice.t8x8 = ez_model_get(EZ_P_T8X8);
+    slice.direct8x8 = ez_model_get(EZ_P_DIRECT8X8);
+    slice.nref[0] = ez_model_get(EZ_P_NREF0);
+    slice.nref[1] = ez_model_get(EZ_P_NREF1);
+    slice.width = ez_model_get(EZ_P_WIDTH);
+    slice.pic_size = ez_model_get(EZ_P_PIC_SIZE);
+    slice.first_mb = ez_model_get(EZ_P_FIRST_MB);
+    read_nal();
+    return ez_model_get(EZ_P_ENTROPY) == 1 ? 0 : -1;
+}
+
+int cv_param(int id) { return ez_model_get(id); }
+
+/* Nonzero coefficients of the records in a beat buffer. */
+int cv_coeffs(int buf)
 {
     ez_beats in;
     ez_mb *mbs = NULL;
@@ -93,8 +116,8 @@ int cv_coeffs(void)
     uint32_t beat[4];
 
     memset(&in, 0, sizeof in);
-    for (int i = 0; i < ez_model_buf_len(EZ_BUF_REC); i++) {
-        ez_model_buf_beat(EZ_BUF_REC, i, beat);
+    for (int i = 0; i < ez_model_buf_len(buf); i++) {
+        ez_model_buf_beat(buf, i, beat);
         ez_beats_push(&in, beat);
     }
     ez_rec_parse(&slice, &in, &mbs, &count, &err, NULL);

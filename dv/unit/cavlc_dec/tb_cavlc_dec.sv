@@ -21,7 +21,12 @@ module tb_cavlc_dec;
     input int id,
     input int value
   );
-  import "DPI-C" function int cv_coeffs();
+  import "DPI-C" function int cv_coeffs(input int buf_id);
+  import "DPI-C" function int cv_load(
+    input string params,
+    input string nal
+  );
+  import "DPI-C" function int cv_param(input int id);
   import "DPI-C" function int cv_phase();
   import "DPI-C" function int cv_bits();
   import "DPI-C" function int cv_word(input int i);
@@ -36,7 +41,18 @@ module tb_cavlc_dec;
     input int w
   );
 
-  // GENERATOR KNOB IDS
+  // MODEL IDS
+  localparam int P_SLICE_TYPE = 1;
+  localparam int P_CHROMA = 4;
+  localparam int P_T8X8 = 5;
+  localparam int P_DIRECT8X8 = 6;
+  localparam int P_NREF0 = 7;
+  localparam int P_NREF1 = 8;
+  localparam int P_WIDTH = 12;
+  localparam int P_PIC_SIZE = 13;
+  localparam int P_FIRST_MB = 14;
+  localparam int BUF_REC = 0;
+  localparam int BUF_DEC = 3;
   localparam int G_PCM_PCT = 65;
   localparam int G_I16_PCT = 66;
   localparam int G_T8X8_PCT = 67;
@@ -271,11 +287,13 @@ module tb_cavlc_dec;
     int cut;  // slice data bits kept, 0 for all
     int decode_pic_size;  // 0 for the encoded size
     int metric;  // counts towards the throughput figure
+    int loaded;  // taken from files by cv_load
   } slice_t;
 
   longint metric_coeffs = 0;
   longint metric_cycles = 0;
   real metric_lowest = 1.0e9;
+  string metric_name = "cavlc_dec_coeffs_per_cycle";
 
   task automatic run_slice(input slice_t s);
     int status;
@@ -289,14 +307,16 @@ module tb_cavlc_dec;
     logic [127:0] expected[$];
     int flags;
 
-    status = cv_gen(s.seed, s.slice_type, s.width, s.pic_size, s.first_mb, s.mb_count, s.chroma, s.t8x8,
-                    s.direct8x8, s.nref0, s.nref1);
-    if (status != EZ_ST_OK) begin
-      $error("%s: the model did not encode the slice (%0h)", s.name, status);
-      failures++;
-      return;
+    if (!s.loaded) begin
+      status = cv_gen(s.seed, s.slice_type, s.width, s.pic_size, s.first_mb, s.mb_count, s.chroma, s.t8x8,
+                      s.direct8x8, s.nref0, s.nref1);
+      if (status != EZ_ST_OK) begin
+        $error("%s: the model did not encode the slice (%0h)", s.name, status);
+        failures++;
+        return;
+      end
+      coeffs = cv_coeffs(BUF_REC);
     end
-    coeffs = cv_coeffs();
     for (int f = 0; f < s.flips; f++) cv_flip($urandom_range(cv_bits() - 1));
     if (s.cut > 0) cv_cut(s.cut);
     pic = s.decode_pic_size > 0 ? s.decode_pic_size : s.pic_size;
@@ -304,6 +324,7 @@ module tb_cavlc_dec;
     expected_mbs = cv_mb_count();
     expected_err = cv_err_mb();
     beats = cv_beats();
+    if (s.loaded) coeffs = cv_coeffs(BUF_DEC);
     for (int i = 0; i < beats; i++) begin
       logic [127:0] b;
       for (int w = 0; w < 4; w++) b[32*w+:32] = 32'(cv_beat_word(i, w));
@@ -411,8 +432,51 @@ module tb_cavlc_dec;
     s.cut = 0;
     s.decode_pic_size = 0;
     s.metric = 0;
+    s.loaded = 0;
     return s;
   endfunction
+
+  // LIBX264 SLICES
+  // Each line of the list names a slice's parameter file and NAL file.
+  task automatic run_fixtures(input string list);
+    int fd;
+    int n = 0;
+    string params;
+    string nal;
+    slice_t s;
+    fd = $fopen(list, "r");
+    if (fd == 0) begin
+      $error("cannot open %s", list);
+      failures++;
+      return;
+    end
+    while ($fscanf(fd, "%s %s", params, nal) == 2) begin
+      if (cv_load(params, nal) != 0) begin
+        $error("cannot load %s", nal);
+        failures++;
+        continue;
+      end
+      s = random_slice(nal, 0);
+      s.slice_type = cv_param(P_SLICE_TYPE);
+      s.width = cv_param(P_WIDTH);
+      s.pic_size = cv_param(P_PIC_SIZE);
+      s.first_mb = cv_param(P_FIRST_MB);
+      s.chroma = cv_param(P_CHROMA);
+      s.t8x8 = cv_param(P_T8X8);
+      s.direct8x8 = cv_param(P_DIRECT8X8);
+      s.nref0 = cv_param(P_NREF0);
+      s.nref1 = cv_param(P_NREF1);
+      s.loaded = 1;
+      s.metric = s.slice_type == EZ_SLICE_I;
+      run_slice(s);
+      n++;
+    end
+    $fclose(fd);
+    if (n == 0) begin
+      $error("no slices in %s", list);
+      failures++;
+    end
+  endtask
 
   task automatic random_knobs();
     void'(cv_knob(G_PCM_PCT, $urandom_range(3) == 0 ? 30 : 5));
@@ -433,13 +497,8 @@ module tb_cavlc_dec;
     void'(cv_knob(G_HEAVY, 0));
   endtask
 
-  initial begin
+  task automatic random_slices();
     slice_t s;
-    if ($value$plusargs("seed=%d", base_seed)) void'($urandom(base_seed));
-    repeat (4) @(posedge clk);
-    aresetn <= 1'b1;
-    repeat (2) @(posedge clk);
-
     // LEGAL SLICES
     for (int n = 0; n < 40; n++) begin
       random_knobs();
@@ -521,10 +580,25 @@ module tb_cavlc_dec;
       s.metric = 1;
       run_slice(s);
     end
+  endtask
+
+  initial begin
+    string fixture_list;
+    if ($value$plusargs("seed=%d", base_seed)) void'($urandom(base_seed));
+    repeat (4) @(posedge clk);
+    aresetn <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    if ($value$plusargs("slices=%s", fixture_list)) begin
+      metric_name = "cavlc_dec_x264_coeffs_per_cycle";
+      run_fixtures(fixture_list);
+    end else begin
+      random_slices();
+    end
 
     if (metric_cycles > 0) begin
-      $display("METRIC cavlc_dec_coeffs_per_cycle %0.3f", real'(metric_coeffs) / real'(metric_cycles));
-      $display("METRIC cavlc_dec_coeffs_per_cycle_lowest %0.3f", metric_lowest);
+      $display("METRIC %s %0.3f", metric_name, real'(metric_coeffs) / real'(metric_cycles));
+      $display("METRIC %s_lowest %0.3f", metric_name, metric_lowest);
     end
     $display("%0d slices", slices);
     $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
