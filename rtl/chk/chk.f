@@ -1,6 +1,7 @@
 rtl/chk/ez_axis_in_chk.sv
 rtl/chk/ez_bin_bundle_chk.sv
 rtl/chk/ez_cabac_top_cover.sv
+rtl/chk/ez_cavlc_enc_chk.sv
 rtl/chk/ez_cavlc_dec_chk.sv
 rtl/chk/ez_ctx_mem_chk.sv
 rtl/chk/ez_dec_cabac_chk.sv

@@ -13,5 +13,6 @@ rtl/ez_cavlc_enc.v
 rtl/chk/ez_hs_chk.sv
 rtl/chk/ez_nbr_store_chk.sv
 rtl/chk/ez_enc_rec_chk.sv
+rtl/chk/ez_cavlc_enc_chk.sv
 -f dv/macros/macros.f
 dv/unit/cavlc_enc/tb_cavlc_enc.sv

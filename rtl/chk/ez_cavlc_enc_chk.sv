@@ -1,0 +1,226 @@
+// Checker bound onto the CAVLC encoder.
+module ez_cavlc_enc_chk (
+    clk,
+    aresetn,
+    ej_start,
+    rb_valid,
+    rb_ready,
+    nbr_req_valid,
+    nbr_req_ready,
+    nbr_req_mb_addr,
+    nbr_rsp_valid,
+    nbr_rsp_ready,
+    nbr_upd_valid,
+    nbr_upd_ready,
+    nbr_upd_mb_addr,
+    tok_valid,
+    tok_ready,
+    tok,
+    done_valid,
+    it_valid,
+    it_ready,
+    cd_valid,
+    cd_ready,
+    map_wr_en,
+    map_wr_slot,
+    slot_free,
+    acc_count
+);
+
+  `include "ez_defs.vh"
+
+  input wire clk;
+  input wire aresetn;
+  input wire ej_start;
+  input wire rb_valid;
+  input wire rb_ready;
+  input wire nbr_req_valid;
+  input wire nbr_req_ready;
+  input wire [EZ_MB_ADDR_W-1:0] nbr_req_mb_addr;
+  input wire nbr_rsp_valid;
+  input wire nbr_rsp_ready;
+  input wire nbr_upd_valid;
+  input wire nbr_upd_ready;
+  input wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
+  input wire tok_valid;
+  input wire tok_ready;
+  input wire [EZ_TOK_W-1:0] tok;
+  input wire done_valid;
+  input wire it_valid;
+  input wire it_ready;
+  input wire cd_valid;
+  input wire cd_ready;
+  input wire map_wr_en;
+  input wire map_wr_slot;
+  input wire [1:0] slot_free;
+  input wire [6:0] acc_count;
+
+  wire tok_take = tok_valid && tok_ready;
+  wire end_take = tok_take && (tok[EZ_TOK_KIND+:3] == EZ_TOK_END);
+  wire [5:0] tok_length = tok[EZ_T_LEN+:6];
+
+  // HANDSHAKES
+  ez_hs_chk #(
+      .WIDTH(EZ_TOK_W)
+  ) u_tok_hs (
+      .clk    (clk),
+      .aresetn(aresetn && !ej_start),
+      .valid  (tok_valid),
+      .ready  (tok_ready),
+      .data   (tok)
+  );
+
+  ez_hs_chk #(
+      .WIDTH(EZ_MB_ADDR_W)
+  ) u_req_hs (
+      .clk    (clk),
+      .aresetn(aresetn && !ej_start),
+      .valid  (nbr_req_valid),
+      .ready  (nbr_req_ready),
+      .data   (nbr_req_mb_addr)
+  );
+
+  ez_hs_chk #(
+      .WIDTH(EZ_MB_ADDR_W)
+  ) u_upd_hs (
+      .clk    (clk),
+      .aresetn(aresetn && !ej_start),
+      .valid  (nbr_upd_valid),
+      .ready  (nbr_upd_ready),
+      .data   (nbr_upd_mb_addr)
+  );
+
+  // TOKENS
+  bits_only :
+  assert property (@(posedge clk) disable iff (!aresetn) tok_valid |->
+      tok[EZ_TOK_KIND+:3] == EZ_TOK_BITS || tok[EZ_TOK_KIND+:3] == EZ_TOK_END)
+  else $error("CAVLC token of kind %0d", tok[EZ_TOK_KIND+:3]);
+
+  bit_token_length :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      tok_valid && tok[EZ_TOK_KIND+:3] == EZ_TOK_BITS |->
+      tok_length >= 6'd1 && tok_length <= 6'd32 && (tok[31:0] >> tok_length) == 32'd0)
+  else $error("bit token of %0d bits with value %h", tok_length, tok[31:0]);
+
+  // JOB END
+  logic ended;
+  logic started;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn || ej_start) begin
+      ended   <= 1'b0;
+      started <= 1'b0;
+    end else begin
+      if (end_take) ended <= 1'b1;
+      if (rb_valid && rb_ready) started <= 1'b1;
+    end
+  end
+
+  one_end_token :
+  assert property (@(posedge clk) disable iff (!aresetn) ended |-> !tok_valid)
+  else $error("token after the job's end token");
+
+  end_after_beats :
+  assert property (@(posedge clk) disable iff (!aresetn) tok_valid |-> started)
+  else $error("token before the job's first record beat");
+
+  done_after_end :
+  assert property (@(posedge clk) disable iff (!aresetn) done_valid == $past(end_take && !ej_start))
+  else $error("done without an end token just before it");
+
+  // NEIGHBOR ORDER
+  // The store answers a request only after the previous MB's update, so an
+  // update of the requested MB must wait for its response.
+  logic rsp_taken;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn || ej_start) rsp_taken <= 1'b0;
+    else if (nbr_upd_valid && nbr_upd_ready) rsp_taken <= 1'b0;
+    else if (nbr_rsp_valid && nbr_rsp_ready) rsp_taken <= 1'b1;
+  end
+
+  update_after_response :
+  assert property (@(posedge clk) disable iff (!aresetn) nbr_upd_valid |-> rsp_taken)
+  else $error("neighbor update before the response of its MB");
+
+  update_of_request :
+  assert property (@(posedge clk) disable iff (!aresetn) nbr_upd_valid |->
+      nbr_upd_mb_addr == nbr_req_mb_addr)
+  else
+    $error("neighbor update of MB %0d after a request for %0d", nbr_upd_mb_addr, nbr_req_mb_addr);
+
+  // LEVEL BUFFER SLOTS
+  logic [1:0] busy;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn || ej_start) busy <= 2'b00;
+    else busy <= (busy & ~slot_free) | (map_wr_en ? 2'b01 << map_wr_slot : 2'b00);
+  end
+
+  slot_free_when_written :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start) map_wr_en |-> !busy[map_wr_slot])
+  else $error("level buffer slot %0d written while the walker holds it", map_wr_slot);
+
+  slot_released_once :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start) (slot_free & ~busy) == 2'b00)
+  else $error("level buffer slot released that was not held");
+
+  // ACCUMULATOR
+  accumulator_bound :
+  assert property (@(posedge clk) disable iff (!aresetn) acc_count <= 7'd96)
+  else $error("bit accumulator holds %0d bits", acc_count);
+
+  // KNOWN CONTROL
+  control_known :
+  assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(
+      {
+        rb_ready,
+        nbr_req_valid,
+        nbr_rsp_ready,
+        nbr_upd_valid,
+        tok_valid,
+        done_valid,
+        it_valid,
+        cd_valid
+      }
+  ))
+  else $error("CAVLC encoder control is unknown");
+
+  // internal streams hold their valid until taken
+  item_held :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start) it_valid && !it_ready |=> it_valid)
+  else $error("item dropped before the walker took it");
+
+  code_held :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start) cd_valid && !cd_ready |=> cd_valid)
+  else $error("code dropped before the accumulator took it");
+
+endmodule
+
+bind ez_cavlc_enc ez_cavlc_enc_chk u_cavlc_enc_chk (
+    .clk            (clk),
+    .aresetn        (aresetn),
+    .ej_start       (ej_start),
+    .rb_valid       (rb_valid),
+    .rb_ready       (rb_ready),
+    .nbr_req_valid  (nbr_req_valid),
+    .nbr_req_ready  (nbr_req_ready),
+    .nbr_req_mb_addr(nbr_req_mb_addr),
+    .nbr_rsp_valid  (nbr_rsp_valid),
+    .nbr_rsp_ready  (nbr_rsp_ready),
+    .nbr_upd_valid  (nbr_upd_valid),
+    .nbr_upd_ready  (nbr_upd_ready),
+    .nbr_upd_mb_addr(nbr_upd_mb_addr),
+    .tok_valid      (tok_valid),
+    .tok_ready      (tok_ready),
+    .tok            (tok),
+    .done_valid     (done_valid),
+    .it_valid       (it_valid),
+    .it_ready       (it_ready),
+    .cd_valid       (cd_valid),
+    .cd_ready       (cd_ready),
+    .map_wr_en      (map_wr_en),
+    .map_wr_slot    (map_wr_slot),
+    .slot_free      (slot_free),
+    .acc_count      (u_pack.count_reg)
+);
