@@ -37,8 +37,12 @@ module ez_cavlc_dec_bits (
   output reg [31:0] one_pos;
   output reg stop_known;
 
-  localparam integer ACC_W = 128;
-  localparam [7:0] ROOM_LIMIT = 8'd96;
+  // A word is dropped only when more than 128 bits are buffered. From a lone
+  // one bit, the longest read that fails on zeros is 98 bits (I_NxN with 16
+  // modes, then a chroma mode of 32 zeros), so a dropped word is never read.
+  localparam integer ACC_W = 160;
+  localparam [7:0] ROOM_LIMIT = 8'd128;
+  localparam [31:0] BASE_LAST = 32'hffff_ffe0;
   localparam [7:0] WINDOW_BITS = 8'd64;
 
   // ACCUMULATOR
@@ -87,7 +91,7 @@ module ez_cavlc_dec_bits (
       fill_reg <= (fill_sum > take_ext) ? fill_sum - take_ext : 8'd0;
       pos_reg  <= pos_reg + {25'd0, take_len};
       if (word_take) begin
-        base_reg <= base_reg + 32'd32;
+        if (base_reg != BASE_LAST) base_reg <= base_reg + 32'd32;
         if (rbsp_last) all_in_reg <= 1'b1;
         if (!append) gap_reg <= 1'b1;
       end
