@@ -162,6 +162,17 @@ void cv_cut(int bits)
         rbsp_len = n;
 }
 
+/* Appends zero bytes to the RBSP, then a byte 0x80 if one_after is set. */
+void cv_pad(int bytes, int one_after)
+{
+    size_t n = rbsp_len + (size_t)bytes + 1;
+    rbsp = (uint8_t *)realloc(rbsp, n);
+    memset(rbsp + rbsp_len, 0, (size_t)bytes);
+    rbsp_len += (size_t)bytes;
+    if (one_after)
+        rbsp[rbsp_len++] = 0x80;
+}
+
 /* Decodes the slice as it now stands; returns the status. */
 int cv_decode(int pic_size)
 {

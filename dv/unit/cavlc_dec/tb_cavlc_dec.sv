@@ -32,6 +32,10 @@ module tb_cavlc_dec;
   import "DPI-C" function int cv_word(input int i);
   import "DPI-C" function void cv_flip(input int bit_index);
   import "DPI-C" function void cv_cut(input int bits);
+  import "DPI-C" function void cv_pad(
+    input int bytes,
+    input int one_after
+  );
   import "DPI-C" function int cv_decode(input int pic_size);
   import "DPI-C" function int cv_err_mb();
   import "DPI-C" function int cv_mb_count();
@@ -253,6 +257,10 @@ module tb_cavlc_dec;
     end
   end
 
+  // Slices in which the decoder scanned words past a full buffer.
+  int gap_slices = 0;
+  always @(posedge clk) if (u_dut.u_bits.gap_reg && !$past(u_dut.u_bits.gap_reg)) gap_slices++;
+
   // TRACE
   logic trace = 1'b0;
   logic trace_all = 1'b0;
@@ -285,6 +293,8 @@ module tb_cavlc_dec;
     int nref1;
     int flips;  // bits flipped at random
     int cut;  // slice data bits kept, 0 for all
+    int pad;  // zero bytes appended to the RBSP
+    int pad_one;  // a one bit after them
     int decode_pic_size;  // 0 for the encoded size
     int metric;  // counts towards the throughput figure
     int loaded;  // taken from files by cv_load
@@ -319,6 +329,7 @@ module tb_cavlc_dec;
     end
     for (int f = 0; f < s.flips; f++) cv_flip($urandom_range(cv_bits() - 1));
     if (s.cut > 0) cv_cut(s.cut);
+    if (s.pad > 0) cv_pad(s.pad, s.pad_one);
     pic = s.decode_pic_size > 0 ? s.decode_pic_size : s.pic_size;
     expected_status = cv_decode(pic);
     expected_mbs = cv_mb_count();
@@ -430,6 +441,8 @@ module tb_cavlc_dec;
     s.nref1 = $urandom_range(3) == 0 ? 0 : $urandom_range(3) == 0 ? 1 : $urandom_range(2, 15);
     s.flips = 0;
     s.cut = 0;
+    s.pad = 0;
+    s.pad_one = 0;
     s.decode_pic_size = 0;
     s.metric = 0;
     s.loaded = 0;
@@ -544,12 +557,19 @@ module tb_cavlc_dec;
     end
 
     // CORRUPTED AND TRUNCATED SLICES
-    for (int n = 0; n < 30; n++) begin
+    // Zero bytes after the stop bit are legal. With a one bit after them the
+    // stop bit becomes data, which makes the decoder wait on a buffer full of
+    // zero bits.
+    for (int n = 0; n < 40; n++) begin
       random_knobs();
       s = random_slice($sformatf("corrupt_%0d", n), base_seed * 1000 + 200 + n);
-      case (n % 3)
+      case (n % 4)
         0: s.flips = $urandom_range(1, 3);
         1: s.cut = -1;
+        2: begin
+          s.pad = $urandom_range(1) ? $urandom_range(1, 8) : $urandom_range(16, 80);
+          s.pad_one = $urandom_range(1);
+        end
         default: begin
           s.mb_count = 0;
           s.decode_pic_size = s.first_mb + 1 + $urandom_range(s.pic_size - s.first_mb - 1);
@@ -600,7 +620,7 @@ module tb_cavlc_dec;
       $display("METRIC %s %0.3f", metric_name, real'(metric_coeffs) / real'(metric_cycles));
       $display("METRIC %s_lowest %0.3f", metric_name, metric_lowest);
     end
-    $display("%0d slices", slices);
+    $display("%0d slices, %0d with words scanned past a full buffer", slices, gap_slices);
     $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
     if (failures != 0) $error("%0d checks failed", failures);
     $finish;
