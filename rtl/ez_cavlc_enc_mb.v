@@ -495,7 +495,7 @@ module ez_cavlc_enc_mb (
   end
 
   always @(*) begin
-    if (step_reg == F_ITEM) nc_pos = blk_pos_reg + {3'd0, item_sub_reg};
+    if (step_reg == F_ITEM || step_reg == F_LEVEL) nc_pos = blk_pos_reg + {3'd0, item_sub_reg};
     else nc_pos = pending_first;
   end
 
@@ -503,8 +503,17 @@ module ez_cavlc_enc_mb (
       (pending_first >= 5'd19 || (pending_first != 5'd0 && m_i16)) ? MAX_15 : MAX_16;
 
   // collected block of the item
-  wire [4:0] item_tc = tc_reg[5*item_sub_reg+:5];
-  wire [3:0] item_zeros = last_reg[4*item_sub_reg+:4] + 4'd1 - item_tc[3:0];
+  // The first item leaves in the cycle of the block's last level, so the
+  // counts of that level are taken before they reach the registers.
+  wire level_last = fill && (left_map_next == 64'd0);
+  wire fill_sub = level_last && (fill_pos[1:0] == item_sub_reg);
+  wire [4:0] fill_tc = tc_reg[5*fill_pos[1:0]+:5] + 5'd1;
+  wire [1:0] fill_ones_old = ones_reg[2*fill_pos[1:0]+:2];
+  wire [1:0] fill_ones = !fill_one ? 2'd0 : (fill_ones_old == 2'd3) ? 2'd3 : fill_ones_old + 2'd1;
+  wire [4:0] item_tc = fill_sub ? fill_tc : tc_reg[5*item_sub_reg+:5];
+  wire [1:0] item_ones = fill_sub ? fill_ones : ones_reg[2*item_sub_reg+:2];
+  wire [3:0] item_index = fill_sub ? fill_pos[5:2] : last_reg[4*item_sub_reg+:4];
+  wire [3:0] item_zeros = item_index + 4'd1 - item_tc[3:0];
   wire item_last = !blk_8x8_reg || (item_sub_reg == 2'd3);
   wire [3:0] item_luma = blk_pos_reg[3:0] - 4'd1 + {2'd0, item_sub_reg};
   wire [2:0] item_chroma = blk_pos_reg[2:0] - 3'd3;
@@ -547,6 +556,27 @@ module ez_cavlc_enc_mb (
       it_value   <= value;
       it_length  <= length;
       it_release <= 1'b0;
+    end
+  endtask
+
+  task automatic emit_item;
+    begin
+      emit(IT_BLOCK, 64'd0, 7'd0);
+      it_slot <= slot_reg;
+      it_sub <= item_sub_reg;
+      it_class <= nc_class;
+      it_total <= item_tc;
+      it_ones <= item_ones;
+      it_zeros <= item_zeros;
+      it_max <= blk_max_reg;
+      it_release <= item_last;
+      if (blk_pos_reg != 5'd0 && blk_pos_reg < 5'd17) luma_tc_reg[TC_W*item_luma+:TC_W] <= item_tc;
+      if (blk_pos_reg >= 5'd19) chroma_tc_reg[TC_W*item_chroma+:TC_W] <= item_tc;
+      item_sub_reg <= item_sub_reg + 2'd1;
+      if (item_last) begin
+        slot_reg <= !slot_reg;
+        step_reg <= F_RES;
+      end
     end
   endtask
 
@@ -666,7 +696,10 @@ module ez_cavlc_enc_mb (
             if (rb_valid && emit_free) begin
               emit(IT_BITS, pcm_value, 7'd64);
               count_reg <= count_reg + 7'd1;
-              if (pcm_half && rb_mb_last) step_reg <= F_MB_END;
+              if (pcm_half && rb_mb_last) begin
+                step_reg <= F_MB_END;
+                if (rsp_have_reg) upd_pend_reg <= 1'b1;
+              end
             end
           end
           F_T8_INTRA: begin
@@ -777,43 +810,24 @@ module ez_cavlc_enc_mb (
               step_reg <= F_LEVEL;
             end else if (beats_done_reg && pending_first == POS_NONE) begin
               step_reg <= F_MB_END;
+              if (rsp_have_reg) upd_pend_reg <= 1'b1;
             end
           end
           F_LEVEL: begin
             if (level_here) begin
               left_map_reg <= left_map_next;
               lane_reg <= lane_reg + 3'd1;
-              tc_reg[5*fill_pos[1:0]+:5] <= tc_reg[5*fill_pos[1:0]+:5] + 5'd1;
+              tc_reg[5*fill_pos[1:0]+:5] <= fill_tc;
               last_reg[4*fill_pos[1:0]+:4] <= fill_pos[5:2];
-              if (fill_one) begin
-                if (ones_reg[2*fill_pos[1:0]+:2] != 2'd3)
-                  ones_reg[2*fill_pos[1:0]+:2] <= ones_reg[2*fill_pos[1:0]+:2] + 2'd1;
-              end else begin
-                ones_reg[2*fill_pos[1:0]+:2] <= 2'd0;
+              ones_reg[2*fill_pos[1:0]+:2] <= fill_ones;
+              if (level_last) begin
+                step_reg <= F_ITEM;
+                if (emit_free) emit_item();
               end
-              if (left_map_next == 64'd0) step_reg <= F_ITEM;
             end
           end
           F_ITEM: begin
-            if (emit_free) begin
-              emit(IT_BLOCK, 64'd0, 7'd0);
-              it_slot <= slot_reg;
-              it_sub <= item_sub_reg;
-              it_class <= nc_class;
-              it_total <= item_tc;
-              it_ones <= ones_reg[2*item_sub_reg+:2];
-              it_zeros <= item_zeros;
-              it_max <= blk_max_reg;
-              it_release <= item_last;
-              if (blk_pos_reg != 5'd0 && blk_pos_reg < 5'd17)
-                luma_tc_reg[TC_W*item_luma+:TC_W] <= item_tc;
-              if (blk_pos_reg >= 5'd19) chroma_tc_reg[TC_W*item_chroma+:TC_W] <= item_tc;
-              item_sub_reg <= item_sub_reg + 2'd1;
-              if (item_last) begin
-                slot_reg <= !slot_reg;
-                step_reg <= F_RES;
-              end
-            end
+            if (emit_free) emit_item();
           end
           F_MB_END: begin
             // the update follows the response, or the store never answers

@@ -196,7 +196,7 @@ module ez_cavlc_enc_walk (
   reg              a_block_reg;  // a coeff_token, sets suffixLength
   reg [       2:0] a_sl_init_reg;
 
-  assign it_ready = (walk_reg == W_IDLE) && advance;
+  assign it_ready = advance && ((walk_reg == W_IDLE) || (walk_reg == W_TAIL && it_kind == IT_BLOCK));
 
   wire [15:0] item_map = sub_map(map_reg[it_slot], it_sub);
   wire [ 3:0] item_pos = last_set(item_map);
@@ -217,7 +217,14 @@ module ez_cavlc_enc_walk (
 
   wire [RUNS_W-1:0] runs_shifted = runs_reg << run_length;
   wire [CODE_W-1:0] tail_zeros = blk_coded_zeros_reg ? {55'd0, zeros_code} : {CODE_W{1'b0}};
-  wire [ LEN_W-1:0] tail_zeros_length = blk_coded_zeros_reg ? {3'd0, zeros_length} : {LEN_W{1'b0}};
+  wire [LEN_W-1:0] tail_zeros_length = blk_coded_zeros_reg ? {3'd0, zeros_length} : {LEN_W{1'b0}};
+  wire [CODE_W-1:0] tail_value = (tail_zeros << runs_length_reg) | {39'd0, runs_reg};
+  wire [LEN_W-1:0] tail_length = tail_zeros_length + {2'd0, runs_length_reg};
+  wire tail_merge = (walk_reg == W_TAIL);
+  wire [CODE_W-1:0] token_value = (tail_merge ? tail_value << token_length : {CODE_W{1'b0}}) |
+      {48'd0, token_code};
+  wire [LEN_W-1:0] token_total_length = (tail_merge ? tail_length : {LEN_W{1'b0}}) +
+      {2'd0, token_length};
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
@@ -231,8 +238,17 @@ module ez_cavlc_enc_walk (
         a_block_reg <= 1'b0;
         a_bump_reg  <= 1'b0;
         case (walk_reg)
-          W_IDLE: begin
-            if (it_valid) begin
+          W_IDLE, W_TAIL: begin
+            // A block's tail shares its cycle with the next block's coeff_token.
+            if (walk_reg == W_TAIL) begin
+              a_valid_reg <= 1'b1;
+              a_op_reg <= OP_BITS;
+              a_value_reg <= tail_value;
+              a_length_reg <= tail_length;
+              walk_reg <= W_IDLE;
+              if (blk_release_reg) slot_free[blk_slot_reg] <= 1'b1;
+            end
+            if (it_valid && it_ready) begin
               a_valid_reg  <= 1'b1;
               a_value_reg  <= it_value;
               a_length_reg <= it_length;
@@ -244,8 +260,8 @@ module ez_cavlc_enc_walk (
                 IT_END: a_op_reg <= OP_END;
                 default: begin
                   a_op_reg <= OP_BITS;
-                  a_value_reg <= {48'd0, token_code};
-                  a_length_reg <= {2'd0, token_length};
+                  a_value_reg <= token_value;
+                  a_length_reg <= token_total_length;
                   a_block_reg <= 1'b1;
                   a_sl_init_reg <= (it_total > 5'd10 && it_ones != 2'd3) ? 3'd1 : 3'd0;
                 end
@@ -286,14 +302,7 @@ module ez_cavlc_enc_walk (
             rest_reg  <= rest_reg & ~(16'd1 << next_pos);
             if (last_coef) walk_reg <= W_TAIL;
           end
-          default: begin
-            a_valid_reg <= 1'b1;
-            a_op_reg <= OP_BITS;
-            a_value_reg <= (tail_zeros << runs_length_reg) | {39'd0, runs_reg};
-            a_length_reg <= tail_zeros_length + {2'd0, runs_length_reg};
-            walk_reg <= W_IDLE;
-            if (blk_release_reg) slot_free[blk_slot_reg] <= 1'b1;
-          end
+          default: ;
         endcase
       end
     end
