@@ -853,6 +853,34 @@ module tb_dec;
     real_ctx = 1'b0;
   endtask
 
+  // CONTEXT BANK AFTER EVERY MB
+  // The bank in the cycle after an MB's neighbor update must equal the
+  // model's states after that MB.
+  string ctx_job_name;
+  bit ctx_watch = 1'b0;
+  int ctx_mb = 0;
+  int ctx_compared = 0;
+  logic upd_taken_q = 1'b0;
+  always @(posedge clk) upd_taken_q <= ctx_watch && nbr_upd_valid && nbr_upd_ready;
+  always @(posedge clk) begin
+    if (upd_taken_q) begin
+      bit [3219:0] expected_bank;
+      if (ctx_mb < ez_model_ctx_snapshots(EZ_PATH_DEC)) begin
+        ez_model_ctx_bank(EZ_PATH_DEC, ctx_mb, expected_bank);
+        ctx_compared++;
+        if (dec_state !== expected_bank) begin
+          for (int c = 0; c < EZ_CTX_COUNT; c++)
+            if (dec_state[7*c+:7] !== expected_bank[7*c+:7]) begin
+              check(1'b0, ctx_job_name, $sformatf("after MB %0d context %0d is %h, model %h", ctx_mb,
+                                                  c, dec_state[7*c+:7], expected_bank[7*c+:7]));
+              break;
+            end
+        end
+      end
+      ctx_mb++;
+    end
+  end
+
   // SLICES FROM THE REFERENCE MODEL
   // The model generates and encodes a slice, and its own decode gives the
   // records and trailer that must come out, beat for beat.
@@ -941,11 +969,15 @@ module tb_dec;
     job[EZ_J_QUEUE+:4] = out_queue;
     job[EZ_J_INDEX+:16] = 16'(seed % 65536);
     job[EZ_J_STREAM] = 1'b1;
+    ctx_job_name = name;
+    ctx_mb = 0;
+    ctx_watch = 1'b1;
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
     job_valid <= 1'b0;
     do @(posedge clk); while (!done_valid);
     repeat (2) @(posedge clk);
+    ctx_watch = 1'b0;
     real_ctx = 1'b0;
 
     nexp = ez_model_buf_len(EZ_BUF_DEC);
@@ -1005,6 +1037,8 @@ module tb_dec;
       end
       if (total_cycles > 0)
         $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
+      $display("context banks compared after %0d MBs", ctx_compared);
+      check(ctx_compared > 0, "model_pb", "no context bank was compared");
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
