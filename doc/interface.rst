@@ -627,6 +627,12 @@ slice ends at end_of_slice_flag equal to 1, and what follows in the NAL unit
 is not read. A CAVLC slice ends when no more MB data is present before the
 rbsp_slice_trailing_bits.
 
+Every decoded element must lie in the range that ITU-T Rec. H.264 gives it
+(ref_idx below num_ref_idx_active of its list, mb_qp_delta from -26 to 25,
+levels that fit 16 bits). An mvd component must also fit the record's 16-bit
+field, from -32768 to 32767. An element outside its range ends the job with
+DEC_SYNTAX at its MB.
+
 Each decoded MB is emitted as one record, in MB address order, only after all
 of it has been decoded. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records

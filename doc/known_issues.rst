@@ -13,11 +13,6 @@ these.
 
    * - Issue
      - Reason and figure
-   * - P and B slice decode not built
-     - The decoder parses I slices only. A P or B slice ends at its first MB
-       with DEC_SYNTAX and no records. The tests ``dec_inter``,
-       ``dec_fixtures_inter`` and ``perf_dec_p`` fail. P and B encode is
-       built and matches the model bit for bit.
    * - CAVLC encode and decode not built
      - The CAVLC units are later work. Until they land, the scheduler
        completes a descriptor with the entropy bit set as DESC_ERR without
