@@ -39,6 +39,8 @@ module ez_cavlc_enc (
 
   localparam integer CODE_W = 64;
   localparam integer LEN_W = 7;
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
 
   input wire clk;
   input wire aresetn;
@@ -82,12 +84,25 @@ module ez_cavlc_enc (
 
   // MB LAYER TO WALKER
   wire first_beat;
+  wire mb_it_valid;
+  wire mb_it_ready;
+  wire [2:0] mb_it_kind;
+  wire [CODE_W-1:0] mb_it_value;
+  wire [LEN_W-1:0] mb_it_length;
+  wire [SLOT_W-1:0] mb_it_slot;
+  wire [1:0] mb_it_sub;
+  wire [2:0] mb_it_class;
+  wire [4:0] mb_it_total;
+  wire [1:0] mb_it_ones;
+  wire [3:0] mb_it_zeros;
+  wire [1:0] mb_it_max;
+  wire mb_it_release;
   wire it_valid;
   wire it_ready;
   wire [2:0] it_kind;
   wire [CODE_W-1:0] it_value;
   wire [LEN_W-1:0] it_length;
-  wire it_slot;
+  wire [SLOT_W-1:0] it_slot;
   wire [1:0] it_sub;
   wire [2:0] it_class;
   wire [4:0] it_total;
@@ -96,12 +111,12 @@ module ez_cavlc_enc (
   wire [1:0] it_max;
   wire it_release;
   wire lv_wr_en;
-  wire [6:0] lv_wr_addr;
+  wire [SLOT_W+5:0] lv_wr_addr;
   wire [15:0] lv_wr_data;
   wire map_wr_en;
-  wire map_wr_slot;
+  wire [SLOT_W-1:0] map_wr_slot;
   wire [63:0] map_wr_data;
-  wire [1:0] slot_free;
+  wire [SLOTS-1:0] slot_free;
 
   ez_cavlc_enc_mb u_mb (
       .clk               (clk),
@@ -134,19 +149,19 @@ module ez_cavlc_enc (
       .nbr_upd_mb_addr   (nbr_upd_mb_addr),
       .nbr_upd_right     (nbr_upd_right),
       .nbr_upd_bottom    (nbr_upd_bottom),
-      .it_valid          (it_valid),
-      .it_ready          (it_ready),
-      .it_kind           (it_kind),
-      .it_value          (it_value),
-      .it_length         (it_length),
-      .it_slot           (it_slot),
-      .it_sub            (it_sub),
-      .it_class          (it_class),
-      .it_total          (it_total),
-      .it_ones           (it_ones),
-      .it_zeros          (it_zeros),
-      .it_max            (it_max),
-      .it_release        (it_release),
+      .it_valid          (mb_it_valid),
+      .it_ready          (mb_it_ready),
+      .it_kind           (mb_it_kind),
+      .it_value          (mb_it_value),
+      .it_length         (mb_it_length),
+      .it_slot           (mb_it_slot),
+      .it_sub            (mb_it_sub),
+      .it_class          (mb_it_class),
+      .it_total          (mb_it_total),
+      .it_ones           (mb_it_ones),
+      .it_zeros          (mb_it_zeros),
+      .it_max            (mb_it_max),
+      .it_release        (mb_it_release),
       .lv_wr_en          (lv_wr_en),
       .lv_wr_addr        (lv_wr_addr),
       .lv_wr_data        (lv_wr_data),
@@ -155,6 +170,49 @@ module ez_cavlc_enc (
       .map_wr_data       (map_wr_data),
       .slot_free         (slot_free)
   );
+
+  // ITEM QUEUE
+  // The queue lets the next MB's header items wait while the walker is still
+  // in the last blocks of the MB before.
+  localparam integer ITEM_W = 3 + CODE_W + LEN_W + SLOT_W + 2 + 3 + 5 + 2 + 4 + 2 + 1;
+  localparam integer ITEM_DEPTH = 8;
+
+  wire [ITEM_W-1:0] mb_item = {
+    mb_it_kind,
+    mb_it_value,
+    mb_it_length,
+    mb_it_slot,
+    mb_it_sub,
+    mb_it_class,
+    mb_it_total,
+    mb_it_ones,
+    mb_it_zeros,
+    mb_it_max,
+    mb_it_release
+  };
+  wire [ITEM_W-1:0] item;
+  // The queue's fill is not needed, its ready gives the room.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(ITEM_DEPTH):0] item_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ez_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(ITEM_DEPTH)
+  ) u_items (
+      .clk      (clk),
+      .aresetn  (aresetn && !ej_start),
+      .in_valid (mb_it_valid),
+      .in_ready (mb_it_ready),
+      .in_data  (mb_item),
+      .out_valid(it_valid),
+      .out_ready(it_ready),
+      .out_data (item),
+      .count    (item_count)
+  );
+
+  assign {it_kind, it_value, it_length, it_slot, it_sub, it_class, it_total, it_ones, it_zeros, it_max,
+          it_release} = item;
 
   // WALKER TO ACCUMULATOR
   wire cd_valid;

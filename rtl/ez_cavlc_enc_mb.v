@@ -76,6 +76,8 @@ module ez_cavlc_enc_mb (
   localparam integer TC_W = EZ_N_TC_W;
   localparam integer POSITIONS = 27;  // DC, 16 luma, 2 chroma DC, 8 chroma AC
   localparam [4:0] POS_NONE = 5'd31;
+  localparam integer SLOTS = 4;  // level buffer slots, blocks collected ahead of the walker
+  localparam integer SLOT_W = 2;
 
   // SYNTAX STEPS
   localparam [4:0] F_HDR = 5'd0;
@@ -138,7 +140,7 @@ module ez_cavlc_enc_mb (
   output reg [2:0] it_kind;
   output reg [CODE_W-1:0] it_value;
   output reg [LEN_W-1:0] it_length;
-  output reg it_slot;
+  output reg [SLOT_W-1:0] it_slot;
   output reg [1:0] it_sub;
   output reg [2:0] it_class;
   output reg [4:0] it_total;
@@ -147,12 +149,12 @@ module ez_cavlc_enc_mb (
   output reg [1:0] it_max;
   output reg it_release;
   output wire lv_wr_en;
-  output wire [6:0] lv_wr_addr;
+  output wire [SLOT_W+5:0] lv_wr_addr;
   output wire [15:0] lv_wr_data;
   output wire map_wr_en;
-  output wire map_wr_slot;
+  output wire [SLOT_W-1:0] map_wr_slot;
   output wire [63:0] map_wr_data;
-  input wire [1:0] slot_free;
+  input wire [SLOTS-1:0] slot_free;
 
   wire slice_p = (job_slice_type == EZ_SLICE_P);
   wire slice_b = (job_slice_type == EZ_SLICE_B);
@@ -400,8 +402,8 @@ module ez_cavlc_enc_mb (
   wire gap_block = (pending_first != POS_NONE) && (pending_first < gap_limit);
 
   // BLOCK COLLECTION
-  reg slot_reg;
-  reg [1:0] slot_busy_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [SLOTS-1:0] slot_busy_reg;
   reg [63:0] left_map_reg;  // positions not yet filled
   reg [2:0] lane_reg;
   reg [4:0] blk_pos_reg;  // position of the block being collected
@@ -574,7 +576,7 @@ module ez_cavlc_enc_mb (
       if (blk_pos_reg >= 5'd19) chroma_tc_reg[TC_W*item_chroma+:TC_W] <= item_tc;
       item_sub_reg <= item_sub_reg + 2'd1;
       if (item_last) begin
-        slot_reg <= !slot_reg;
+        slot_reg <= slot_reg + 1'b1;
         step_reg <= F_RES;
       end
     end
@@ -612,8 +614,8 @@ module ez_cavlc_enc_mb (
       req_pend_reg <= 1'b0;
       rsp_have_reg <= 1'b0;
       upd_pend_reg <= 1'b0;
-      slot_reg <= 1'b0;
-      slot_busy_reg <= 2'b00;
+      slot_reg <= {SLOT_W{1'b0}};
+      slot_busy_reg <= {SLOTS{1'b0}};
       count_reg <= 7'd0;
       done_reg <= {POSITIONS{1'b0}};
     end else begin

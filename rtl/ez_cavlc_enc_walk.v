@@ -63,6 +63,8 @@ module ez_cavlc_enc_walk (
   localparam integer CODE_W = 64;
   localparam integer LEN_W = 7;
   localparam integer RUNS_W = 25;  // longest run_before string of a block
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
 
   input wire clk;
   input wire aresetn;
@@ -72,7 +74,7 @@ module ez_cavlc_enc_walk (
   input wire [2:0] it_kind;
   input wire [CODE_W-1:0] it_value;
   input wire [LEN_W-1:0] it_length;
-  input wire it_slot;
+  input wire [SLOT_W-1:0] it_slot;
   input wire [1:0] it_sub;
   input wire [2:0] it_class;
   input wire [4:0] it_total;
@@ -81,12 +83,12 @@ module ez_cavlc_enc_walk (
   input wire [1:0] it_max;
   input wire it_release;
   input wire lv_wr_en;
-  input wire [6:0] lv_wr_addr;
+  input wire [SLOT_W+5:0] lv_wr_addr;
   input wire [15:0] lv_wr_data;
   input wire map_wr_en;
-  input wire map_wr_slot;
+  input wire [SLOT_W-1:0] map_wr_slot;
   input wire [63:0] map_wr_data;
-  output reg [1:0] slot_free;
+  output reg [SLOTS-1:0] slot_free;
   output wire cd_valid;
   input wire cd_ready;
   output wire [1:0] cd_kind;
@@ -119,7 +121,7 @@ module ez_cavlc_enc_walk (
   wire advance = !e_valid_reg || cd_ready;
 
   // SIGNIFICANCE MAPS, ONE PER SLOT
-  reg [63:0] map_reg[0:1];
+  reg [63:0] map_reg[0:SLOTS-1];
 
   always @(posedge clk) begin
     if (map_wr_en) map_reg[map_wr_slot] <= map_wr_data;
@@ -128,12 +130,12 @@ module ez_cavlc_enc_walk (
   // LEVEL BUFFER
   // Entry {slot, 4i + sub} holds coefficient i of a 4x4 block, so the four
   // blocks of an 8x8 interleave exactly as the 8x8 scan places them.
-  wire [ 6:0] lv_rd_addr;
+  wire [SLOT_W+5:0] lv_rd_addr;
   wire [15:0] lv_rd_data;
 
   ez_ram_1r1w #(
       .WIDTH(16),
-      .DEPTH(128)
+      .DEPTH(SLOTS * 64)
   ) u_levels (
       .clk    (clk),
       .wr_en  (lv_wr_en),
@@ -176,7 +178,7 @@ module ez_cavlc_enc_walk (
 
   // STAGE A, ITEMS AND THE COEFFICIENT WALK
   reg [       1:0] walk_reg;
-  reg              blk_slot_reg;
+  reg  [  SLOT_W-1:0] blk_slot_reg;
   reg [       1:0] blk_sub_reg;
   reg [       1:0] blk_ones_reg;
   reg              blk_coded_zeros_reg;  // total_zeros is coded
@@ -230,9 +232,9 @@ module ez_cavlc_enc_walk (
     if (!aresetn || job_start) begin
       walk_reg <= W_IDLE;
       a_valid_reg <= 1'b0;
-      slot_free <= 2'b00;
+      slot_free <= {SLOTS{1'b0}};
     end else begin
-      slot_free <= 2'b00;
+      slot_free <= {SLOTS{1'b0}};
       if (advance) begin
         a_valid_reg <= 1'b0;
         a_block_reg <= 1'b0;

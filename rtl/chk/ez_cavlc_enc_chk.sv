@@ -51,8 +51,8 @@ module ez_cavlc_enc_chk (
   input wire cd_valid;
   input wire cd_ready;
   input wire map_wr_en;
-  input wire map_wr_slot;
-  input wire [1:0] slot_free;
+  input wire [1:0] map_wr_slot;
+  input wire [3:0] slot_free;
   input wire [6:0] acc_count;
 
   wire tok_take = tok_valid && tok_ready;
@@ -150,11 +150,11 @@ module ez_cavlc_enc_chk (
     $error("neighbor update of MB %0d after a request for %0d", nbr_upd_mb_addr, nbr_req_mb_addr);
 
   // LEVEL BUFFER SLOTS
-  logic [1:0] busy;
+  logic [3:0] busy;
 
   always_ff @(posedge clk) begin
-    if (!aresetn || ej_start) busy <= 2'b00;
-    else busy <= (busy & ~slot_free) | (map_wr_en ? 2'b01 << map_wr_slot : 2'b00);
+    if (!aresetn || ej_start) busy <= 4'b0000;
+    else busy <= (busy & ~slot_free) | (map_wr_en ? 4'b0001 << map_wr_slot : 4'b0000);
   end
 
   slot_free_when_written :
@@ -162,7 +162,7 @@ module ez_cavlc_enc_chk (
   else $error("level buffer slot %0d written while the walker holds it", map_wr_slot);
 
   slot_released_once :
-  assert property (@(posedge clk) disable iff (!aresetn || ej_start) (slot_free & ~busy) == 2'b00)
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start) (slot_free & ~busy) == 4'b0000)
   else $error("level buffer slot released that was not held");
 
   // ACCUMULATOR

@@ -4,6 +4,7 @@ rtl/ez_skid.v
 rtl/ez_enc_rec.v
 rtl/ez_ram_1r1w.v
 rtl/ez_nbr_store.v
+rtl/ez_fifo.v
 rtl/ez_cavlc_enc_vlc.v
 rtl/ez_cavlc_enc_cbp.v
 rtl/ez_cavlc_enc_mb.v
@@ -11,6 +12,7 @@ rtl/ez_cavlc_enc_walk.v
 rtl/ez_cavlc_enc_pack.v
 rtl/ez_cavlc_enc.v
 rtl/chk/ez_hs_chk.sv
+rtl/chk/ez_fifo_chk.sv
 rtl/chk/ez_nbr_store_chk.sv
 rtl/chk/ez_enc_rec_chk.sv
 rtl/chk/ez_cavlc_enc_chk.sv

@@ -11,6 +11,7 @@ module tb_cavlc_enc;
 
   int                      errors = 0;
   int                      slices_checked = 0;
+  int                      failed_checked = 0;
   int                      stall_pct = 10;
 
   // DUT AND ITS NEIGHBORS
@@ -265,6 +266,7 @@ module tb_cavlc_enc;
     int intra_pct;
     int i16_pct;
     int cbf_pct;
+    int fail;  // break the header beat of a later record
   } knobs_t;
 
   longint heavy_coefficients = 0;
@@ -280,6 +282,7 @@ module tb_cavlc_enc;
     logic [127:0] beat;
     logic [511:0] desc;
     longint start_coefficients;
+    int fail_beat;
 
     ez_model_init();
     void'(ez_model_set(EZ_P_ENTROPY, 1));
@@ -330,8 +333,11 @@ module tb_cavlc_enc;
     job_valid <= 1'b0;
 
     beats = ez_model_buf_len(EZ_BUF_REC);
+    fail_beat = -1;
+    if (k.fail && mbs > 1) fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
     for (int i = 0; i < beats; i++) begin
       ez_model_buf_beat(EZ_BUF_REC, i, beat);
+      if (i == fail_beat) beat[EZ_R_TAG+:4] = 4'h0;
       sx_valid <= 1'b1;
       sx_data  <= beat;
       sx_last  <= (i == beats - 1);
@@ -340,6 +346,10 @@ module tb_cavlc_enc;
     sx_valid <= 1'b0;
 
     while (!done_seen) @(posedge clk);
+    if (fail_beat >= 0) begin
+      check_failed(seed, header_bits);
+      return;
+    end
     if (end_tokens != 1 || end_stop !== 1'b1) begin
       errors++;
       $error("slice %0d: %0d end tokens, stop bit %b", seed, end_tokens, end_stop);
@@ -381,6 +391,37 @@ module tb_cavlc_enc;
     repeat (2) @(posedge clk);
   endtask
 
+  // A failed job ends without a stop bit after the bits of the MBs before
+  // the broken record, which are a prefix of the whole slice's data.
+  task automatic check_failed(input int seed, input int header_bits);
+    if (end_tokens != 1 || end_stop !== 1'b0) begin
+      errors++;
+      $error("slice %0d: failed job with %0d end tokens, stop bit %b", seed, end_tokens, end_stop);
+    end
+    if (seen_bits != got_bits.size()) begin
+      errors++;
+      $error("slice %0d: failed job reports %0d bits, %0d at the port", seed, seen_bits,
+             got_bits.size());
+    end
+    for (int i = 0; i < got_bits.size(); i++) begin
+      if (header_bits + i >= rbsp.size() || got_bits[i] != rbsp[header_bits+i]) begin
+        errors++;
+        $error("slice %0d: failed job's bits differ from the model's from bit %0d", seed, i);
+        break;
+      end
+    end
+    failed_checked++;
+    pk_done_valid <= 1'b1;
+    @(posedge clk);
+    pk_done_valid <= 1'b0;
+    while (!rec_done_valid) @(posedge clk);
+    if (rec_done_status != EZ_ST_ENC_RECORD) begin
+      errors++;
+      $error("slice %0d: record reader status %h for a broken record", seed, rec_done_status);
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
   function automatic knobs_t pick(int index);
     knobs_t k;
     k.slice_type = $urandom_range(2, 0);
@@ -401,6 +442,7 @@ module tb_cavlc_enc;
     k.intra_pct = 15;
     k.i16_pct = 30;
     k.cbf_pct = 70;
+    k.fail = (index % 12 == 11);
     case (index % 8)
       // pictures one and two MBs wide
       1: begin
@@ -461,12 +503,14 @@ module tb_cavlc_enc;
       if (errors > 4) break;
     end
     $display("METRIC cavlc_enc_slices %0d", slices_checked);
+    $display("METRIC cavlc_enc_failed_jobs %0d", failed_checked);
     if (heavy_cycles > 0) begin
       $display("METRIC cavlc_enc_coefficients_per_cycle %0.3f",
                real'(heavy_coefficients) / real'(heavy_cycles));
       $display("METRIC cavlc_enc_coefficients_per_cycle_lowest %0.3f", lowest_rate);
     end
-    if (errors == 0 && slices_checked == slices) $display("TEST PASSED");
+    if (errors == 0 && slices_checked + failed_checked == slices && failed_checked > 0)
+      $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
