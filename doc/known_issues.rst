@@ -16,7 +16,12 @@ these.
    * - CAVLC encode and decode not built
      - The CAVLC units are later work. Until they land, the scheduler
        completes a descriptor with the entropy bit set as DESC_ERR without
-       running it, so no CAVLC job reaches the CABAC path.
+       running it, so no CAVLC job reaches the CABAC path. The tests
+       ``cavlc_enc``, ``cavlc_dec``, ``cavlc_fixtures``, ``cavlc_loopback``,
+       ``cavlc_mixed``, ``cavlc_corners``, ``cavlc_errors`` and
+       ``cavlc_perf`` fail on that status. The last two also read the list
+       of CAVLC fixture slices (``manifest_cavlc.txt`` beside the CABAC
+       list), which the test script does not yet prepare.
    * - Rate estimator not built
      - The rate query port answers nothing (``rate_resp_valid`` stays low)
        and the test ``rate_query`` fails. For CABAC encode jobs the

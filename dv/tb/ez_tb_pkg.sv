@@ -12,6 +12,7 @@ package ez_tb_pkg;
   `include "ez_tests_host.svh"
   `include "ez_tests_codec.svh"
   `include "ez_tests_review.svh"
+  `include "ez_tests_cavlc.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -176,6 +177,9 @@ package ez_tb_pkg;
         return enc_errors;
       end
       "stream_batch_head", "long_header", "reenable_quick": return make_review_test(name, env);
+      "cavlc_enc", "cavlc_dec", "cavlc_fixtures", "cavlc_loopback", "cavlc_mixed", "cavlc_corners",
+          "cavlc_errors", "cavlc_perf":
+      return make_cavlc_test(name, env);
       default: return null;
     endcase
   endfunction
