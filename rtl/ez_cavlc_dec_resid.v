@@ -91,6 +91,7 @@ module ez_cavlc_dec_resid (
   reg [63:0] left_reg;  // coefficients not yet in a level beat
   reg [2:0] lane_reg;
   reg [127:0] lanes_reg;
+  reg second_reg;  // the second level beat of a 4x4 block
 
   assign busy = state_reg != R_IDLE;
 
@@ -164,8 +165,10 @@ module ez_cavlc_dec_resid (
       suffix_first + 3'd1 : suffix_first;
 
   wire [4:0] last_level = total_reg - 5'd1;
+  wire ones_phase = count_reg == 5'd0 && ones_reg != 2'd0;
   wire [5:0] place_at = eight_reg ? {place_reg[3:0], sub_reg} : {1'b0, place_reg};
   wire [4:0] zeros_room = max_reg - total_reg;
+  wire [63:0] fill_mask = (64'd2 << place_reg) - 64'd1;
 
   // LOWEST COEFFICIENT NOT YET OUTPUT
   reg [5:0] lowest;
@@ -173,7 +176,21 @@ module ez_cavlc_dec_resid (
     lowest = 6'd0;
     for (i = 63; i >= 0; i = i - 1) if (left_reg[i]) lowest = i[5:0];
   end
-  wire [63:0] left_after = left_reg & ~(64'd1 << lowest);
+  wire [ 63:0] left_after = left_reg & ~(64'd1 << lowest);
+
+  // LEVEL BEATS OF A 4x4 BLOCK
+  // Ascending scan order is the reverse of decode order, so lane j of beat b
+  // takes level total - 1 - (8b + j).
+  reg  [127:0] direct_lanes;
+  reg  [  4:0] lane_level;
+  always @(*) begin
+    direct_lanes = 128'd0;
+    for (i = 0; i < 8; i = i + 1) begin
+      lane_level = {1'b0, second_reg, i[2:0]};
+      if (lane_level < total_reg)
+        direct_lanes[16*i+:16] = level_reg[last_level[3:0]-lane_level[3:0]];
+    end
+  end
 
   // BEATS
   always @(*) begin
@@ -187,7 +204,7 @@ module ez_cavlc_dec_resid (
       beat_data[EZ_R_TAG+:4] = EZ_TAG_BLOCK;
     end else if (state_reg == R_PUSH) begin
       beat_valid = 1'b1;
-      beat_data  = lanes_reg;
+      beat_data  = eight_reg ? lanes_reg : direct_lanes;
     end
   end
 
@@ -198,7 +215,7 @@ module ez_cavlc_dec_resid (
       case (state_reg)
         R_TOKEN: if (token_hit && token_total <= max_reg) take_len = {2'b00, token_len};
         R_LEVEL: begin
-          if (count_reg < {3'd0, ones_reg}) take_len = 7'd1;
+          if (ones_phase) take_len = {5'd0, ones_reg};
           else if (!prefix_fail && level_range) take_len = level_len;
         end
         R_ZEROS: if (zeros_hit && {1'b0, zeros_value} <= zeros_room) take_len = {3'd0, zeros_len};
@@ -234,6 +251,7 @@ module ez_cavlc_dec_resid (
       left_reg <= 64'd0;
       lane_reg <= 3'd0;
       lanes_reg <= 128'd0;
+      second_reg <= 1'b0;
       done <= 1'b0;
       total <= 5'd0;
       emitted <= 1'b0;
@@ -294,8 +312,10 @@ module ez_cavlc_dec_resid (
           // TRAILING ONES AND LEVELS
           R_LEVEL: begin
             if (window_ok) begin
-              if (count_reg < {3'd0, ones_reg}) begin
-                level_reg[count_reg[3:0]] <= window[63] ? 16'hffff : 16'd1;
+              if (ones_phase) begin
+                for (i = 0; i < 3; i = i + 1)
+                if (i < ones_reg) level_reg[i] <= window[63-i] ? 16'hffff : 16'd1;
+                count_reg <= {3'd0, ones_reg};
               end else if (prefix_fail) begin
                 error <= 1'b1;
                 error_len <= PREFIX_FAIL_LEN;
@@ -307,18 +327,17 @@ module ez_cavlc_dec_resid (
               end else begin
                 level_reg[count_reg[3:0]] <= level_value;
                 suffix_reg <= suffix_next;
-              end
-              if (count_reg < {3'd0, ones_reg} || (!prefix_fail && level_range)) begin
                 count_reg <= count_reg + 5'd1;
-                if (count_reg == last_level) begin
-                  count_reg <= 5'd0;
-                  if (total_reg < max_reg) begin
-                    state_reg <= R_ZEROS;
-                  end else begin
-                    zeros_left_reg <= 5'd0;
-                    place_reg <= last_level;
-                    state_reg <= R_PLACE;
-                  end
+              end
+              if (ones_phase ? {3'd0, ones_reg} == total_reg :
+                  !prefix_fail && level_range && count_reg == last_level) begin
+                count_reg <= 5'd0;
+                if (total_reg < max_reg) begin
+                  state_reg <= R_ZEROS;
+                end else begin
+                  zeros_left_reg <= 5'd0;
+                  place_reg <= last_level;
+                  state_reg <= R_PLACE;
                 end
               end
             end
@@ -344,11 +363,14 @@ module ez_cavlc_dec_resid (
           end
 
           // RUN_BEFORE AND PLACEMENT
+          // Once no zeros are left, the levels still to place sit at scan
+          // positions place_reg down to 0, which a 4x4 block marks at once.
           R_PLACE: begin
             if (window_ok) begin
-              if (count_reg == last_level) begin
+              if (count_reg == last_level || (zeros_left_reg == 5'd0 && !eight_reg)) begin
                 coef_reg[place_at] <= level_reg[count_reg[3:0]];
-                sig_reg[place_at] <= 1'b1;
+                if (eight_reg || zeros_left_reg != 5'd0) sig_reg[place_at] <= 1'b1;
+                else sig_reg <= sig_reg | fill_mask;
                 total <= total_reg;
                 if (flush_reg) begin
                   state_reg <= R_BLOCK;
@@ -382,11 +404,12 @@ module ez_cavlc_dec_resid (
           // BLOCK BEAT
           R_BLOCK: begin
             if (beat_ready) begin
-              emitted   <= 1'b1;
-              left_reg  <= sig_reg;
-              lane_reg  <= 3'd0;
+              emitted <= 1'b1;
+              left_reg <= sig_reg;
+              lane_reg <= 3'd0;
               lanes_reg <= 128'd0;
-              state_reg <= R_LEVELS;
+              second_reg <= 1'b0;
+              state_reg <= eight_reg ? R_LEVELS : R_PUSH;
             end
           end
 
@@ -400,9 +423,10 @@ module ez_cavlc_dec_resid (
 
           R_PUSH: begin
             if (beat_ready) begin
-              lanes_reg <= 128'd0;
-              lane_reg  <= 3'd0;
-              if (left_reg == 64'd0) begin
+              lanes_reg  <= 128'd0;
+              lane_reg   <= 3'd0;
+              second_reg <= 1'b1;
+              if (eight_reg ? left_reg == 64'd0 : second_reg || total_reg <= 5'd8) begin
                 sig_reg <= 64'd0;
                 done <= 1'b1;
                 state_reg <= R_IDLE;
