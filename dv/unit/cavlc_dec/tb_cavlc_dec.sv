@@ -411,6 +411,8 @@ module tb_cavlc_dec;
     for (int i = 0; i < got.size() && i < expected.size(); i++)
       if (got[i] !== expected[i]) begin
         check(1'b0, s.name, $sformatf("beat %0d is %h, expected %h", i, got[i], expected[i]));
+        for (int k = i < 3 ? 0 : i - 3; k < i + 3; k++)
+          $display("  beat %0d: got %h expected %h", k, k < got.size() ? got[k] : 'x, k < expected.size() ? expected[k] : 'x);
         break;
       end
     slices++;
