@@ -30,7 +30,9 @@ rtl/ez_ctx_init.v
 rtl/ez_ctx_init_rom.v
 rtl/ez_ctx_mem.v
 rtl/ez_dec_bad.v
+rtl/ez_dec_block.v
 rtl/ez_dec_cabac.v
+rtl/ez_dec_edge.v
 rtl/ez_dec_front.v
 rtl/ez_dec_inter.v
 rtl/ez_dec_parse.v

@@ -122,8 +122,8 @@ module ez_dec_parse (
   output wire upd_valid;
   input wire upd_ready;
   output wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
-  output reg [EZ_NBR_W-1:0] upd_right;
-  output reg [EZ_NBR_W-1:0] upd_bottom;
+  output wire [EZ_NBR_W-1:0] upd_right;
+  output wire [EZ_NBR_W-1:0] upd_bottom;
   output reg beat_valid;
   input wire beat_ready;
   output reg [EZ_DATA_W-1:0] beat_data;
@@ -241,9 +241,9 @@ module ez_dec_parse (
 
   // RESIDUAL BLOCK UNIT
   wire resid_start;
-  reg [3:0] resid_cat;
-  reg [3:0] resid_index;
-  reg [EZ_CTX_IDX_W-1:0] resid_cbf_ctx;
+  wire [3:0] resid_cat;
+  wire [3:0] resid_index;
+  wire [EZ_CTX_IDX_W-1:0] resid_cbf_ctx;
   wire resid_eng_valid;
   wire [2:0] resid_eng_kind;
   wire [EZ_CTX_IDX_W-1:0] resid_eng_ctx;
@@ -314,94 +314,34 @@ module ez_dec_parse (
       .error         (resid_error)
   );
 
-  // BLOCK SELECTION
-  // Phases: 0 Intra16x16DC, 1 luma, 2 chroma DC, 3 chroma AC, 4 done.
+  // BLOCK ORDER AND CODED_BLOCK_FLAG CONTEXT
   wire [3:0] blk4 = block_reg[3:0];
-  wire [1:0] blk_x = {blk4[2], blk4[0]};
-  wire [1:0] blk_y = {blk4[3], blk4[1]};
-  wire [3:0] blk_raster = {blk_y, blk_x};
-  wire       chroma_comp = block_reg[2];
-  wire       chroma_x = block_reg[0];
-  wire       chroma_y = block_reg[1];
+  wire [3:0] blk_raster = {blk4[3], blk4[1], blk4[2], blk4[0]};
   wire [4:0] luma_blocks = t8x8_reg ? 5'd4 : 5'd16;
+  wire       block_coded;
+  wire [4:0] block_limit;
 
-  reg        block_coded;
-  reg  [4:0] block_limit;
-  always @(*) begin
-    block_coded = 1'b0;
-    block_limit = 5'd1;
-    resid_cat   = EZ_CAT_LUMA_4X4;
-    resid_index = block_reg[3:0];
-    case (phase_reg)
-      3'd0: begin
-        block_coded = is_i16;
-        resid_cat   = EZ_CAT_LUMA_DC;
-        resid_index = 4'd0;
-      end
-      3'd1: begin
-        block_limit = luma_blocks;
-        if (is_i16) begin
-          block_coded = cbp_luma_reg != 4'd0;
-          resid_cat   = EZ_CAT_LUMA_AC;
-        end else if (t8x8_reg) begin
-          block_coded = cbp_luma_reg[block_reg[1:0]];
-          resid_cat   = EZ_CAT_LUMA_8X8;
-        end else begin
-          block_coded = cbp_luma_reg[block_reg[3:2]];
-        end
-      end
-      3'd2: begin
-        block_limit = 5'd2;
-        block_coded = chroma_reg && cbp_chroma_reg != 2'd0;
-        resid_cat   = EZ_CAT_CHROMA_DC;
-      end
-      default: begin
-        block_limit = 5'd8;
-        block_coded = chroma_reg && cbp_chroma_reg == 2'd2;
-        resid_cat   = EZ_CAT_CHROMA_AC;
-      end
-    endcase
-  end
-
-  // NEIGHBOR FIELDS
-  wire [3:0] left_cbf_luma = left_reg[EZ_N_CBF_LUMA+:4];
-  wire [3:0] top_cbf_luma = top_reg[EZ_N_CBF_LUMA+:4];
-  wire [1:0] left_cbf_dc = left_reg[EZ_N_CBF_CB_DC+:2];
-  wire [1:0] top_cbf_dc = top_reg[EZ_N_CBF_CB_DC+:2];
-  wire [1:0] left_cbf_ac = chroma_comp ? left_reg[EZ_N_CBF_CR_AC+:2] : left_reg[EZ_N_CBF_CB_AC+:2];
-  wire [1:0] top_cbf_ac = chroma_comp ? top_reg[EZ_N_CBF_CR_AC+:2] : top_reg[EZ_N_CBF_CB_AC+:2];
-  wire [3:0] left_cbp = left_reg[EZ_N_CBP_LUMA+:4];
-  wire [3:0] top_cbp = top_reg[EZ_N_CBP_LUMA+:4];
-
-  // CODED_BLOCK_FLAG CONTEXT
-  // An unavailable neighbor counts as coded for an intra MB only.
-  reg cbf_a;
-  reg cbf_b;
-  always @(*) begin
-    case (phase_reg)
-      3'd0: begin
-        cbf_a = left_avail_reg ? left_reg[EZ_N_CBF_LUMA_DC] : mb_intra_reg;
-        cbf_b = top_avail_reg ? top_reg[EZ_N_CBF_LUMA_DC] : mb_intra_reg;
-      end
-      3'd1: begin
-        cbf_a = (blk_x != 2'd0) ? cbf_luma_reg[blk_raster-4'd1] :
-            (left_avail_reg ? left_cbf_luma[blk_y] : mb_intra_reg);
-        cbf_b = (blk_y != 2'd0) ? cbf_luma_reg[blk_raster-4'd4] :
-            (top_avail_reg ? top_cbf_luma[blk_x] : mb_intra_reg);
-      end
-      3'd2: begin
-        cbf_a = left_avail_reg ? left_cbf_dc[block_reg[0]] : mb_intra_reg;
-        cbf_b = top_avail_reg ? top_cbf_dc[block_reg[0]] : mb_intra_reg;
-      end
-      default: begin
-        cbf_a = chroma_x ? cbf_chroma_ac_reg[block_reg[2:0]-3'd1] :
-            (left_avail_reg ? left_cbf_ac[chroma_y] : mb_intra_reg);
-        cbf_b = chroma_y ? cbf_chroma_ac_reg[block_reg[2:0]-3'd2] :
-            (top_avail_reg ? top_cbf_ac[chroma_x] : mb_intra_reg);
-      end
-    endcase
-    resid_cbf_ctx = 9'd85 + {3'd0, resid_cat[2:0], 2'd0} + {7'd0, cbf_b, cbf_a};
-  end
+  ez_dec_block u_block (
+      .phase        (phase_reg),
+      .block        (block_reg[3:0]),
+      .mb_intra     (mb_intra_reg),
+      .is_i16       (is_i16),
+      .t8x8         (t8x8_reg),
+      .chroma       (chroma_reg),
+      .cbp_luma     (cbp_luma_reg),
+      .cbp_chroma   (cbp_chroma_reg),
+      .cbf_luma     (cbf_luma_reg),
+      .cbf_chroma_ac(cbf_chroma_ac_reg),
+      .left_avail   (left_avail_reg),
+      .top_avail    (top_avail_reg),
+      .left_edge    (left_reg),
+      .top_edge     (top_reg),
+      .block_coded  (block_coded),
+      .block_limit  (block_limit),
+      .cat          (resid_cat),
+      .index        (resid_index),
+      .cbf_ctx      (resid_cbf_ctx)
+  );
 
   // INTER PREDICTION UNIT
   wire                        inter_start;
@@ -547,6 +487,8 @@ module ez_dec_parse (
   wire [4:0] resid_total = resid_count[4:0];
 
   // SYNTAX ELEMENT CONTEXTS
+  wire [3:0] left_cbp = left_reg[EZ_N_CBP_LUMA+:4];
+  wire [3:0] top_cbp = top_reg[EZ_N_CBP_LUMA+:4];
   wire mb_type_a = left_avail_reg && !left_reg[EZ_N_I_NXN];
   wire mb_type_b = top_avail_reg && !top_reg[EZ_N_I_NXN];
   wire t8x8_a = left_avail_reg && left_reg[EZ_N_T8X8];
@@ -758,63 +700,44 @@ module ez_dec_parse (
   end
 
   // NEIGHBOR EDGES OF THIS MB
-  reg [3:0] right_edge;
-  reg [3:0] bottom_edge;
-  integer edge_index;
-  always @(*) begin
-    for (edge_index = 0; edge_index < 4; edge_index = edge_index + 1) begin
-      right_edge[edge_index] = is_pcm || (t8x8_reg ? cbp_luma_reg[{edge_index[1], 1'b1}] :
-          cbf_luma_reg[edge_index*4+3]);
-      bottom_edge[edge_index] = is_pcm || (t8x8_reg ? cbp_luma_reg[{1'b1, edge_index[1]}] :
-          cbf_luma_reg[12+edge_index]);
-    end
-  end
+  wire [16*EZ_N_TC_W-1:0] total_luma_flat;
+  wire [ 8*EZ_N_TC_W-1:0] total_chroma_flat;
 
-  always @(*) begin
-    upd_right = {EZ_NBR_W{1'b0}};
-    upd_right[EZ_N_SKIP] = mb_skip_reg;
-    upd_right[EZ_N_INTRA] = mb_intra_reg;
-    upd_right[EZ_N_B_SKIP_DIRECT] = slice_b && (mb_skip_reg || is_direct16);
-    upd_right[EZ_N_PCM] = is_pcm;
-    upd_right[EZ_N_I_NXN] = is_nxn;
-    upd_right[EZ_N_T8X8] = t8x8_reg;
-    upd_right[EZ_N_CHROMA_PRED_NZ] = !is_pcm && chroma_pred_reg != 2'd0;
-    upd_right[EZ_N_CBP_LUMA+:4] = is_pcm ? 4'hf : cbp_luma_reg;
-    upd_right[EZ_N_CBP_CHROMA+:2] = is_pcm ? 2'd2 : cbp_chroma_reg;
-    upd_right[EZ_N_CBF_LUMA_DC] = is_pcm || cbf_dc_reg;
-    upd_right[EZ_N_CBF_CB_DC] = is_pcm || cbf_chroma_dc_reg[0];
-    upd_right[EZ_N_CBF_CR_DC] = is_pcm || cbf_chroma_dc_reg[1];
-    upd_right[EZ_N_I16X16] = is_i16;
-    upd_bottom = upd_right;
-    if (inter_pred) begin
-      upd_right[EZ_N_REF_GT0_L0+:4] = inter_right_ref;
-      upd_bottom[EZ_N_REF_GT0_L0+:4] = inter_bottom_ref;
-      upd_right[EZ_N_MVD+:4*2*2*EZ_N_MVD_W] = inter_right_mvd;
-      upd_bottom[EZ_N_MVD+:4*2*2*EZ_N_MVD_W] = inter_bottom_mvd;
+  genvar total_index;
+  generate
+    for (total_index = 0; total_index < 16; total_index = total_index + 1) begin : g_total_luma
+      assign total_luma_flat[EZ_N_TC_W*total_index+:EZ_N_TC_W] = total_luma_reg[total_index];
     end
-    upd_right[EZ_N_CBF_LUMA+:4]  = right_edge;
-    upd_bottom[EZ_N_CBF_LUMA+:4] = bottom_edge;
-    for (edge_index = 0; edge_index < 4; edge_index = edge_index + 1) begin
-      upd_right[EZ_N_TOTAL_COEFF+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
-          is_pcm ? 5'd16 : total_luma_reg[edge_index*4+3];
-      upd_bottom[EZ_N_TOTAL_COEFF+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
-          is_pcm ? 5'd16 : total_luma_reg[12+edge_index];
+    for (total_index = 0; total_index < 8; total_index = total_index + 1) begin : g_total_chroma
+      assign total_chroma_flat[EZ_N_TC_W*total_index+:EZ_N_TC_W] = total_chroma_reg[total_index];
     end
-    for (edge_index = 0; edge_index < 2; edge_index = edge_index + 1) begin
-      upd_right[EZ_N_TOTAL_COEFF+20+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
-          is_pcm ? 5'd16 : total_chroma_reg[edge_index*2+1];
-      upd_right[EZ_N_TOTAL_COEFF+30+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
-          is_pcm ? 5'd16 : total_chroma_reg[4+edge_index*2+1];
-      upd_bottom[EZ_N_TOTAL_COEFF+20+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
-          is_pcm ? 5'd16 : total_chroma_reg[2+edge_index];
-      upd_bottom[EZ_N_TOTAL_COEFF+30+EZ_N_TC_W*edge_index+:EZ_N_TC_W] =
-          is_pcm ? 5'd16 : total_chroma_reg[6+edge_index];
-    end
-    upd_right[EZ_N_CBF_CB_AC+:2]  = {2{is_pcm}} | {cbf_chroma_ac_reg[3], cbf_chroma_ac_reg[1]};
-    upd_right[EZ_N_CBF_CR_AC+:2]  = {2{is_pcm}} | {cbf_chroma_ac_reg[7], cbf_chroma_ac_reg[5]};
-    upd_bottom[EZ_N_CBF_CB_AC+:2] = {2{is_pcm}} | cbf_chroma_ac_reg[3:2];
-    upd_bottom[EZ_N_CBF_CR_AC+:2] = {2{is_pcm}} | cbf_chroma_ac_reg[7:6];
-  end
+  endgenerate
+
+  ez_dec_edge u_edge (
+      .mb_skip         (mb_skip_reg),
+      .mb_intra        (mb_intra_reg),
+      .b_skip_direct   (slice_b && (mb_skip_reg || is_direct16)),
+      .is_pcm          (is_pcm),
+      .is_nxn          (is_nxn),
+      .is_i16          (is_i16),
+      .inter_pred      (inter_pred),
+      .t8x8            (t8x8_reg),
+      .chroma_pred_nz  (!is_pcm && chroma_pred_reg != 2'd0),
+      .cbp_luma        (cbp_luma_reg),
+      .cbp_chroma      (cbp_chroma_reg),
+      .cbf_dc          (cbf_dc_reg),
+      .cbf_luma        (cbf_luma_reg),
+      .cbf_chroma_dc   (cbf_chroma_dc_reg),
+      .cbf_chroma_ac   (cbf_chroma_ac_reg),
+      .total_luma      (total_luma_flat),
+      .total_chroma    (total_chroma_flat),
+      .inter_right_ref (inter_right_ref),
+      .inter_bottom_ref(inter_bottom_ref),
+      .inter_right_mvd (inter_right_mvd),
+      .inter_bottom_mvd(inter_bottom_mvd),
+      .right_edge      (upd_right),
+      .bottom_edge     (upd_bottom)
+  );
 
   assign req_valid   = state_reg == P_NBR_REQ;
   assign req_mb_addr = mb_addr_reg;

@@ -1,6 +1,8 @@
 -Irtl
 rtl/ez_dec_cabac.v
+rtl/ez_dec_edge.v
 rtl/ez_dec_bad.v
+rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_resid.v

@@ -1,0 +1,138 @@
+// Residual block order of the CABAC decoder: the next block, its category and its coded_block_flag context.
+module ez_dec_block (
+    phase,
+    block,
+    mb_intra,
+    is_i16,
+    t8x8,
+    chroma,
+    cbp_luma,
+    cbp_chroma,
+    cbf_luma,
+    cbf_chroma_ac,
+    left_avail,
+    top_avail,
+    left_edge,
+    top_edge,
+    block_coded,
+    block_limit,
+    cat,
+    index,
+    cbf_ctx
+);
+
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [2:0] phase;  // 0 Intra16x16DC, 1 luma, 2 chroma DC, 3 chroma AC, 4 done
+  input wire [3:0] block;
+  input wire mb_intra;
+  input wire is_i16;
+  input wire t8x8;
+  input wire chroma;
+  input wire [3:0] cbp_luma;
+  input wire [1:0] cbp_chroma;
+  input wire [15:0] cbf_luma;  // raster order of 4x4 blocks
+  input wire [7:0] cbf_chroma_ac;
+  input wire left_avail;
+  input wire top_avail;
+  // Only the coded_block_flag fields of the edges are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [EZ_NBR_W-1:0] left_edge;
+  input wire [EZ_NBR_W-1:0] top_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg block_coded;
+  output reg [4:0] block_limit;
+  output reg [3:0] cat;
+  output reg [3:0] index;
+  output reg [EZ_CTX_IDX_W-1:0] cbf_ctx;
+
+  localparam [8:0] CTX_CBF = 9'd85;
+
+  // BLOCK SELECTION
+  wire [3:0] blk4 = block[3:0];
+  wire [1:0] blk_x = {blk4[2], blk4[0]};
+  wire [1:0] blk_y = {blk4[3], blk4[1]};
+  wire [3:0] blk_raster = {blk_y, blk_x};
+  wire       chroma_comp = block[2];
+  wire       chroma_x = block[0];
+  wire       chroma_y = block[1];
+  wire [4:0] luma_blocks = t8x8 ? 5'd4 : 5'd16;
+
+  always @(*) begin
+    block_coded = 1'b0;
+    block_limit = 5'd1;
+    cat = EZ_CAT_LUMA_4X4;
+    index = block[3:0];
+    case (phase)
+      3'd0: begin
+        block_coded = is_i16;
+        cat = EZ_CAT_LUMA_DC;
+        index = 4'd0;
+      end
+      3'd1: begin
+        block_limit = luma_blocks;
+        if (is_i16) begin
+          block_coded = cbp_luma != 4'd0;
+          cat = EZ_CAT_LUMA_AC;
+        end else if (t8x8) begin
+          block_coded = cbp_luma[block[1:0]];
+          cat = EZ_CAT_LUMA_8X8;
+        end else begin
+          block_coded = cbp_luma[block[3:2]];
+        end
+      end
+      3'd2: begin
+        block_limit = 5'd2;
+        block_coded = chroma && cbp_chroma != 2'd0;
+        cat = EZ_CAT_CHROMA_DC;
+      end
+      default: begin
+        block_limit = 5'd8;
+        block_coded = chroma && cbp_chroma == 2'd2;
+        cat = EZ_CAT_CHROMA_AC;
+      end
+    endcase
+  end
+
+  // NEIGHBOR FIELDS
+  wire [3:0] left_cbf_luma = left_edge[EZ_N_CBF_LUMA+:4];
+  wire [3:0] top_cbf_luma = top_edge[EZ_N_CBF_LUMA+:4];
+  wire [1:0] left_cbf_dc = left_edge[EZ_N_CBF_CB_DC+:2];
+  wire [1:0] top_cbf_dc = top_edge[EZ_N_CBF_CB_DC+:2];
+  wire [1:0] left_cbf_ac = chroma_comp ? left_edge[EZ_N_CBF_CR_AC+:2] : left_edge[EZ_N_CBF_CB_AC+:2];
+  wire [1:0] top_cbf_ac = chroma_comp ? top_edge[EZ_N_CBF_CR_AC+:2] : top_edge[EZ_N_CBF_CB_AC+:2];
+
+  // CODED_BLOCK_FLAG CONTEXT
+  // An unavailable neighbor counts as coded for an intra MB only.
+  reg cbf_a;
+  reg cbf_b;
+  always @(*) begin
+    case (phase)
+      3'd0: begin
+        cbf_a = left_avail ? left_edge[EZ_N_CBF_LUMA_DC] : mb_intra;
+        cbf_b = top_avail ? top_edge[EZ_N_CBF_LUMA_DC] : mb_intra;
+      end
+      3'd1: begin
+        cbf_a = (blk_x != 2'd0) ? cbf_luma[blk_raster-4'd1] :
+            (left_avail ? left_cbf_luma[blk_y] : mb_intra);
+        cbf_b = (blk_y != 2'd0) ? cbf_luma[blk_raster-4'd4] :
+            (top_avail ? top_cbf_luma[blk_x] : mb_intra);
+      end
+      3'd2: begin
+        cbf_a = left_avail ? left_cbf_dc[block[0]] : mb_intra;
+        cbf_b = top_avail ? top_cbf_dc[block[0]] : mb_intra;
+      end
+      default: begin
+        cbf_a = chroma_x ? cbf_chroma_ac[block[2:0]-3'd1] :
+            (left_avail ? left_cbf_ac[chroma_y] : mb_intra);
+        cbf_b = chroma_y ? cbf_chroma_ac[block[2:0]-3'd2] :
+            (top_avail ? top_cbf_ac[chroma_x] : mb_intra);
+      end
+    endcase
+    cbf_ctx = CTX_CBF + {3'd0, cat[2:0], 2'd0} + {7'd0, cbf_b, cbf_a};
+  end
+
+endmodule
