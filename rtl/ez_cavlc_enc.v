@@ -110,9 +110,11 @@ module ez_cavlc_enc (
   wire [3:0] it_zeros;
   wire [1:0] it_max;
   wire it_release;
-  wire lv_wr_en;
-  wire [SLOT_W+5:0] lv_wr_addr;
-  wire [15:0] lv_wr_data;
+  wire [1:0] lv_wr_en;
+  wire [SLOT_W+5:0] lv_wr_addr0;
+  wire [SLOT_W+5:0] lv_wr_addr1;
+  wire [15:0] lv_wr_data0;
+  wire [15:0] lv_wr_data1;
   wire map_wr_en;
   wire [SLOT_W-1:0] map_wr_slot;
   wire [63:0] map_wr_data;
@@ -163,8 +165,10 @@ module ez_cavlc_enc (
       .it_max            (mb_it_max),
       .it_release        (mb_it_release),
       .lv_wr_en          (lv_wr_en),
-      .lv_wr_addr        (lv_wr_addr),
-      .lv_wr_data        (lv_wr_data),
+      .lv_wr_addr0       (lv_wr_addr0),
+      .lv_wr_addr1       (lv_wr_addr1),
+      .lv_wr_data0       (lv_wr_data0),
+      .lv_wr_data1       (lv_wr_data1),
       .map_wr_en         (map_wr_en),
       .map_wr_slot       (map_wr_slot),
       .map_wr_data       (map_wr_data),
@@ -239,8 +243,10 @@ module ez_cavlc_enc (
       .it_max     (it_max),
       .it_release (it_release),
       .lv_wr_en   (lv_wr_en),
-      .lv_wr_addr (lv_wr_addr),
-      .lv_wr_data (lv_wr_data),
+      .lv_wr_addr0(lv_wr_addr0),
+      .lv_wr_addr1(lv_wr_addr1),
+      .lv_wr_data0(lv_wr_data0),
+      .lv_wr_data1(lv_wr_data1),
       .map_wr_en  (map_wr_en),
       .map_wr_slot(map_wr_slot),
       .map_wr_data(map_wr_data),

@@ -44,8 +44,10 @@ module ez_cavlc_enc_mb (
     it_max,
     it_release,
     lv_wr_en,
-    lv_wr_addr,
-    lv_wr_data,
+    lv_wr_addr0,
+    lv_wr_addr1,
+    lv_wr_data0,
+    lv_wr_data1,
     map_wr_en,
     map_wr_slot,
     map_wr_data,
@@ -148,9 +150,11 @@ module ez_cavlc_enc_mb (
   output reg [3:0] it_zeros;
   output reg [1:0] it_max;
   output reg it_release;
-  output wire lv_wr_en;
-  output wire [SLOT_W+5:0] lv_wr_addr;
-  output wire [15:0] lv_wr_data;
+  output wire [1:0] lv_wr_en;  // even and odd levels of the block
+  output wire [SLOT_W+5:0] lv_wr_addr0;
+  output wire [SLOT_W+5:0] lv_wr_addr1;
+  output wire [15:0] lv_wr_data0;
+  output wire [15:0] lv_wr_data1;
   output wire map_wr_en;
   output wire [SLOT_W-1:0] map_wr_slot;
   output wire [63:0] map_wr_data;
@@ -414,23 +418,60 @@ module ez_cavlc_enc_mb (
   reg [4*4-1:0] last_reg;  // highest coefficient index seen
   reg [1:0] item_sub_reg;
 
+  // Two levels a cycle go to the positions of the two lowest bits left.
+  // Even levels of the block go to one bank and odd ones to the other.
   reg [5:0] fill_pos;
+  reg [5:0] pair_pos;
+  wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
   always @(*) begin
     fill_pos = 6'd0;
+    pair_pos = 6'd0;
     for (pos_index = 63; pos_index >= 0; pos_index = pos_index - 1) begin
       if (left_map_reg[pos_index]) fill_pos = pos_index[5:0];
+      if (left_map_first[pos_index]) pair_pos = pos_index[5:0];
     end
   end
 
-  wire [63:0] left_map_next = left_map_reg & ~(64'd1 << fill_pos);
+  wire pair_here = (left_map_first != 64'd0);
+  wire [63:0] left_map_next = left_map_first & (left_map_first - 64'd1);
   wire [15:0] fill_level = rb_data[16*lane_reg+:16];
+  wire [15:0] pair_level = rb_data[16*lane_reg+16+:16];
   wire fill_one = (fill_level == 16'd1) || (fill_level == 16'hffff);
+  wire pair_one = (pair_level == 16'd1) || (pair_level == 16'hffff);
   wire level_here = rb_valid && (rb_kind == EZ_RB_LEVEL);
   wire fill = (step_reg == F_LEVEL) && level_here;
 
-  assign lv_wr_en = fill;
-  assign lv_wr_addr = {slot_reg, fill_pos};
-  assign lv_wr_data = fill_level;
+  assign lv_wr_en = {fill && pair_here, fill};
+  assign lv_wr_addr0 = {slot_reg, fill_pos};
+  assign lv_wr_addr1 = {slot_reg, pair_pos};
+  assign lv_wr_data0 = fill_level;
+  assign lv_wr_data1 = pair_level;
+
+  // counts of the four 4x4 blocks after this cycle's levels
+  reg [4*5-1:0] tc_next;
+  reg [4*2-1:0] ones_next;
+  reg [4*4-1:0] last_next;
+  reg [1:0] ones_mid;
+  integer sub_index;
+  always @(*) begin
+    for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
+      tc_next[5*sub_index+:5] = tc_reg[5*sub_index+:5];
+      ones_mid = ones_reg[2*sub_index+:2];
+      last_next[4*sub_index+:4] = last_reg[4*sub_index+:4];
+      if (fill && fill_pos[1:0] == sub_index[1:0]) begin
+        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
+        ones_mid = !fill_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
+        last_next[4*sub_index+:4] = fill_pos[5:2];
+      end
+      if (fill && pair_here && pair_pos[1:0] == sub_index[1:0]) begin
+        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
+        ones_mid = !pair_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
+        last_next[4*sub_index+:4] = pair_pos[5:2];
+      end
+      ones_next[2*sub_index+:2] = ones_mid;
+    end
+  end
+
   assign map_wr_en = (step_reg == F_RES) && block_next && !gap_block && rsp_have_reg &&
       !slot_busy_reg[slot_reg];
   assign map_wr_slot = slot_reg;
@@ -508,13 +549,9 @@ module ez_cavlc_enc_mb (
   // The first item leaves in the cycle of the block's last level, so the
   // counts of that level are taken before they reach the registers.
   wire level_last = fill && (left_map_next == 64'd0);
-  wire fill_sub = level_last && (fill_pos[1:0] == item_sub_reg);
-  wire [4:0] fill_tc = tc_reg[5*fill_pos[1:0]+:5] + 5'd1;
-  wire [1:0] fill_ones_old = ones_reg[2*fill_pos[1:0]+:2];
-  wire [1:0] fill_ones = !fill_one ? 2'd0 : (fill_ones_old == 2'd3) ? 2'd3 : fill_ones_old + 2'd1;
-  wire [4:0] item_tc = fill_sub ? fill_tc : tc_reg[5*item_sub_reg+:5];
-  wire [1:0] item_ones = fill_sub ? fill_ones : ones_reg[2*item_sub_reg+:2];
-  wire [3:0] item_index = fill_sub ? fill_pos[5:2] : last_reg[4*item_sub_reg+:4];
+  wire [4:0] item_tc = level_last ? tc_next[5*item_sub_reg+:5] : tc_reg[5*item_sub_reg+:5];
+  wire [1:0] item_ones = level_last ? ones_next[2*item_sub_reg+:2] : ones_reg[2*item_sub_reg+:2];
+  wire [3:0] item_index = level_last ? last_next[4*item_sub_reg+:4] : last_reg[4*item_sub_reg+:4];
   wire [3:0] item_zeros = item_index + 4'd1 - item_tc[3:0];
   wire item_last = !blk_8x8_reg || (item_sub_reg == 2'd3);
   wire [3:0] item_luma = blk_pos_reg[3:0] - 4'd1 + {2'd0, item_sub_reg};
@@ -596,7 +633,7 @@ module ez_cavlc_enc_mb (
       F_MVD: rb_ready = beat_fail || (emit_free && mvd_beat_last);
       F_PCM: rb_ready = beat_fail || (emit_free && pcm_half);
       F_RES: rb_ready = beat_fail || map_wr_en;
-      F_LEVEL: rb_ready = beat_fail || (level_here && (lane_reg == 3'd7 || left_map_next == 64'd0));
+      F_LEVEL: rb_ready = beat_fail || (level_here && (lane_reg == 3'd6 || left_map_next == 64'd0));
       default: rb_ready = 1'b0;
     endcase
   end
@@ -818,10 +855,10 @@ module ez_cavlc_enc_mb (
           F_LEVEL: begin
             if (level_here) begin
               left_map_reg <= left_map_next;
-              lane_reg <= lane_reg + 3'd1;
-              tc_reg[5*fill_pos[1:0]+:5] <= fill_tc;
-              last_reg[4*fill_pos[1:0]+:4] <= fill_pos[5:2];
-              ones_reg[2*fill_pos[1:0]+:2] <= fill_ones;
+              lane_reg <= lane_reg + 3'd2;
+              tc_reg <= tc_next;
+              last_reg <= last_next;
+              ones_reg <= ones_next;
               if (level_last) begin
                 step_reg <= F_ITEM;
                 if (emit_free) emit_item();

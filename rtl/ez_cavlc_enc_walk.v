@@ -17,8 +17,10 @@ module ez_cavlc_enc_walk (
     it_max,
     it_release,
     lv_wr_en,
-    lv_wr_addr,
-    lv_wr_data,
+    lv_wr_addr0,
+    lv_wr_addr1,
+    lv_wr_data0,
+    lv_wr_data1,
     map_wr_en,
     map_wr_slot,
     map_wr_data,
@@ -82,9 +84,11 @@ module ez_cavlc_enc_walk (
   input wire [3:0] it_zeros;
   input wire [1:0] it_max;
   input wire it_release;
-  input wire lv_wr_en;
-  input wire [SLOT_W+5:0] lv_wr_addr;
-  input wire [15:0] lv_wr_data;
+  input wire [1:0] lv_wr_en;
+  input wire [SLOT_W+5:0] lv_wr_addr0;
+  input wire [SLOT_W+5:0] lv_wr_addr1;
+  input wire [15:0] lv_wr_data0;
+  input wire [15:0] lv_wr_data1;
   input wire map_wr_en;
   input wire [SLOT_W-1:0] map_wr_slot;
   input wire [63:0] map_wr_data;
@@ -131,19 +135,35 @@ module ez_cavlc_enc_walk (
   // Entry {slot, 4i + sub} holds coefficient i of a 4x4 block, so the four
   // blocks of an 8x8 interleave exactly as the 8x8 scan places them.
   wire [SLOT_W+5:0] lv_rd_addr;
-  wire [15:0] lv_rd_data;
+  wire [15:0] lv_rd_data0;
+  wire [15:0] lv_rd_data1;
+  reg a_bank_reg;
+  wire [15:0] lv_rd_data = a_bank_reg ? lv_rd_data1 : lv_rd_data0;
 
   ez_ram_1r1w #(
       .WIDTH(16),
       .DEPTH(SLOTS * 64)
-  ) u_levels (
+  ) u_levels_even (
       .clk    (clk),
-      .wr_en  (lv_wr_en),
-      .wr_addr(lv_wr_addr),
-      .wr_data(lv_wr_data),
+      .wr_en  (lv_wr_en[0]),
+      .wr_addr(lv_wr_addr0),
+      .wr_data(lv_wr_data0),
       .rd_en  (advance),
       .rd_addr(lv_rd_addr),
-      .rd_data(lv_rd_data)
+      .rd_data(lv_rd_data0)
+  );
+
+  ez_ram_1r1w #(
+      .WIDTH(16),
+      .DEPTH(SLOTS * 64)
+  ) u_levels_odd (
+      .clk    (clk),
+      .wr_en  (lv_wr_en[1]),
+      .wr_addr(lv_wr_addr1),
+      .wr_data(lv_wr_data1),
+      .rd_en  (advance),
+      .rd_addr(lv_rd_addr),
+      .rd_data(lv_rd_data1)
   );
 
   // CODE TABLES
@@ -178,7 +198,7 @@ module ez_cavlc_enc_walk (
 
   // STAGE A, ITEMS AND THE COEFFICIENT WALK
   reg [       1:0] walk_reg;
-  reg  [  SLOT_W-1:0] blk_slot_reg;
+  reg [SLOT_W-1:0] blk_slot_reg;
   reg [       1:0] blk_sub_reg;
   reg [       1:0] blk_ones_reg;
   reg              blk_coded_zeros_reg;  // total_zeros is coded
@@ -216,6 +236,10 @@ module ez_cavlc_enc_walk (
   end
 
   assign lv_rd_addr = {blk_slot_reg, pos_reg, blk_sub_reg};
+
+  // The bank holding a level is the parity of the nonzero coefficients of
+  // the whole block below it.
+  wire [63:0] below = map_reg[blk_slot_reg] & ((64'd1 << {pos_reg, blk_sub_reg}) - 64'd1);
 
   wire [RUNS_W-1:0] runs_shifted = runs_reg << run_length;
   wire [CODE_W-1:0] tail_zeros = blk_coded_zeros_reg ? {55'd0, zeros_code} : {CODE_W{1'b0}};
@@ -292,6 +316,7 @@ module ez_cavlc_enc_walk (
           end
           W_COEF: begin
             a_valid_reg <= 1'b1;
+            a_bank_reg <= ^below;
             a_op_reg <= (index_reg < {3'd0, blk_ones_reg}) ? OP_SIGN : OP_LEVEL;
             a_bump_reg <= (index_reg == {3'd0, blk_ones_reg}) && (blk_ones_reg != 2'd3);
             if (run_coded) begin
