@@ -266,6 +266,13 @@ int ez_model_ctx_init_value(int slice_type, int init_idc, int slice_qp, int ctx_
 /* Cost of a bin in 1/256 bit for a state {pStateIdx, valMPS}, as the rate query port answers. */
 int ez_model_rate_cost(int state, int bin);
 
+/*
+ * RBSP bit position (from the first bit after the NAL header byte, outstanding bits included) at
+ * which the last CABAC encode coded the first bin of mb_type (kind 0) or of the first mvd (kind 1)
+ * of MB k, or -1 when that MB has none.
+ */
+int ez_model_bin_bit(int kind, int k);
+
 #ifdef __cplusplus
 }
 #endif

@@ -905,3 +905,13 @@ int ez_model_decode(void)
     m.res[EZ_RES_EST_BITS - EZ_RES_STATUS] = 0;
     return status;
 }
+
+/* ENCODER BIT MARKS */
+
+int ez_syntax_mark(int kind, int k);
+
+int ez_model_bin_bit(int kind, int k)
+{
+    ensure_init();
+    return m.s.entropy ? -1 : ez_syntax_mark(kind, k);
+}

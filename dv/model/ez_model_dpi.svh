@@ -111,3 +111,4 @@ import "DPI-C" function void ez_model_ctx_bank(input int path, input int k, outp
 import "DPI-C" function int ez_model_mb_bins(input int path, input int k);
 import "DPI-C" function int ez_model_ctx_init_value(input int slice_type, input int init_idc, input int slice_qp, input int ctx_idx);
 import "DPI-C" function int ez_model_rate_cost(input int state, input int bin);
+import "DPI-C" function int ez_model_bin_bit(input int kind, input int k);

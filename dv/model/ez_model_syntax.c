@@ -235,6 +235,55 @@ typedef struct {
     int mvd_next;
 } coder;
 
+/* ENCODER BIT MARKS */
+
+/*
+ * Bit position in the output, outstanding bits included, when the first bin of mb_type and of the
+ * first mvd of each MB is coded. The bits that decide such a bin follow within about ten bits, which
+ * lets a test damage the slice at a chosen syntax element.
+ */
+static int *marks[2];
+static int mark_count;
+static int mark_cap;
+
+static void mark_reset(void)
+{
+    mark_count = 0;
+}
+
+static void mark_bin(coder *x, int kind)
+{
+    int k = x->cur - x->s->first_mb;
+
+    if (x->c->decode || k < 0)
+        return;
+    if (k >= mark_cap) {
+        int cap = mark_cap ? 2 * mark_cap : 256;
+        while (cap <= k)
+            cap *= 2;
+        for (int i = 0; i < 2; i++) {
+            marks[i] = (int*)realloc(marks[i], (size_t)cap * sizeof *marks[i]);
+            for (int j = mark_cap; j < cap; j++)
+                marks[i][j] = -1;
+        }
+        mark_cap = cap;
+    }
+    while (mark_count <= k) {
+        marks[0][mark_count] = -1;
+        marks[1][mark_count] = -1;
+        mark_count++;
+    }
+    if (marks[kind][k] < 0)
+        marks[kind][k] = (int)(x->c->out->bits + x->c->outstanding);
+}
+
+int ez_syntax_mark(int kind, int k)
+{
+    if (kind < 0 || kind > 1 || k < 0 || k >= mark_count)
+        return -1;
+    return marks[kind][k];
+}
+
 static ez_nbr *mb_at(coder *x, int addr)
 {
     if (addr < x->s->first_mb || addr < 0 || addr >= x->cur)
@@ -429,6 +478,8 @@ static int code_mb_type(coder *x, int value)
 {
     const ez_slice *s = x->s;
 
+    mark_bin(x, 0);
+
     if (s->slice_type == EZ_SLICE_I)
         return code_itype(x, value, 3);
     if (s->slice_type == EZ_SLICE_P) {
@@ -472,6 +523,8 @@ static int code_mvd(coder *x, int list, int comp, int bx, int by, int value)
 {
     int nx, ny, sum = 0, inc, base = comp ? 47 : 40;
     int a = abs(value), k = 0;
+
+    mark_bin(x, 1);
 
     for (int top = 0; top < 2; top++) {
         ez_nbr *n = blk_nbr(x, bx, by, top, &nx, &ny);
@@ -1130,6 +1183,7 @@ int ez_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, int com
     size_t start;
 
     memcpy(copy, mbs, (size_t)count * sizeof *copy);
+    mark_reset();
     ez_cabac_init_states(c, s->slice_type, s->init_idc, s->slice_qp);
     while (out->bits & 7) {
         ez_bw_put(out, 1, 1);
