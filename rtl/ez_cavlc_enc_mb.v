@@ -308,39 +308,12 @@ module ez_cavlc_enc_mb (
   reg req_pend_reg;
   reg rsp_have_reg;
   reg upd_pend_reg;
-  reg left_avail_reg;
-  reg top_avail_reg;
-  reg [8*TC_W-1:0] left_tc_reg;  // luma rows 0-3, Cb rows 0-1, Cr rows 0-1
-  reg [8*TC_W-1:0] top_tc_reg;
-  reg [16*TC_W-1:0] luma_tc_reg;
-  reg [8*TC_W-1:0] chroma_tc_reg;  // Cb 0-3, Cr 0-3
 
   assign nbr_req_valid   = req_pend_reg;
   assign nbr_req_mb_addr = mb_addr_reg;
   assign nbr_rsp_ready   = !req_pend_reg && !rsp_have_reg;
   assign nbr_upd_valid   = upd_pend_reg;
   assign nbr_upd_mb_addr = mb_addr_reg;
-
-  // edges of this MB, 16 for I_PCM and 0 for skip
-  reg [8*TC_W-1:0] right_tc;
-  reg [8*TC_W-1:0] bottom_tc;
-  integer edge_index;
-  always @(*) begin
-    for (edge_index = 0; edge_index < 4; edge_index = edge_index + 1) begin
-      right_tc[TC_W*edge_index+:TC_W]  = luma_tc_reg[TC_W*blk_at(2'd3, edge_index[1:0])+:TC_W];
-      bottom_tc[TC_W*edge_index+:TC_W] = luma_tc_reg[TC_W*blk_at(edge_index[1:0], 2'd3)+:TC_W];
-    end
-    for (edge_index = 0; edge_index < 2; edge_index = edge_index + 1) begin
-      right_tc[TC_W*(4+edge_index)+:TC_W]  = chroma_tc_reg[TC_W*(2*edge_index+1)+:TC_W];
-      right_tc[TC_W*(6+edge_index)+:TC_W]  = chroma_tc_reg[TC_W*(4+2*edge_index+1)+:TC_W];
-      bottom_tc[TC_W*(4+edge_index)+:TC_W] = chroma_tc_reg[TC_W*(2+edge_index)+:TC_W];
-      bottom_tc[TC_W*(6+edge_index)+:TC_W] = chroma_tc_reg[TC_W*(6+edge_index)+:TC_W];
-    end
-    if (m_pcm && !skip_reg) begin
-      right_tc  = {8{5'd16}};
-      bottom_tc = {8{5'd16}};
-    end
-  end
 
   reg [EZ_NBR_W-1:0] edge_flags;
   always @(*) begin
@@ -350,18 +323,17 @@ module ez_cavlc_enc_mb (
     edge_flags[EZ_N_PCM] = m_pcm && !skip_reg;
   end
 
-  assign nbr_upd_right = edge_flags | ({{(EZ_NBR_W - 8 * TC_W) {1'b0}}, right_tc} << EZ_N_TOTAL_COEFF);
-  assign nbr_upd_bottom = edge_flags | ({{(EZ_NBR_W - 8 * TC_W) {1'b0}}, bottom_tc} << EZ_N_TOTAL_COEFF);
 
   // BLOCK POSITIONS
   // Position 0 is Intra16x16DC, 1 + luma4x4BlkIdx the luma blocks, 17 + iCbCr
   // chroma DC and 19 + 4 iCbCr + blkIdx chroma AC.
   reg [POSITIONS-1:0] expected;
+  integer luma_index;
   always @(*) begin
     expected = {POSITIONS{1'b0}};
     expected[0] = m_i16;
-    for (edge_index = 0; edge_index < 16; edge_index = edge_index + 1) begin
-      expected[1+edge_index] = cbp_luma[edge_index/4];
+    for (luma_index = 0; luma_index < 16; luma_index = luma_index + 1) begin
+      expected[1+luma_index] = cbp_luma[luma_index/4];
     end
     expected[17] = (cbp_chroma != 2'd0);
     expected[18] = (cbp_chroma != 2'd0);
@@ -477,71 +449,6 @@ module ez_cavlc_enc_mb (
   assign map_wr_slot = slot_reg;
   assign map_wr_data = beat_map;
 
-  // NC OF THE BLOCK TO CODE
-  // The block is the item's luma 4x4 block, or chroma AC block blkIdx of
-  // iCbCr, taken from the position.
-  reg [4:0] nc_pos;
-  reg [3:0] nc_luma;
-  reg nc_is_chroma;
-  reg nc_chroma_cr;
-  reg [1:0] nc_chroma_blk;
-  reg [1:0] nc_x;
-  reg [1:0] nc_y;
-  reg [TC_W-1:0] nc_left;
-  reg [TC_W-1:0] nc_top;
-  reg nc_left_avail;
-  reg nc_top_avail;
-  // nC is the rounded mean, bit 0 of the sum is dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [5:0] nc_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [4:0] nc_value;
-  reg [2:0] nc_class;
-
-  always @(*) begin
-    nc_luma = (nc_pos == 5'd0) ? 4'd0 : nc_pos[3:0] - 4'd1;
-    nc_is_chroma = (nc_pos >= 5'd19);
-    nc_chroma_cr = (nc_pos >= 5'd23);
-    nc_chroma_blk = nc_pos[1:0] - 2'd3;
-    if (nc_is_chroma) begin
-      nc_x = {1'b0, nc_chroma_blk[0]};
-      nc_y = {1'b0, nc_chroma_blk[1]};
-    end else begin
-      nc_x = {nc_luma[2], nc_luma[0]};
-      nc_y = {nc_luma[3], nc_luma[1]};
-    end
-    if (nc_is_chroma) begin
-      nc_left_avail = nc_x[0] || left_avail_reg;
-      nc_top_avail = nc_y[0] || top_avail_reg;
-      nc_left = nc_x[0] ? chroma_tc_reg[TC_W*{nc_chroma_cr, nc_chroma_blk - 2'd1}+:TC_W] :
-          left_tc_reg[TC_W*{1'b1, nc_chroma_cr, nc_y[0]}+:TC_W];
-      nc_top = nc_y[0] ? chroma_tc_reg[TC_W*{nc_chroma_cr, nc_chroma_blk - 2'd2}+:TC_W] :
-          top_tc_reg[TC_W*{1'b1, nc_chroma_cr, nc_x[0]}+:TC_W];
-    end else begin
-      nc_left_avail = (nc_x != 2'd0) || left_avail_reg;
-      nc_top_avail = (nc_y != 2'd0) || top_avail_reg;
-      nc_left = (nc_x != 2'd0) ? luma_tc_reg[TC_W*blk_at(nc_x-2'd1, nc_y)+:TC_W] :
-          left_tc_reg[TC_W*{1'b0, nc_y}+:TC_W];
-      nc_top = (nc_y != 2'd0) ? luma_tc_reg[TC_W*blk_at(nc_x, nc_y-2'd1)+:TC_W] :
-          top_tc_reg[TC_W*{1'b0, nc_x}+:TC_W];
-    end
-    nc_sum = {1'b0, nc_left} + {1'b0, nc_top} + 6'd1;
-    if (nc_left_avail && nc_top_avail) nc_value = nc_sum[5:1];
-    else if (nc_left_avail) nc_value = nc_left;
-    else if (nc_top_avail) nc_value = nc_top;
-    else nc_value = 5'd0;
-    if (nc_pos == 5'd17 || nc_pos == 5'd18) nc_class = 3'd4;
-    else if (nc_value < 5'd2) nc_class = 3'd0;
-    else if (nc_value < 5'd4) nc_class = 3'd1;
-    else if (nc_value < 5'd8) nc_class = 3'd2;
-    else nc_class = 3'd3;
-  end
-
-  always @(*) begin
-    if (step_reg == F_ITEM || step_reg == F_LEVEL) nc_pos = blk_pos_reg + {3'd0, item_sub_reg};
-    else nc_pos = pending_first;
-  end
-
   wire [1:0] pos_max = (pending_first == 5'd17 || pending_first == 5'd18) ? MAX_4 :
       (pending_first >= 5'd19 || (pending_first != 5'd0 && m_i16)) ? MAX_15 : MAX_16;
 
@@ -554,8 +461,40 @@ module ez_cavlc_enc_mb (
   wire [3:0] item_index = level_last ? last_next[4*item_sub_reg+:4] : last_reg[4*item_sub_reg+:4];
   wire [3:0] item_zeros = item_index + 4'd1 - item_tc[3:0];
   wire item_last = !blk_8x8_reg || (item_sub_reg == 2'd3);
-  wire [3:0] item_luma = blk_pos_reg[3:0] - 4'd1 + {2'd0, item_sub_reg};
-  wire [2:0] item_chroma = blk_pos_reg[2:0] - 3'd3;
+
+  // NC OF THE BLOCK TO CODE
+  reg [4:0] nc_pos;
+  wire [2:0] nc_class;
+  wire [8*TC_W-1:0] right_tc;
+  wire [8*TC_W-1:0] bottom_tc;
+  wire item_fire = emit_free && ((step_reg == F_ITEM) || level_last);
+
+  always @(*) begin
+    if (step_reg == F_ITEM || step_reg == F_LEVEL) nc_pos = blk_pos_reg + {3'd0, item_sub_reg};
+    else nc_pos = pending_first;
+  end
+
+  ez_cavlc_enc_nc u_nc (
+      .clk(clk),
+      .clear((step_reg == F_HDR) && rb_ready && !beat_fail),
+      .edge_take(nbr_rsp_valid && nbr_rsp_ready),
+      .edge_left_avail(nbr_rsp_left_avail),
+      .edge_top_avail(nbr_rsp_top_avail),
+      .edge_left(nbr_rsp_left[EZ_N_TOTAL_COEFF+:8*TC_W]),
+      .edge_top(nbr_rsp_top[EZ_N_TOTAL_COEFF+:8*TC_W]),
+      .tc_wr_en(item_fire && blk_pos_reg != 5'd0 && blk_pos_reg != 5'd17 && blk_pos_reg != 5'd18),
+      .tc_wr_pos(blk_pos_reg + {3'd0, item_sub_reg}),
+      .tc_wr_value(item_tc),
+      .pcm(m_pcm && !skip_reg),
+      .nc_pos(nc_pos),
+      .nc_class(nc_class),
+      .right_tc(right_tc),
+      .bottom_tc(bottom_tc)
+  );
+
+  assign nbr_upd_right = edge_flags | ({{(EZ_NBR_W - 8 * TC_W) {1'b0}}, right_tc} << EZ_N_TOTAL_COEFF);
+  assign nbr_upd_bottom = edge_flags | ({{(EZ_NBR_W - 8 * TC_W) {1'b0}}, bottom_tc} << EZ_N_TOTAL_COEFF);
+
 
   // ELEMENT OF THE STEP
   wire [3:0] ipred_entry = rb_data[4*count_reg[3:0]+:4];
@@ -609,8 +548,6 @@ module ez_cavlc_enc_mb (
       it_zeros <= item_zeros;
       it_max <= blk_max_reg;
       it_release <= item_last;
-      if (blk_pos_reg != 5'd0 && blk_pos_reg < 5'd17) luma_tc_reg[TC_W*item_luma+:TC_W] <= item_tc;
-      if (blk_pos_reg >= 5'd19) chroma_tc_reg[TC_W*item_chroma+:TC_W] <= item_tc;
       item_sub_reg <= item_sub_reg + 2'd1;
       if (item_last) begin
         slot_reg <= slot_reg + 1'b1;
@@ -666,10 +603,6 @@ module ez_cavlc_enc_mb (
       if (nbr_req_valid && nbr_req_ready) req_pend_reg <= 1'b0;
       if (nbr_rsp_valid && nbr_rsp_ready) begin
         rsp_have_reg <= 1'b1;
-        left_avail_reg <= nbr_rsp_left_avail;
-        top_avail_reg <= nbr_rsp_top_avail;
-        left_tc_reg <= nbr_rsp_left[EZ_N_TOTAL_COEFF+:8*TC_W];
-        top_tc_reg <= nbr_rsp_top[EZ_N_TOTAL_COEFF+:8*TC_W];
       end
       if (nbr_upd_valid && nbr_upd_ready) begin
         upd_pend_reg <= 1'b0;
@@ -693,8 +626,6 @@ module ez_cavlc_enc_mb (
               pcm_align_reg <= rb_data[EZ_R_PCM_ALIGN+:7];
               sub_types_reg <= 16'd0;
               req_pend_reg <= 1'b1;
-              luma_tc_reg <= {16 * TC_W{1'b0}};
-              chroma_tc_reg <= {8 * TC_W{1'b0}};
               done_reg <= {POSITIONS{1'b0}};
               beats_done_reg <= rb_mb_last;
               count_reg <= 7'd0;

@@ -8,6 +8,7 @@ rtl/ez_fifo.v
 rtl/ez_cavlc_enc_vlc.v
 rtl/ez_cavlc_enc_cbp.v
 rtl/ez_cavlc_enc_mb.v
+rtl/ez_cavlc_enc_nc.v
 rtl/ez_cavlc_enc_walk.v
 rtl/ez_cavlc_enc_pack.v
 rtl/ez_cavlc_enc.v

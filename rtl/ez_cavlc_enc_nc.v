@@ -1,0 +1,150 @@
+// TotalCoeff of the MB's 4x4 blocks and its neighbors' edges, and nC of a block.
+module ez_cavlc_enc_nc (
+    clk,
+    clear,
+    edge_take,
+    edge_left_avail,
+    edge_top_avail,
+    edge_left,
+    edge_top,
+    tc_wr_en,
+    tc_wr_pos,
+    tc_wr_value,
+    pcm,
+    nc_pos,
+    nc_class,
+    right_tc,
+    bottom_tc
+);
+
+  // The shared include defines more names than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  `include "ez_enc_bin_defs.vh"
+  `include "ez_enc_bin_func.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TC_W = EZ_N_TC_W;
+  localparam integer EDGE_W = 8 * TC_W;  // luma rows 0-3, Cb rows 0-1, Cr rows 0-1
+
+  input wire clk;
+  input wire clear;  // a new MB starts
+  input wire edge_take;
+  input wire edge_left_avail;
+  input wire edge_top_avail;
+  input wire [EDGE_W-1:0] edge_left;
+  input wire [EDGE_W-1:0] edge_top;
+  input wire tc_wr_en;
+  input wire [4:0] tc_wr_pos;  // 1 + luma4x4BlkIdx, or 19 + 4 iCbCr + blkIdx
+  input wire [TC_W-1:0] tc_wr_value;
+  input wire pcm;
+  input wire [4:0] nc_pos;
+  output reg [2:0] nc_class;
+  output reg [EDGE_W-1:0] right_tc;
+  output reg [EDGE_W-1:0] bottom_tc;
+
+  reg left_avail_reg;
+  reg top_avail_reg;
+  reg [EDGE_W-1:0] left_tc_reg;
+  reg [EDGE_W-1:0] top_tc_reg;
+  reg [16*TC_W-1:0] luma_tc_reg;
+  reg [8*TC_W-1:0] chroma_tc_reg;  // Cb 0-3, Cr 0-3
+
+  wire [3:0] wr_luma = tc_wr_pos[3:0] - 4'd1;
+  wire [2:0] wr_chroma = tc_wr_pos[2:0] - 3'd3;
+
+  always @(posedge clk) begin
+    if (edge_take) begin
+      left_avail_reg <= edge_left_avail;
+      top_avail_reg <= edge_top_avail;
+      left_tc_reg <= edge_left;
+      top_tc_reg <= edge_top;
+    end
+    if (clear) begin
+      luma_tc_reg   <= {16 * TC_W{1'b0}};
+      chroma_tc_reg <= {8 * TC_W{1'b0}};
+    end else if (tc_wr_en) begin
+      if (tc_wr_pos < 5'd17) luma_tc_reg[TC_W*wr_luma+:TC_W] <= tc_wr_value;
+      else chroma_tc_reg[TC_W*wr_chroma+:TC_W] <= tc_wr_value;
+    end
+  end
+
+  // EDGES OF THIS MB
+  // I_PCM counts 16 in every block.
+  integer edge_index;
+  always @(*) begin
+    for (edge_index = 0; edge_index < 4; edge_index = edge_index + 1) begin
+      right_tc[TC_W*edge_index+:TC_W]  = luma_tc_reg[TC_W*blk_at(2'd3, edge_index[1:0])+:TC_W];
+      bottom_tc[TC_W*edge_index+:TC_W] = luma_tc_reg[TC_W*blk_at(edge_index[1:0], 2'd3)+:TC_W];
+    end
+    for (edge_index = 0; edge_index < 2; edge_index = edge_index + 1) begin
+      right_tc[TC_W*(4+edge_index)+:TC_W]  = chroma_tc_reg[TC_W*(2*edge_index+1)+:TC_W];
+      right_tc[TC_W*(6+edge_index)+:TC_W]  = chroma_tc_reg[TC_W*(4+2*edge_index+1)+:TC_W];
+      bottom_tc[TC_W*(4+edge_index)+:TC_W] = chroma_tc_reg[TC_W*(2+edge_index)+:TC_W];
+      bottom_tc[TC_W*(6+edge_index)+:TC_W] = chroma_tc_reg[TC_W*(6+edge_index)+:TC_W];
+    end
+    if (pcm) begin
+      right_tc  = {8{5'd16}};
+      bottom_tc = {8{5'd16}};
+    end
+  end
+
+  // NC
+  // Position 0 (Intra16x16DC) takes the neighbors of luma block 0, and the
+  // chroma DC positions 17 and 18 have nC of -1.
+  reg [3:0] nc_luma;
+  reg nc_is_chroma;
+  reg nc_chroma_cr;
+  reg [1:0] nc_chroma_blk;
+  reg [1:0] nc_x;
+  reg [1:0] nc_y;
+  reg [TC_W-1:0] nc_left;
+  reg [TC_W-1:0] nc_top;
+  reg nc_left_avail;
+  reg nc_top_avail;
+  // nC is the rounded mean, bit 0 of the sum is dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [5:0] nc_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4:0] nc_value;
+
+  always @(*) begin
+    nc_luma = (nc_pos == 5'd0) ? 4'd0 : nc_pos[3:0] - 4'd1;
+    nc_is_chroma = (nc_pos >= 5'd19);
+    nc_chroma_cr = (nc_pos >= 5'd23);
+    nc_chroma_blk = nc_pos[1:0] - 2'd3;
+    if (nc_is_chroma) begin
+      nc_x = {1'b0, nc_chroma_blk[0]};
+      nc_y = {1'b0, nc_chroma_blk[1]};
+    end else begin
+      nc_x = {nc_luma[2], nc_luma[0]};
+      nc_y = {nc_luma[3], nc_luma[1]};
+    end
+    if (nc_is_chroma) begin
+      nc_left_avail = nc_x[0] || left_avail_reg;
+      nc_top_avail = nc_y[0] || top_avail_reg;
+      nc_left = nc_x[0] ? chroma_tc_reg[TC_W*{nc_chroma_cr, nc_chroma_blk - 2'd1}+:TC_W] :
+          left_tc_reg[TC_W*{1'b1, nc_chroma_cr, nc_y[0]}+:TC_W];
+      nc_top = nc_y[0] ? chroma_tc_reg[TC_W*{nc_chroma_cr, nc_chroma_blk - 2'd2}+:TC_W] :
+          top_tc_reg[TC_W*{1'b1, nc_chroma_cr, nc_x[0]}+:TC_W];
+    end else begin
+      nc_left_avail = (nc_x != 2'd0) || left_avail_reg;
+      nc_top_avail = (nc_y != 2'd0) || top_avail_reg;
+      nc_left = (nc_x != 2'd0) ? luma_tc_reg[TC_W*blk_at(nc_x-2'd1, nc_y)+:TC_W] :
+          left_tc_reg[TC_W*{1'b0, nc_y}+:TC_W];
+      nc_top = (nc_y != 2'd0) ? luma_tc_reg[TC_W*blk_at(nc_x, nc_y-2'd1)+:TC_W] :
+          top_tc_reg[TC_W*{1'b0, nc_x}+:TC_W];
+    end
+    nc_sum = {1'b0, nc_left} + {1'b0, nc_top} + 6'd1;
+    if (nc_left_avail && nc_top_avail) nc_value = nc_sum[5:1];
+    else if (nc_left_avail) nc_value = nc_left;
+    else if (nc_top_avail) nc_value = nc_top;
+    else nc_value = 5'd0;
+    if (nc_pos == 5'd17 || nc_pos == 5'd18) nc_class = 3'd4;
+    else if (nc_value < 5'd2) nc_class = 3'd0;
+    else if (nc_value < 5'd4) nc_class = 3'd1;
+    else if (nc_value < 5'd8) nc_class = 3'd2;
+    else nc_class = 3'd3;
+  end
+
+endmodule
