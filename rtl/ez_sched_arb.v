@@ -81,6 +81,9 @@ module ez_sched_arb (
         turn_queue_reg <= batch_queue;
         credit_reg     <= (turn_weight == 4'd0) ? 4'd0 : turn_weight - 4'd1;
       end
+    end else if (!batch_request[turn_queue_reg]) begin
+      // A queue that stops being eligible as a batch queue loses its turn
+      turn_valid_reg <= 1'b0;
     end
   end
 

@@ -158,6 +158,14 @@ module ez_sched_engine #(
   assign job_valid = look_valid_reg && engine_free && !deferred_reg && !in_cmd_pending_reg &&
       !out_cmd_pending_reg && (inflight_reg < 3'd4) && !hold;
   assign handover = job_valid && job_ready;
+
+  // DEFERRED INPUT
+  // A batch job picked while a live queue is enabled fetches its input only
+  // once the engine asks for it: the encoder when the running job is done, the
+  // decoder as soon as the running job's last MB is decoded, so that its start
+  // still overlaps the record drain. A replacement in the same cycle wins, so a
+  // replaced job has fetched nothing.
+  wire fetch_deferred = deferred_reg && !replace && (!engine_busy || ((DECODE != 0) && job_ready));
   assign job = {look_abort_reg, look_stream_reg, look_index_reg, look_queue_reg, look_desc_reg};
 
   always @(posedge clk) begin
@@ -199,8 +207,7 @@ module ez_sched_engine #(
         offered_abort_reg  <= 1'b0;
       end
 
-      // A batch job's input is fetched only when it can no longer be replaced
-      if (deferred_reg && !engine_busy) begin
+      if (fetch_deferred) begin
         deferred_reg       <= 1'b0;
         in_cmd_pending_reg <= 1'b1;
       end

@@ -78,7 +78,17 @@ module ez_sched_chk (
     input wire         dec_abort,
     input wire [ 15:0] q_disable,
     input wire [ 15:0] sx_purge,
-    input wire         sx_purge_keep
+    input wire         sx_purge_keep,
+    input wire         enc_take,
+    input wire         dec_take,
+    input wire [ 15:0] elig_enc,
+    input wire [ 15:0] elig_dec,
+    input wire [ 15:0] live_enc,
+    input wire [ 15:0] live_dec,
+    input wire         enc_replace,
+    input wire         dec_replace,
+    input wire         enc_fetched,
+    input wire         dec_fetched
 );
 
   // HANDSHAKES
@@ -360,6 +370,23 @@ module ez_sched_chk (
   assert property (@(posedge clk) disable iff (!aresetn) sx_purge_keep |-> sx_purge != 16'd0)
   else $error("keep flag without a purge");
 
+  // QUALITY OF SERVICE
+  enc_live_first :
+  assert property (@(posedge clk) disable iff (!aresetn) enc_take && (elig_enc & live_enc) != 16'd0 |-> (q_take & live_enc) != 16'd0)
+  else $error("encode batch pick while a live queue was eligible");
+
+  dec_live_first :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_take && (elig_dec & live_dec) != 16'd0 |-> (q_take & live_dec) != 16'd0)
+  else $error("decode batch pick while a live queue was eligible");
+
+  enc_replaced_unfetched :
+  assert property (@(posedge clk) disable iff (!aresetn) enc_replace |-> !enc_fetched)
+  else $error("encode lookahead job replaced after its input fetch");
+
+  dec_replaced_unfetched :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_replace |-> !dec_fetched)
+  else $error("decode lookahead job replaced after its input fetch");
+
   control_known :
   assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(
       {
@@ -455,5 +482,15 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .dec_abort      (dec_abort),
     .q_disable      (q_disable),
     .sx_purge       (sx_purge),
-    .sx_purge_keep  (sx_purge_keep)
+    .sx_purge_keep  (sx_purge_keep),
+    .enc_take       (enc_take),
+    .dec_take       (dec_take),
+    .elig_enc       (elig_enc),
+    .elig_dec       (elig_dec),
+    .live_enc       (live_enc),
+    .live_dec       (live_dec),
+    .enc_replace    (enc_replace),
+    .dec_replace    (dec_replace),
+    .enc_fetched    (u_enc.in_cmd_pending_reg || u_enc.in_cmd_sent_reg),
+    .dec_fetched    (u_dec.in_cmd_pending_reg || u_dec.in_cmd_sent_reg)
 );

@@ -328,9 +328,12 @@ module tb_sched;
   assign wr1_cmd_ready = aresetn && stall[2];
   assign wr2_cmd_ready = aresetn && stall[3];
 
+  bit rd2_asked[$];  // the decoder was asking for a job when the command went out
+
   always @(posedge clk) begin
     if (rd1_cmd_valid && rd1_cmd_ready) rd1_log.push_back('{rd1_cmd_addr, rd1_cmd_len});
     if (rd2_cmd_valid && rd2_cmd_ready) rd2_log.push_back('{rd2_cmd_addr, rd2_cmd_len});
+    if (rd2_cmd_valid && rd2_cmd_ready) rd2_asked.push_back(dec_job_ready);
     if (wr1_cmd_valid && wr1_cmd_ready) wr1_log.push_back(wr1_cmd_addr);
     if (wr2_cmd_valid && wr2_cmd_ready) wr2_log.push_back(wr2_cmd_addr);
   end
@@ -421,6 +424,8 @@ module tb_sched;
     if (dec_abort) dec_aborts++;
   end
 
+  bit enc_hold = 1'b0;  // keeps the engine from taking a job
+
   task automatic run_engine();
     logic [EZ_JOB_W-1:0] j;
     int hdr_expect;
@@ -428,6 +433,7 @@ module tb_sched;
     logic [7:0] status;
     forever begin
       @(negedge clk);
+      while (enc_hold) @(negedge clk);
       enc_job_ready = 1'b1;
       while (!enc_job_valid) @(negedge clk);
       j = enc_job;
@@ -867,6 +873,72 @@ module tb_sched;
              rand_aborted, rand_errors);
     enc_run_cycles = 20;
     dec_run_cycles = 20;
+  endtask
+
+  // QUALITY OF SERVICE
+  typedef struct {
+    int q;
+    int head;  // DESC_HEAD when restarted
+    int cpl;  // CPL_TAIL when restarted
+    int posted;
+  } qos_queue_t;
+
+  // A queue restarted with empty rings at its current indices
+  task automatic fresh_queue(inout qos_queue_t r, input bit decode, input bit batch,
+                             input int weight);
+    logic [31:0] value;
+    axil_write(qreg(r.q, EZ_QREG_CFG), 32'd0);
+    axil_read(qreg(r.q, EZ_QREG_DESC_HEAD), value);
+    r.head = value;
+    axil_write(qreg(r.q, EZ_QREG_DESC_TAIL), value);
+    axil_read(qreg(r.q, EZ_QREG_CPL_TAIL), value);
+    r.cpl = value;
+    axil_write(qreg(r.q, EZ_QREG_CPL_HEAD), value);
+    r.posted = 0;
+    setup_queue(r.q, decode, batch, 0, weight, 6, 5);
+  endtask
+
+  task automatic post_jobs(inout qos_queue_t r, input int count);
+    for (int n = r.posted; n < r.posted + count; n++) put_desc(r.q, (r.head + n) % 64, n, 64, 0);
+    r.posted += count;
+    axil_write(qreg(r.q, EZ_QREG_DESC_TAIL), (r.head + r.posted) % 64);
+  endtask
+
+  task automatic wait_all_done(input qos_queue_t r, input int limit);
+    wait_cpl_tail(r.q, (r.cpl + r.posted) % 32, limit);
+  endtask
+
+  // Queues of the encode jobs handed over from a given position, of chosen queues only
+  function automatic void enc_order(input int from, input int mine[$], ref int order[$]);
+    order.delete();
+    for (int i = from; i < enc_jobs.size(); i++) begin
+      int q = enc_jobs[i][EZ_J_QUEUE+:4];
+      foreach (mine[k]) if (mine[k] == q) order.push_back(q);
+    end
+  endfunction
+
+  // Weighted round robin of always-eligible batch queues: turns in ascending
+  // queue order from the first one, weight picks each (weight 0 counts as 1).
+  function automatic void wrr_expect(input int queues[$], input int weights[$], input int first,
+                                     input int picks, ref int order[$]);
+    int k = 0;
+    order.delete();
+    foreach (queues[i]) if (queues[i] == first) k = i;
+    while (order.size() < picks) begin
+      for (int n = 0; n < (weights[k] == 0 ? 1 : weights[k]) && order.size() < picks; n++)
+      order.push_back(queues[k]);
+      k = (k + 1) % queues.size();
+    end
+  endfunction
+
+  task automatic compare_order(input string what, input int got[$], input int want[$]);
+    string got_text = "", want_text = "";
+    foreach (want[i]) want_text = {want_text, $sformatf(" %0d", want[i])};
+    for (int i = 0; i < want.size() && i < got.size(); i++)
+      got_text = {got_text, $sformatf(" %0d", got[i])};
+    if (got.size() < want.size() || got_text != want_text)
+      fail($sformatf("%s: queues%s, expected%s", what, got_text, want_text));
+    else $display("%s: queues%s", what, got_text);
   endtask
 
   // TEST SEQUENCE
@@ -1335,6 +1407,166 @@ module tb_sched;
     expect_reg(qreg(0, EZ_QREG_STATUS), 32'h0000_0005, "q0 STATUS while running");
     wait_cpl_tail(0, 31 % 8, 200);
     enc_run_cycles = 20;
+
+    // Quality of service on clean queues
+    for (int q = 0; q < 16; q++) axil_write(qreg(q, EZ_QREG_CFG), 32'd0);
+    repeat (100) @(posedge clk);
+
+    // Weighted round robin: three rounds of weights 3, 0 and 2 are exact
+    begin
+      automatic qos_queue_t r[3];
+      automatic int queues[$] = '{2, 7, 12};
+      automatic int weights[$] = '{3, 0, 2};
+      automatic int posts[3] = '{12, 5, 9};
+      automatic int got[$], want[$];
+      enc_run_cycles = 100;
+      enc_hold = 1'b1;
+      foreach (r[k]) begin
+        r[k].q = queues[k];
+        fresh_queue(r[k], 0, 1, weights[k]);
+      end
+      jobs_before = enc_jobs.size();
+      foreach (r[k]) post_jobs(r[k], posts[k]);
+      repeat (200) @(posedge clk);
+      enc_hold = 1'b0;
+      foreach (r[k]) wait_all_done(r[k], 400);
+      enc_order(jobs_before, queues, got);
+      if (got.size() != 26) fail($sformatf("%0d weighted jobs", got.size()));
+      else wrr_expect(queues, weights, got[0], 18, want);
+      compare_order("three weighted rounds", got, want);
+    end
+
+    // A weight written during the queue's turn takes effect at its next turn
+    begin
+      automatic qos_queue_t r[2];
+      automatic int queues[$] = '{2, 7};
+      automatic int got[$], want[$];
+      automatic int marker;
+      foreach (r[k]) begin
+        r[k].q = queues[k];
+        fresh_queue(r[k], 0, 1, 2 - k);
+      end
+      jobs_before = enc_jobs.size();
+      foreach (r[k]) post_jobs(r[k], 14);
+      // the first job of a turn of queue 2
+      do begin
+        marker = enc_jobs.size();
+        while (enc_jobs.size() == marker) @(posedge clk);
+      end while (marker == jobs_before || enc_jobs[marker][EZ_J_QUEUE+:4] != 2 ||
+                 enc_jobs[marker-1][EZ_J_QUEUE+:4] != 7);
+      repeat (60) @(posedge clk);
+      axil_write(qreg(2, EZ_QREG_CFG), 32'h0000_0405);
+      axil_write(qreg(7, EZ_QREG_CFG), 32'h0000_0205);
+      foreach (r[k]) wait_all_done(r[k], 600);
+      enc_order(marker, queues, got);
+      want = '{2, 2, 7, 7, 2, 2, 2, 2, 7, 7, 2, 2, 2, 2, 7, 7};
+      compare_order("weights written during a turn", got, want);
+    end
+
+    // A queue that stops being eligible loses the rest of its turn
+    begin
+      automatic qos_queue_t r[2];
+      automatic int queues[$] = '{2, 7};
+      automatic int got[$], want[$];
+      foreach (r[k]) begin
+        r[k].q = queues[k];
+        fresh_queue(r[k], 0, 1, (k == 0) ? 3 : 1);
+      end
+      jobs_before = enc_jobs.size();
+      post_jobs(r[0], 1);
+      wait_all_done(r[0], 200);
+      post_jobs(r[1], 4);
+      post_jobs(r[0], 4);
+      foreach (r[k]) wait_all_done(r[k], 400);
+      enc_order(jobs_before, queues, got);
+      want = '{2, 7, 2, 2, 2, 7, 2, 7, 7};
+      compare_order("turn ended by an empty ring", got, want);
+    end
+
+    // Live queues alternate whatever their weights and all go before the batch
+    // queue, whose lookahead job was fetched before they were enabled
+    begin
+      automatic qos_queue_t r[3];
+      automatic int queues[$] = '{2, 7, 12};
+      automatic int got[$], want[$];
+      automatic int leading = 0;
+      enc_run_cycles = 300;
+      foreach (r[k]) r[k].q = queues[k];
+      fresh_queue(r[2], 0, 1, 1);
+      jobs_before = enc_jobs.size();
+      post_jobs(r[2], 6);
+      while (enc_jobs.size() == jobs_before) @(posedge clk);
+      jobs_before = enc_jobs.size();
+      repeat (150) @(posedge clk);
+      fresh_queue(r[0], 0, 0, 3);
+      fresh_queue(r[1], 0, 0, 1);
+      post_jobs(r[0], 3);
+      post_jobs(r[1], 3);
+      foreach (r[k]) wait_all_done(r[k], 800);
+      enc_order(jobs_before, queues, got);
+      while (got.size() != 0 && got[0] == 12) begin
+        void'(got.pop_front());
+        leading++;
+      end
+      if (leading != 1) fail($sformatf("%0d batch jobs went before the live jobs", leading));
+      if (got.size() != 0) begin
+        automatic int other = (got[0] == 2) ? 7 : 2;
+        want = '{got[0], other, got[0], other, got[0], other, 12, 12, 12, 12};
+      end
+      compare_order("live round robin", got, want);
+    end
+    enc_run_cycles = 20;
+
+    // Decode: a batch job deferred by an enabled live queue still overlaps the
+    // drain of the job before, and a live job replaces it before its fetch
+    begin
+      automatic qos_queue_t live, batch;
+      automatic int overlaps;
+      automatic int first_job;
+      automatic int first_fetch = rd2_log.size();
+      automatic int fetches = 0;
+      dec_run_cycles = 200;
+      live.q = 3;
+      batch.q = 15;
+      fresh_queue(live, 1, 0, 1);
+      fresh_queue(batch, 1, 1, 1);
+      overlaps = dec_overlaps;
+      post_jobs(batch, 4);
+      wait_all_done(batch, 400);
+      if (dec_overlaps - overlaps != 3)
+        fail($sformatf("%0d of 3 deferred batch jobs overlapped the drain", dec_overlaps - overlaps
+             ));
+      else $display("deferred batch decode jobs: 3 of 3 taken while the job before drained");
+
+      dec_run_cycles = 600;
+      first_job = dec_jobs.size();
+      post_jobs(batch, 3);
+      while (dec_jobs.size() == first_job) @(posedge clk);
+      repeat (300) @(posedge clk);
+      expect_reg(qreg(15, EZ_QREG_STATUS), 32'h0000_000f, "q15 STATUS with a lookahead job");
+      post_jobs(live, 1);
+      repeat (20) @(posedge clk);
+      expect_reg(qreg(15, EZ_QREG_DESC_HEAD), (batch.head + 5) % 64,
+                 "q15 DESC_HEAD after the replacement");
+      wait_all_done(batch, 600);
+      wait_all_done(live, 600);
+      if (dec_jobs.size() != first_job + 4) begin
+        fail("replaced decode job ran twice or not at all");
+      end else begin
+        if (dec_jobs[first_job+1][EZ_J_QUEUE+:4] != 3)
+          fail("live decode job did not follow the running job");
+        if (dec_jobs[first_job+2][EZ_J_QUEUE+:4] != 15 ||
+            dec_jobs[first_job+2][EZ_J_INDEX+:16] != (batch.head + 5) % 64)
+          fail("replaced decode job did not run after the live job");
+      end
+      for (int i = first_fetch; i < rd2_log.size(); i++) begin
+        if (rd2_log[i].addr[19:16] == 4'd15 && !rd2_asked[i])
+          fail("deferred decode input fetched before the decoder asked for a job");
+        if (rd2_log[i].addr == 40'h40_0000 + 40'd15 * 40'h1_0000 + 40'h500) fetches++;
+      end
+      if (fetches != 1) fail($sformatf("replaced decode job input fetched %0d times", fetches));
+      dec_run_cycles = 20;
+    end
 
     repeat (50) @(posedge clk);
     if (errors == 0) begin
