@@ -36,6 +36,7 @@ rtl/ez_dec_cabac.v
 rtl/ez_dec_edge.v
 rtl/ez_dec_front.v
 rtl/ez_dec_inter.v
+rtl/ez_dec_mb_resid.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v

@@ -158,8 +158,7 @@ module ez_dec_parse (
   localparam [4:0] P_CBP_LUMA = 5'd13;
   localparam [4:0] P_CBP_CHROMA = 5'd14;
   localparam [4:0] P_QP_DELTA = 5'd15;
-  localparam [4:0] P_BLOCK_SELECT = 5'd16;
-  localparam [4:0] P_BLOCK_WAIT = 5'd17;
+  localparam [4:0] P_RESID = 5'd16;
   localparam [4:0] P_MB_END = 5'd18;
   localparam [4:0] P_END_OF_SLICE = 5'd19;
   localparam [4:0] P_HALT = 5'd20;
@@ -210,20 +209,12 @@ module ez_dec_parse (
   reg [6:0] qp_delta_reg;
   reg [1:0] chroma_pred_reg;
   reg [6:0] pcm_align_reg;
-  reg [5:0] block_count_reg;
   reg [63:0] pred_reg;
-  reg [15:0] cbf_luma_reg;  // raster order of 4x4 blocks
-  reg cbf_dc_reg;
-  reg [1:0] cbf_chroma_dc_reg;
-  reg [7:0] cbf_chroma_ac_reg;
-  reg [4:0] total_luma_reg[0:15];  // CAVLC TotalCoeff, raster order
-  reg [4:0] total_chroma_reg[0:7];
 
   // ELEMENT STATE
   reg [6:0] bin_index_reg;
   reg [4:0] block_reg;
   reg [1:0] rem_reg;
-  reg [2:0] phase_reg;
   reg [1:0] word_reg;
   reg [127:0] pcm_beat_reg;
   reg pcm_full_reg;
@@ -239,11 +230,8 @@ module ez_dec_parse (
   wire inter_pred = !mb_intra_reg && !mb_skip_reg && !is_direct16;
   wire [5:0] intra_base = slice_i ? 6'd0 : slice_b ? 6'd23 : 6'd5;
 
-  // RESIDUAL BLOCK UNIT
+  // RESIDUAL OF THE MB
   wire resid_start;
-  wire [3:0] resid_cat;
-  wire [3:0] resid_index;
-  wire [EZ_CTX_IDX_W-1:0] resid_cbf_ctx;
   wire resid_eng_valid;
   wire [2:0] resid_eng_kind;
   wire [EZ_CTX_IDX_W-1:0] resid_eng_ctx;
@@ -251,7 +239,6 @@ module ez_dec_parse (
   wire [1:0] resid_pair_bypass;
   wire [EZ_CTX_IDX_W-1:0] resid_pair_ctx0;
   wire [EZ_CTX_IDX_W-1:0] resid_pair_ctx1;
-  wire resid_emitting;
   wire resid_local_a;
   wire resid_local_b;
   wire [EZ_CTX_STATE_W-1:0] resid_state_a;
@@ -260,24 +247,33 @@ module ez_dec_parse (
   wire resid_beat_valid;
   wire [EZ_DATA_W-1:0] resid_beat_data;
   wire resid_busy;
+  wire resid_emitting;
   wire resid_done;
-  wire resid_coded;
-  // Only 4x4 blocks take the count, which then fits in five bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [6:0] resid_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [63:0] resid_sig_map;
   wire resid_error;
+  wire [5:0] block_count;
+  wire cbf_dc;
+  wire [15:0] cbf_luma;
+  wire [1:0] cbf_chroma_dc;
+  wire [7:0] cbf_chroma_ac;
+  wire [16*EZ_N_TC_W-1:0] total_luma;
+  wire [8*EZ_N_TC_W-1:0] total_chroma;
 
-  ez_dec_resid u_resid (
+  ez_dec_mb_resid u_mb_resid (
       .clk           (clk),
       .aresetn       (aresetn),
       .kill          (kill),
+      .clear         (state_reg == P_NBR_RSP && rsp_valid),
       .start         (resid_start),
-      .cat           (resid_cat),
-      .index         (resid_index),
-      .cbf_coded     (resid_cat != EZ_CAT_LUMA_8X8),
-      .cbf_ctx       (resid_cbf_ctx),
+      .mb_intra      (mb_intra_reg),
+      .is_i16        (is_i16),
+      .t8x8          (t8x8_reg),
+      .chroma        (chroma_reg),
+      .cbp_luma      (cbp_luma_reg),
+      .cbp_chroma    (cbp_chroma_reg),
+      .left_avail    (left_avail_reg),
+      .top_avail     (top_avail_reg),
+      .left_edge     (left_reg),
+      .top_edge      (top_reg),
       .eng_valid     (resid_eng_valid),
       .eng_ready     (eng_ready),
       .eng_kind      (resid_eng_kind),
@@ -308,40 +304,17 @@ module ez_dec_parse (
       .busy          (resid_busy),
       .emitting      (resid_emitting),
       .done          (resid_done),
-      .coded         (resid_coded),
-      .coeff_count   (resid_count),
-      .sig_map       (resid_sig_map),
-      .error         (resid_error)
+      .error         (resid_error),
+      .block_count   (block_count),
+      .cbf_dc        (cbf_dc),
+      .cbf_luma      (cbf_luma),
+      .cbf_chroma_dc (cbf_chroma_dc),
+      .cbf_chroma_ac (cbf_chroma_ac),
+      .total_luma    (total_luma),
+      .total_chroma  (total_chroma)
   );
 
-  // BLOCK ORDER AND CODED_BLOCK_FLAG CONTEXT
-  wire [3:0] blk4 = block_reg[3:0];
-  wire [3:0] blk_raster = {blk4[3], blk4[1], blk4[2], blk4[0]};
-  wire [4:0] luma_blocks = t8x8_reg ? 5'd4 : 5'd16;
-  wire       block_coded;
-  wire [4:0] block_limit;
-
-  ez_dec_block u_block (
-      .phase        (phase_reg),
-      .block        (block_reg[3:0]),
-      .mb_intra     (mb_intra_reg),
-      .is_i16       (is_i16),
-      .t8x8         (t8x8_reg),
-      .chroma       (chroma_reg),
-      .cbp_luma     (cbp_luma_reg),
-      .cbp_chroma   (cbp_chroma_reg),
-      .cbf_luma     (cbf_luma_reg),
-      .cbf_chroma_ac(cbf_chroma_ac_reg),
-      .left_avail   (left_avail_reg),
-      .top_avail    (top_avail_reg),
-      .left_edge    (left_reg),
-      .top_edge     (top_reg),
-      .block_coded  (block_coded),
-      .block_limit  (block_limit),
-      .cat          (resid_cat),
-      .index        (resid_index),
-      .cbf_ctx      (resid_cbf_ctx)
-  );
+  wire [                 4:0] luma_blocks = t8x8_reg ? 5'd4 : 5'd16;
 
   // INTER PREDICTION UNIT
   wire                        inter_start;
@@ -452,7 +425,7 @@ module ez_dec_parse (
     local_state_b0 = resid_state_b0;
     local_state_b1 = resid_state_b1;
     case (state_reg)
-      P_BLOCK_WAIT: begin
+      P_RESID: begin
         local_a = resid_local_a;
         local_b = resid_local_b;
       end
@@ -470,22 +443,6 @@ module ez_dec_parse (
       default: ;
     endcase
   end
-  assign resid_start = state_reg == P_BLOCK_SELECT && phase_reg != 3'd4 && block_coded;
-
-  // TOTALCOEFF OF THE 4X4 BLOCKS OF AN 8X8 BLOCK
-  // 4x4 block i takes the coefficients at 8x8 scan positions 4k + i.
-  reg [4:0] total_8x8[0:3];
-  integer sub;
-  integer k;
-  always @(*) begin
-    for (sub = 0; sub < 4; sub = sub + 1) begin
-      total_8x8[sub] = 5'd0;
-      for (k = 0; k < 16; k = k + 1)
-      total_8x8[sub] = total_8x8[sub] + {4'd0, resid_sig_map[4*k+sub]};
-    end
-  end
-  wire [4:0] resid_total = resid_count[4:0];
-
   // SYNTAX ELEMENT CONTEXTS
   wire [3:0] left_cbp = left_reg[EZ_N_CBP_LUMA+:4];
   wire [3:0] top_cbp = top_reg[EZ_N_CBP_LUMA+:4];
@@ -661,7 +618,7 @@ module ez_dec_parse (
         eng_ctx = (bin_index_reg == 7'd0) ? 9'd60 + {8'd0, prev_qp_nz_reg} :
             ((bin_index_reg == 7'd1) ? 9'd62 : 9'd63);
       end
-      P_BLOCK_WAIT: begin
+      P_RESID: begin
         eng_valid = resid_eng_valid;
         pair_valid = resid_pair_valid;
         eng_kind = resid_eng_kind;
@@ -676,6 +633,11 @@ module ez_dec_parse (
   end
 
   wire fire = eng_valid & eng_ready & ~kill;
+
+  // An MB with a residual starts it as its mb_qp_delta ends.
+  assign resid_start = state_reg == P_QP_DELTA && fire && !eng_bank_bin &&
+      bin_index_reg != QP_DELTA_PLUS_26;
+
   wire paired = fire & pair_done;
   wire [7:0] prefix_step = type_step(slice_b, bin_index_reg[2:0], type_code_reg[3:0], eng_bank_bin);
   wire [7:0] skip_step = type_step(slice_b, 3'd0, 4'd0, pair_bin);
@@ -700,19 +662,6 @@ module ez_dec_parse (
   end
 
   // NEIGHBOR EDGES OF THIS MB
-  wire [16*EZ_N_TC_W-1:0] total_luma_flat;
-  wire [ 8*EZ_N_TC_W-1:0] total_chroma_flat;
-
-  genvar total_index;
-  generate
-    for (total_index = 0; total_index < 16; total_index = total_index + 1) begin : g_total_luma
-      assign total_luma_flat[EZ_N_TC_W*total_index+:EZ_N_TC_W] = total_luma_reg[total_index];
-    end
-    for (total_index = 0; total_index < 8; total_index = total_index + 1) begin : g_total_chroma
-      assign total_chroma_flat[EZ_N_TC_W*total_index+:EZ_N_TC_W] = total_chroma_reg[total_index];
-    end
-  endgenerate
-
   ez_dec_edge u_edge (
       .mb_skip         (mb_skip_reg),
       .mb_intra        (mb_intra_reg),
@@ -725,12 +674,12 @@ module ez_dec_parse (
       .chroma_pred_nz  (!is_pcm && chroma_pred_reg != 2'd0),
       .cbp_luma        (cbp_luma_reg),
       .cbp_chroma      (cbp_chroma_reg),
-      .cbf_dc          (cbf_dc_reg),
-      .cbf_luma        (cbf_luma_reg),
-      .cbf_chroma_dc   (cbf_chroma_dc_reg),
-      .cbf_chroma_ac   (cbf_chroma_ac_reg),
-      .total_luma      (total_luma_flat),
-      .total_chroma    (total_chroma_flat),
+      .cbf_dc          (cbf_dc),
+      .cbf_luma        (cbf_luma),
+      .cbf_chroma_dc   (cbf_chroma_dc),
+      .cbf_chroma_ac   (cbf_chroma_ac),
+      .total_luma      (total_luma),
+      .total_chroma    (total_chroma),
       .inter_right_ref (inter_right_ref),
       .inter_bottom_ref(inter_bottom_ref),
       .inter_right_mvd (inter_right_mvd),
@@ -778,7 +727,7 @@ module ez_dec_parse (
           beat_data[EZ_R_QP_DELTA+:7] = qp_delta_reg;
           beat_data[EZ_R_CHROMA_PRED+:2] = chroma_pred_reg;
           beat_data[EZ_R_PCM_ALIGN+:7] = pcm_align_reg;
-          beat_data[EZ_R_BLOCKS+:6] = block_count_reg;
+          beat_data[EZ_R_BLOCKS+:6] = block_count;
           beat_data[EZ_R_TAG+:4] = EZ_TAG_MB;
         end
         default: ;
@@ -825,18 +774,10 @@ module ez_dec_parse (
       qp_delta_reg <= 7'd0;
       chroma_pred_reg <= 2'd0;
       pcm_align_reg <= 7'd0;
-      block_count_reg <= 6'd0;
       pred_reg <= 64'd0;
-      cbf_luma_reg <= 16'd0;
-      cbf_dc_reg <= 1'b0;
-      cbf_chroma_dc_reg <= 2'd0;
-      cbf_chroma_ac_reg <= 8'd0;
-      for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
-      for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
       bin_index_reg <= 7'd0;
       block_reg <= 5'd0;
       rem_reg <= 2'd0;
-      phase_reg <= 3'd0;
       word_reg <= 2'd0;
       pcm_beat_reg <= 128'd0;
       pcm_full_reg <= 1'b0;
@@ -889,14 +830,7 @@ module ez_dec_parse (
               qp_delta_reg <= 7'd0;
               chroma_pred_reg <= 2'd0;
               pcm_align_reg <= 7'd0;
-              block_count_reg <= 6'd0;
               pred_reg <= 64'd0;
-              cbf_luma_reg <= 16'd0;
-              cbf_dc_reg <= 1'b0;
-              cbf_chroma_dc_reg <= 2'd0;
-              cbf_chroma_ac_reg <= 8'd0;
-              for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
-              for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
               bin_index_reg <= 7'd0;
               block_reg <= 5'd0;
               end_of_slice_reg <= 1'b0;
@@ -1133,63 +1067,18 @@ module ez_dec_parse (
                 state_reg <= P_HALT;
               end else begin
                 qp_delta_reg <= qp_value;
-                phase_reg <= 3'd0;
-                block_reg <= 5'd0;
-                state_reg <= P_BLOCK_SELECT;
+                state_reg <= P_RESID;
               end
             end
           end
 
           // RESIDUAL
-          P_BLOCK_SELECT: begin
-            if (phase_reg == 3'd4) begin
-              state_reg <= P_MB_END;
-            end else if (block_coded) begin
-              state_reg <= P_BLOCK_WAIT;
-            end else if (phase_reg == 3'd1 && !is_i16 && !t8x8_reg && block_reg[3:2] != 2'd3) begin
-              // An uncoded 8x8 block skips its four 4x4 blocks at once.
-              block_reg <= {block_reg[4:2] + 3'd1, 2'b00};
-            end else if (phase_reg != 3'd1 || is_i16 || !t8x8_reg || next_block == block_limit) begin
-              // The rest of the phase is uncoded as well.
-              phase_reg <= phase_reg + 3'd1;
-              block_reg <= 5'd0;
-            end else begin
-              block_reg <= next_block;
-            end
-          end
-
-          P_BLOCK_WAIT: begin
+          P_RESID: begin
             if (resid_error) begin
               syntax_error <= 1'b1;
               state_reg <= P_HALT;
             end else if (resid_done) begin
-              if (resid_coded) block_count_reg <= block_count_reg + 6'd1;
-              case (phase_reg)
-                3'd0: cbf_dc_reg <= resid_coded;
-                3'd1: begin
-                  if (!t8x8_reg) begin
-                    cbf_luma_reg[blk_raster]   <= resid_coded;
-                    total_luma_reg[blk_raster] <= resid_total;
-                  end else begin
-                    total_luma_reg[{block_reg[1], 1'b0, block_reg[0], 1'b0}] <= total_8x8[0];
-                    total_luma_reg[{block_reg[1], 1'b0, block_reg[0], 1'b1}] <= total_8x8[1];
-                    total_luma_reg[{block_reg[1], 1'b1, block_reg[0], 1'b0}] <= total_8x8[2];
-                    total_luma_reg[{block_reg[1], 1'b1, block_reg[0], 1'b1}] <= total_8x8[3];
-                  end
-                end
-                3'd2: cbf_chroma_dc_reg[block_reg[0]] <= resid_coded;
-                default: begin
-                  cbf_chroma_ac_reg[block_reg[2:0]] <= resid_coded;
-                  total_chroma_reg[block_reg[2:0]]  <= resid_total;
-                end
-              endcase
-              if (next_block == block_limit) begin
-                phase_reg <= phase_reg + 3'd1;
-                block_reg <= 5'd0;
-              end else begin
-                block_reg <= next_block;
-              end
-              state_reg <= P_BLOCK_SELECT;
+              state_reg <= P_MB_END;
             end
           end
 

@@ -4,6 +4,7 @@ rtl/ez_dec_edge.v
 rtl/ez_dec_bad.v
 rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
+rtl/ez_dec_mb_resid.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_rec.v
