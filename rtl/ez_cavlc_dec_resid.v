@@ -62,7 +62,7 @@ module ez_cavlc_dec_resid (
   localparam [2:0] R_ZEROS = 3'd3;
   localparam [2:0] R_PLACE = 3'd4;
   localparam [2:0] R_BLOCK = 3'd5;
-  localparam [2:0] R_LEVELS = 3'd6;
+  localparam [2:0] R_CHUNKS = 3'd6;
   localparam [2:0] R_PUSH = 3'd7;
 
   localparam [6:0] NO_MATCH_LEN = 7'd19;  // bits a failed table search reads
@@ -83,13 +83,16 @@ module ez_cavlc_dec_resid (
   reg [2:0] suffix_reg;  // suffixLength
   reg [4:0] zeros_left_reg;
   reg [4:0] place_reg;  // scan position of the next level to place
-  reg [15:0] level_reg[0:15];  // decode order, highest frequency first
+  reg [4:0] sub_total_reg[0:3];
 
-  // COEFFICIENT STORE
-  reg [15:0] coef_reg[0:63];
-  reg [63:0] sig_reg;
-  reg [63:0] left_reg;  // coefficients not yet in a level beat
-  reg [2:0] lane_reg;
+  // LEVEL STORE
+  // Levels of each 4x4 block in decode order, highest frequency first, and
+  // the scan positions they take. A 4x4 block uses block 0 alone.
+  reg [15:0] level_reg[0:63];  // {block, level index}
+  reg [15:0] mask_reg[0:3];
+  reg [3:0] chunk_reg;  // 8x8 output, scan positions 4 chunk to 4 chunk + 3
+  reg [3:0] next_reg[0:3];  // next level of each 4x4 block to output
+  reg [2:0] lane_reg;  // lanes of lanes_reg filled
   reg [127:0] lanes_reg;
   reg second_reg;  // the second level beat of a 4x4 block
 
@@ -166,31 +169,50 @@ module ez_cavlc_dec_resid (
 
   wire [4:0] last_level = total_reg - 5'd1;
   wire ones_phase = count_reg == 5'd0 && ones_reg != 2'd0;
-  wire [5:0] place_at = eight_reg ? {place_reg[3:0], sub_reg} : {1'b0, place_reg};
   wire [4:0] zeros_room = max_reg - total_reg;
-  wire [63:0] fill_mask = (64'd2 << place_reg) - 64'd1;
-
-  // LOWEST COEFFICIENT NOT YET OUTPUT
-  reg [5:0] lowest;
-  always @(*) begin
-    lowest = 6'd0;
-    for (i = 63; i >= 0; i = i - 1) if (left_reg[i]) lowest = i[5:0];
-  end
-  wire [ 63:0] left_after = left_reg & ~(64'd1 << lowest);
+  wire [15:0] fill_mask = (16'd2 << place_reg[3:0]) - 16'd1;
 
   // LEVEL BEATS OF A 4x4 BLOCK
   // Ascending scan order is the reverse of decode order, so lane j of beat b
   // takes level total - 1 - (8b + j).
-  reg  [127:0] direct_lanes;
-  reg  [  4:0] lane_level;
+  reg [127:0] direct_lanes;
+  reg [4:0] lane_level;
   always @(*) begin
     direct_lanes = 128'd0;
     for (i = 0; i < 8; i = i + 1) begin
       lane_level = {1'b0, second_reg, i[2:0]};
       if (lane_level < total_reg)
-        direct_lanes[16*i+:16] = level_reg[last_level[3:0]-lane_level[3:0]];
+        direct_lanes[16*i+:16] = level_reg[{2'b00, last_level[3:0]-lane_level[3:0]}];
     end
   end
+
+  // LEVEL BEATS OF AN 8x8 BLOCK
+  // Scan positions 4k to 4k + 3 hold coefficient k of the four 4x4 blocks.
+  // One such chunk is chunk_lanes behind the lanes already filled each cycle.
+  reg [191:0] chunk_lanes;
+  reg [  3:0] chunk_count;
+  reg [  3:0] chunk_flags;
+  always @(*) begin
+    chunk_lanes = {64'd0, lanes_reg};
+    chunk_count = {1'b0, lane_reg};
+    for (i = 0; i < 4; i = i + 1) begin
+      chunk_flags[i] = mask_reg[i][chunk_reg];
+      if (chunk_flags[i]) begin
+        chunk_lanes[16*chunk_count+:16] = level_reg[{i[1:0], next_reg[i]}];
+        chunk_count = chunk_count + 4'd1;
+      end
+    end
+  end
+  wire chunk_push = chunk_count[3];
+  wire chunk_last = chunk_reg == 4'd15;
+
+  wire [63:0] sig_map;
+  genvar g;
+  generate
+    for (g = 0; g < 64; g = g + 1) begin : g_sig
+      assign sig_map[g] = eight_reg ? mask_reg[g%4][g/4] : (g < 16 && mask_reg[0][g%16]);
+    end
+  endgenerate
 
   // BEATS
   always @(*) begin
@@ -198,10 +220,13 @@ module ez_cavlc_dec_resid (
     beat_data  = {EZ_DATA_W{1'b0}};
     if (state_reg == R_BLOCK) begin
       beat_valid = 1'b1;
-      beat_data[EZ_R_SIGMAP+:64] = sig_reg;
+      beat_data[EZ_R_SIGMAP+:64] = sig_map;
       beat_data[EZ_R_CAT+:4] = cat_reg;
       beat_data[EZ_R_BLK_IDX+:4] = index_reg;
       beat_data[EZ_R_TAG+:4] = EZ_TAG_BLOCK;
+    end else if (state_reg == R_CHUNKS) begin
+      beat_valid = chunk_push;
+      beat_data  = chunk_lanes[127:0];
     end else if (state_reg == R_PUSH) begin
       beat_valid = 1'b1;
       beat_data  = eight_reg ? lanes_reg : direct_lanes;
@@ -230,6 +255,10 @@ module ez_cavlc_dec_resid (
   end
 
   // SEQUENCE
+  wire [5:0] level_at = {sub_reg, count_reg[3:0]};
+  wire any_mask = mask_reg[0] != 16'd0 || mask_reg[1] != 16'd0 || mask_reg[2] != 16'd0 ||
+      mask_reg[3] != 16'd0;
+
   always @(posedge clk) begin
     if (!aresetn) begin
       state_reg <= R_IDLE;
@@ -247,8 +276,12 @@ module ez_cavlc_dec_resid (
       suffix_reg <= 3'd0;
       zeros_left_reg <= 5'd0;
       place_reg <= 5'd0;
-      sig_reg <= 64'd0;
-      left_reg <= 64'd0;
+      for (i = 0; i < 4; i = i + 1) begin
+        mask_reg[i] <= 16'd0;
+        next_reg[i] <= 4'd0;
+        sub_total_reg[i] <= 5'd0;
+      end
+      chunk_reg <= 4'd0;
       lane_reg <= 3'd0;
       lanes_reg <= 128'd0;
       second_reg <= 1'b0;
@@ -263,7 +296,7 @@ module ez_cavlc_dec_resid (
       error <= 1'b0;
       if (kill) begin
         state_reg <= R_IDLE;
-        sig_reg   <= 64'd0;
+        for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
       end else begin
         case (state_reg)
           R_IDLE: begin
@@ -271,7 +304,7 @@ module ez_cavlc_dec_resid (
               cat_reg <= cat;
               index_reg <= index;
               max_reg <= max_coeff;
-              sub_reg <= sub;
+              sub_reg <= eight ? sub : 2'd0;
               eight_reg <= eight;
               flush_reg <= flush;
               nc_reg <= nc;
@@ -283,10 +316,11 @@ module ez_cavlc_dec_resid (
           // COEFF_TOKEN
           R_TOKEN: begin
             if (window_ok) begin
-              total_reg  <= token_total;
-              ones_reg   <= token_ones;
-              count_reg  <= 5'd0;
+              total_reg <= token_total;
+              ones_reg <= token_ones;
+              count_reg <= 5'd0;
               suffix_reg <= (token_total > 5'd10 && token_ones != 2'd3) ? 3'd1 : 3'd0;
+              sub_total_reg[sub_reg] <= token_total;
               if (!token_hit) begin
                 error <= 1'b1;
                 error_len <= NO_MATCH_LEN;
@@ -297,7 +331,7 @@ module ez_cavlc_dec_resid (
                 state_reg <= R_IDLE;
               end else if (token_total == 5'd0) begin
                 total <= 5'd0;
-                if (flush_reg && sig_reg != 64'd0) begin
+                if (flush_reg && any_mask) begin
                   state_reg <= R_BLOCK;
                 end else begin
                   done <= 1'b1;
@@ -314,7 +348,7 @@ module ez_cavlc_dec_resid (
             if (window_ok) begin
               if (ones_phase) begin
                 for (i = 0; i < 3; i = i + 1)
-                if (i < ones_reg) level_reg[i] <= window[63-i] ? 16'hffff : 16'd1;
+                if (i < ones_reg) level_reg[{sub_reg, i[3:0]}] <= window[63-i] ? 16'hffff : 16'd1;
                 count_reg <= {3'd0, ones_reg};
               end else if (prefix_fail) begin
                 error <= 1'b1;
@@ -325,7 +359,7 @@ module ez_cavlc_dec_resid (
                 error_len <= level_len;
                 state_reg <= R_IDLE;
               end else begin
-                level_reg[count_reg[3:0]] <= level_value;
+                level_reg[level_at] <= level_value;
                 suffix_reg <= suffix_next;
                 count_reg <= count_reg + 5'd1;
               end
@@ -364,13 +398,12 @@ module ez_cavlc_dec_resid (
 
           // RUN_BEFORE AND PLACEMENT
           // Once no zeros are left, the levels still to place sit at scan
-          // positions place_reg down to 0, which a 4x4 block marks at once.
+          // positions place_reg down to 0, which are marked at once.
           R_PLACE: begin
             if (window_ok) begin
-              if (count_reg == last_level || (zeros_left_reg == 5'd0 && !eight_reg)) begin
-                coef_reg[place_at] <= level_reg[count_reg[3:0]];
-                if (eight_reg || zeros_left_reg != 5'd0) sig_reg[place_at] <= 1'b1;
-                else sig_reg <= sig_reg | fill_mask;
+              if (zeros_left_reg == 5'd0 || count_reg == last_level) begin
+                if (zeros_left_reg == 5'd0) mask_reg[sub_reg] <= mask_reg[sub_reg] | fill_mask;
+                else mask_reg[sub_reg][place_reg[3:0]] <= 1'b1;
                 total <= total_reg;
                 if (flush_reg) begin
                   state_reg <= R_BLOCK;
@@ -378,11 +411,6 @@ module ez_cavlc_dec_resid (
                   done <= 1'b1;
                   state_reg <= R_IDLE;
                 end
-              end else if (zeros_left_reg == 5'd0) begin
-                coef_reg[place_at] <= level_reg[count_reg[3:0]];
-                sig_reg[place_at] <= 1'b1;
-                place_reg <= place_reg - 5'd1;
-                count_reg <= count_reg + 5'd1;
               end else if (!run_hit) begin
                 error <= 1'b1;
                 error_len <= NO_MATCH_LEN;
@@ -392,8 +420,7 @@ module ez_cavlc_dec_resid (
                 error_len <= {3'd0, run_len};
                 state_reg <= R_IDLE;
               end else begin
-                coef_reg[place_at] <= level_reg[count_reg[3:0]];
-                sig_reg[place_at] <= 1'b1;
+                mask_reg[sub_reg][place_reg[3:0]] <= 1'b1;
                 place_reg <= place_reg - 5'd1 - {1'b0, run_value};
                 zeros_left_reg <= zeros_left_reg - {1'b0, run_value};
                 count_reg <= count_reg + 5'd1;
@@ -405,33 +432,41 @@ module ez_cavlc_dec_resid (
           R_BLOCK: begin
             if (beat_ready) begin
               emitted <= 1'b1;
-              left_reg <= sig_reg;
+              chunk_reg <= 4'd0;
               lane_reg <= 3'd0;
               lanes_reg <= 128'd0;
               second_reg <= 1'b0;
-              state_reg <= eight_reg ? R_LEVELS : R_PUSH;
+              for (i = 0; i < 4; i = i + 1) next_reg[i] <= sub_total_reg[i][3:0] - 4'd1;
+              state_reg <= eight_reg ? R_CHUNKS : R_PUSH;
             end
           end
 
           // LEVEL BEATS
-          R_LEVELS: begin
-            lanes_reg[16*lane_reg+:16] <= coef_reg[lowest];
-            left_reg <= left_after;
-            lane_reg <= lane_reg + 3'd1;
-            if (lane_reg == 3'd7 || left_after == 64'd0) state_reg <= R_PUSH;
+          R_CHUNKS: begin
+            if (!chunk_push || beat_ready) begin
+              for (i = 0; i < 4; i = i + 1) if (chunk_flags[i]) next_reg[i] <= next_reg[i] - 4'd1;
+              chunk_reg <= chunk_reg + 4'd1;
+              lane_reg  <= chunk_count[2:0];
+              lanes_reg <= chunk_push ? {64'd0, chunk_lanes[191:128]} : chunk_lanes[127:0];
+              if (chunk_last) begin
+                if (chunk_count[2:0] != 3'd0) begin
+                  state_reg <= R_PUSH;
+                end else begin
+                  for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
+                  done <= 1'b1;
+                  state_reg <= R_IDLE;
+                end
+              end
+            end
           end
 
           R_PUSH: begin
             if (beat_ready) begin
-              lanes_reg  <= 128'd0;
-              lane_reg   <= 3'd0;
               second_reg <= 1'b1;
-              if (eight_reg ? left_reg == 64'd0 : second_reg || total_reg <= 5'd8) begin
-                sig_reg <= 64'd0;
+              if (eight_reg || second_reg || total_reg <= 5'd8) begin
+                for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
                 done <= 1'b1;
                 state_reg <= R_IDLE;
-              end else begin
-                state_reg <= R_LEVELS;
               end
             end
           end
