@@ -116,6 +116,16 @@ scheduler issues the output write command when it hands a job to the engine
 and writes the completion after the engine's done and the write command's
 done have both arrived.
 
+While a live queue of the engine is enabled, a batch lookahead job holds its
+input read until the engine can take it: for encode once the running job is
+done, for decode once ``dec_job_ready`` shows that the parser has handed over
+the running job's trailer. Until then a live pick can still send it back to its
+ring with nothing fetched, and a deferred decode job still overlaps the
+record drain of the job before. Each arbiter keeps the batch turn (queue and
+remaining slices) in two registers. A turn starts with the weight the queue
+has at its first pick and ends early in any cycle in which the queue is not
+eligible as a batch queue.
+
 Internal interfaces
 -------------------
 

@@ -302,13 +302,14 @@ order the queue's jobs were picked.
   picked stay in the ring and DESC_HEAD points to the first of them.
 * Each engine holds one running job and one lookahead job. The lookahead job
   is picked when the running job starts, and its input is fetched behind the
-  running job's input. The encode engine takes it when the running job is
-  done. The decode engine takes it as soon as the running job's last MB has
-  been decoded, while that job's records still drain, so the next slice's
-  start-code search and context init overlap the drain. An abort of a
-  lookahead job that the engine has not taken marks it, and one that arrives
-  after the hand-over ends it, with the same completion. Dones and
-  completions of an engine stay in pick order.
+  running job's input, except for a deferred batch job (see Scheduling).
+  The encode engine takes it when the running job is done. The decode engine
+  takes it as soon as the running job's last MB has been decoded, while that
+  job's records still drain, so the next slice's start-code search and
+  context init overlap the drain. An abort of a lookahead job that the
+  engine has not taken marks it, and one that arrives after the hand-over
+  ends it, with the same completion. Dones and completions of an engine stay
+  in pick order.
 * A job whose descriptor fails its checks or whose descriptor read fails
   completes without running and without any DMA transfer. A stream-fed job
   that ends so leaves its ``s_axis`` packet to the queue's next job.
@@ -317,16 +318,39 @@ Scheduling
 ~~~~~~~~~~
 
 Each engine has its own arbiter over the queues of its direction. Live queues
-win strictly over batch queues. Live queues share by round robin. Batch
-queues share by weighted round robin, a queue keeping its turn for ``weight``
-slices while it stays eligible. A live job that is picked while the lookahead
-job is a batch job that has not started replaces it. While any live queue of
-the engine is enabled, the input of a batch lookahead job is fetched only
-when the running job ends, so a replaced batch job has fetched nothing. Its
-descriptor goes back to the head of its queue (DESC_HEAD moves back), its
-completion slot is released, and it runs later with no completion written
-for the replaced pick. A live job therefore waits at most for the running
-slice.
+win strictly over batch queues. Live queues share by round robin, one slice
+per turn whatever their weight.
+
+Batch queues share by weighted round robin. Turns go to the eligible batch
+queues in ascending queue number, wrapping, starting after the queue that had
+the last turn. A turn lasts ``weight`` slices (weight 0 counts as 1) while
+the queue stays eligible. A queue that stops being eligible, because its
+descriptor ring empties, its completion ring fills or it is disabled, loses
+the rest of its turn. Live picks in between neither end a batch turn nor count
+in it, and neither does a replaced pick (below). A stream-fed queue is not
+eligible while the packet of its picked job is still at the head of the
+stream, so its turns last one slice. Two more rules hold:
+
+* The weight is read at the pick that begins a turn. A weight written while
+  the queue holds its turn therefore takes effect at the queue's next turn.
+* The shares are exact. While a set of batch queues with weights ``w_i`` all
+  stay eligible, every round gives each queue one turn, so over ``N`` whole
+  rounds queue ``i`` gets exactly ``N * w_i`` slices (``N`` for weight 0),
+  in the order above.
+
+A live queue that becomes eligible while the lookahead job is a batch job
+whose input has not been fetched replaces that job. While any live queue of
+the engine is enabled, a batch lookahead job is deferred: its input is
+fetched only when the engine asks for its next job, which the encode engine
+does when the running job is done and the decode engine as soon as the
+running job's last MB has been decoded. A replaced batch job has therefore
+fetched nothing, and a deferred decode job still starts while the running
+job's records drain. The replaced job's descriptor goes back to the head of
+its queue (DESC_HEAD moves back), its completion slot is released, and it
+runs later with no completion written for the replaced pick. A live job of a
+queue that was enabled when the lookahead job was picked therefore waits at
+most for the running slice. A batch lookahead job picked while no live queue
+of its engine was enabled fetches its input at once and is not replaced.
 
 The head cache holds one descriptor per queue. Back-to-back slices of one
 queue therefore wait for a refill of the head entry (a descriptor read and a

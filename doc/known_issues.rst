@@ -39,11 +39,6 @@ these.
        gate-level test from X have not been run. They are release checks
        outside the per-landing CI. ``make synth`` has been run (see the
        README).
-   * - Deferred batch decode jobs do not overlap
-     - While a live decode queue is enabled, a batch lookahead job's input
-       is fetched only when the engine is empty, so such a job starts after
-       the previous job's done and its slice gap is not covered by the
-       overlapped hand-over.
    * - Two decoder files are long
      - ``ez_dec_parse.v`` and ``ez_dec_resid.v`` hold about 950 lines each,
        near 600 lines of logic, and are not yet split.
