@@ -6,7 +6,6 @@ rtl/ez_bae_low.v
 rtl/ez_bae_range.v
 rtl/ez_bin_bundle.v
 rtl/ez_bin_cbf.v
-rtl/ez_bin_cbf.v
 rtl/ez_bin_edge.v
 rtl/ez_bin_inter.v
 rtl/ez_bin_mb.v
@@ -63,8 +62,6 @@ rtl/ez_sched_arb.v
 rtl/ez_sched_cpl.v
 rtl/ez_sched_engine.v
 rtl/ez_sched_hdr.v
-rtl/ez_sched_loader.v
-rtl/ez_sched_queues.v
 rtl/ez_sched_loader.v
 rtl/ez_sched_queues.v
 rtl/ez_sched_regs.v
