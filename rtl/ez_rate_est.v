@@ -174,17 +174,14 @@ module ez_rate_est (
   reg e1_raw_reg;
   reg e1_align_valid_reg;
   reg [2:0] e1_align_bits_reg;
-  reg e1_end_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       e1_valid_reg       <= 1'b0;
       e1_align_valid_reg <= 1'b0;
-      e1_end_reg         <= 1'b0;
     end else begin
       e1_valid_reg       <= tap_valid;
       e1_align_valid_reg <= tap_align_valid;
-      e1_end_reg         <= tap_end;
     end
   end
 
@@ -221,7 +218,6 @@ module ez_rate_est (
   wire [7:0] plain_bits = {3'd0, e1_bypass_reg} + flush_bits + (e1_raw_reg ? 8'd128 : 8'd0);
 
   reg e2_valid_reg;
-  reg e2_end_reg;
   reg [COST_W-1:0] e2_cost0_reg;
   reg [COST_W-1:0] e2_cost1_reg;
   reg [8:0] e2_plain_reg;
@@ -229,10 +225,8 @@ module ez_rate_est (
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       e2_valid_reg <= 1'b0;
-      e2_end_reg   <= 1'b0;
     end else begin
       e2_valid_reg <= e1_valid_reg || e1_align_valid_reg;
-      e2_end_reg   <= e1_end_reg;
     end
   end
 
@@ -245,16 +239,13 @@ module ez_rate_est (
 
   // ESTIMATE STAGE 3, INCREMENT
   reg e3_valid_reg;
-  reg e3_end_reg;
   reg [INC_W-1:0] e3_inc_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       e3_valid_reg <= 1'b0;
-      e3_end_reg   <= 1'b0;
     end else begin
       e3_valid_reg <= e2_valid_reg;
-      e3_end_reg   <= e2_end_reg;
     end
   end
 
@@ -263,6 +254,9 @@ module ez_rate_est (
   end
 
   // ESTIMATE STAGE 4, SATURATING SUM
+  // The encoder's done follows its end token, which leaves the encoder at
+  // least five cycles after the last bundle was tapped, so the sum is
+  // complete when the done arrives and is reported in the next cycle.
   // The sum starts from the cabac_alignment_one_bits after the slice header.
   reg [EST_W-1:0] est_reg;
   reg [EST_W-1:0] est_next;
@@ -286,8 +280,8 @@ module ez_rate_est (
       done_valid <= 1'b0;
       done_est   <= {EST_W{1'b0}};
     end else begin
-      done_valid <= e3_end_reg;
-      if (e3_end_reg) done_est <= est_next;
+      done_valid <= tap_end;
+      if (tap_end) done_est <= est_next;
     end
   end
 
