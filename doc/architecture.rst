@@ -196,6 +196,8 @@ Encode job control (ez_enc_rec) to the rest of the encode path::
   ej_ctx_init_start, ej_ctx_init_busy
   pk_done_valid, pk_done_bytes[31:0], pk_done_overflow
   bae_done_valid, bae_done_bins[31:0], bae_done_cycles[31:0]
+  est_done_valid, est_done_bits[31:0]
+  cv_done_valid, cv_done_bits[31:0], cv_done_cycles[31:0]
 
 Binarizer to arithmetic encoder: ``bnd_valid``, ``bnd_ready``,
 ``bnd[EZ_BND_W-1:0]``. A bins bundle holds up to two regular or terminate
@@ -217,8 +219,50 @@ Context memory. The banks are flops and each is read as a whole vector
 two write ports (``*_wr_en[1:0]``, ``*_wr_addr0/1``, ``*_wr_data0/1``).
 ``enc_init_start`` and ``dec_init_start`` request initialization of a bank
 for (I slice, cabac_init_idc, SliceQPY). ``*_init_busy`` is high from the
-cycle after the request until the bank has been written. ``snap_take``
-copies the encode bank into the snapshot bank.
+cycle after the request until the bank has been written. The snapshot bank
+is a copy of the encode bank and is only ever loaded whole, in one of two
+cycles:
+
+* the cycle after ``enc_init_busy`` falls, when the tag becomes the running
+  job's queue and first_mb_in_slice (``snap_job_queue``,
+  ``snap_job_first_mb``, held by the record reader for the whole job),
+* the cycle of ``snap_take`` from the arithmetic encoder, when the tag becomes
+  the job's queue and ``snap_take_mb_addr``, the MB after the one just coded.
+
+The arithmetic encoder writes the encode bank no earlier than two cycles
+after the busy flag falls, so the first copy holds the initialized states
+alone. ``snap_queue`` and ``snap_mb_addr`` give the tag. The record reader
+starts no context init for a CAVLC job or a job handed over already
+aborted, so neither moves the snapshot.
+
+Arithmetic encoder to rate estimator. The estimator prices each bundle as it
+leaves the encoder's context stage (``est_valid``, one cycle per bundle), so
+a regular bin is priced from exactly the state that the range stage uses,
+forwarded writes of the bundle ahead included::
+
+  est_valid, est_bins[1:0], est_state0[5:0], est_lps0, est_state1[5:0],
+  est_lps1, est_flushes[1:0], est_bypass[4:0], est_raw
+  est_align_valid, est_align_bits[2:0]
+
+``est_state0/1`` and ``est_lps0/1`` are the pStateIdx read for each of the
+``est_bins`` bins and whether the bin is the LPS. A terminate bin is given as
+pStateIdx 63 with its value as the LPS flag. ``est_flushes`` counts the
+terminate bins of value 1, ``est_bypass`` the bypass bins and ``est_raw``
+marks a PCM sample bundle. The number of pcm alignment bits depends on the
+bit position, which only the token stream knows. The encoder therefore
+tracks the position modulo 8 over the tokens the packer takes and reports
+the count with ``est_align_valid`` one cycle after the align token. The
+encoder's ``done_valid`` closes the job. The estimator adds each bundle's
+cost in a four-stage pipeline, starting from the cabac_alignment_one_bits
+that header_bits implies. The encoder's end token leaves at least five
+cycles after its last bundle was tapped, so the sum is complete by then and
+``est_done_valid`` follows the encoder's done by one cycle. The record
+reader completes a CABAC job only after it.
+
+The query port reads the snapshot bank in two stages. A query is registered
+at the port, each lane's 7-bit state is selected from the 460 in the next
+cycle together with the tag, and the cost table and the zero-cost lanes
+(ctxIdx 276 and above 459) follow in the third.
 
 Neighbor store::
 

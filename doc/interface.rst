@@ -149,7 +149,10 @@ the clock edge that ends cycle ``t``: a snapshot taken in cycle ``t`` is seen
 by that query. From reset until the first snapshot, every context has
 pStateIdx 0 and valMPS 0 (every lane costs 256) and the tag is queue 0,
 MB 0. CAVLC jobs, decode jobs and failed encode jobs after their failing MB
-leave the snapshot bank unchanged.
+leave the snapshot bank unchanged. An encode job that was aborted before the
+engine took it runs no context initialization, so it leaves the snapshot
+unchanged too. The snapshot of the last MB of a slice is tagged with the
+address after it, which may be pic_size_in_mbs.
 
 Reset
 -----
