@@ -23,6 +23,9 @@ static void usage(void)
             "      decode cut and corrupted slices and check the records that come out\n"
             "  errcheck\n"
             "      directed decode and encode error cases\n"
+            "  corner --seed N --mode M [--set NAME=VALUE]... --save-params F --nal F\n"
+            "      a CAVLC I slice whose blocks hold every coefficient with three trailing ones (mode 1)\n"
+            "      or levels at the level_prefix boundaries (mode 2), checked by a model decode\n"
 );
     exit(2);
 }
@@ -1178,6 +1181,148 @@ static int cmd_roundtrip(int argc, char **argv)
     return failed ? 1 : 0;
 }
 
+/* CAVLC CORNERS */
+
+/* levels around the level_prefix 14, 15 and 16 boundaries of each suffixLength */
+static const int boundary_levels[] = {2,    3,    7,    8,    9,    15,   16,   17,    22,    23,
+                                      24,   30,   31,   47,   48,   49,   95,   96,    97,    191,
+                                      192,  193,  383,  384,  2063, 2064, 2065, 2079,  2080,  4095,
+                                      4096, 4111, 4112, 6159, 6160, 8207, 8208, 16383, 16400, 32767};
+
+static int corner_level(uint32_t *r)
+{
+    int n = (int)(sizeof boundary_levels / sizeof boundary_levels[0]);
+    int level;
+    *r = mix(*r + 0x9e3779b9U);
+    if (*r % 16 == 0)
+        return -32768;
+    level = boundary_levels[(*r >> 4) % (uint32_t)n];
+    return (*r >> 12) & 1 ? level : -level;
+}
+
+/* The trailing ones of a 4x4 block are its last three coefficients in scan order, and an 8x8 block
+   is coded as four interleaved 4x4 blocks. */
+static int corner_trailing(int size, int position)
+{
+    return size == 64 ? position >= 52 : position >= size - 3;
+}
+
+/* Rewrite the blocks of an I slice without I_PCM in the record buffer. */
+static void corner_blocks(int mode, uint32_t seed)
+{
+    int n = ez_model_buf_len(EZ_BUF_REC), i = 0;
+    uint32_t (*beats)[4] = (uint32_t(*)[4])malloc((size_t)(n + 1) * sizeof *beats);
+    uint32_t r = mix(seed * 40503u + 7);
+
+    for (int k = 0; k < n; k++)
+        ez_model_buf_beat(EZ_BUF_REC, k, beats[k]);
+    ez_model_buf_clear(EZ_BUF_REC);
+    while (i < n) {
+        uint32_t *header = beats[i++];
+        int blocks = (int)((header[1] >> 16) & 63);
+
+        ez_model_buf_push_beat(EZ_BUF_REC, header);
+        if (((header[0] >> 18) & 63) == 0 && i < n)
+            ez_model_buf_push_beat(EZ_BUF_REC, beats[i++]);
+        for (int b = 0; b < blocks && i < n; b++) {
+            uint32_t block[4], lanes[4] = {0, 0, 0, 0};
+            uint64_t sig;
+            int cat, size, count = 0;
+
+            memcpy(block, beats[i++], sizeof block);
+            sig = block[0] | (uint64_t)block[1] << 32;
+            cat = (int)(block[2] & 15);
+            size = cat == 1 || cat == 4 ? 15 : cat == 3 ? 4 : cat == 5 ? 64 : 16;
+            i += (__builtin_popcountll(sig) + 7) / 8;
+            if (mode == 1)
+                sig = size == 64 ? ~0ull : (1ull << size) - 1;
+            block[0] = (uint32_t)sig;
+            block[1] = (uint32_t)(sig >> 32);
+            ez_model_buf_push_beat(EZ_BUF_REC, block);
+            for (int position = 0; position < size; position++) {
+                int level;
+                if (!((sig >> position) & 1))
+                    continue;
+                if (mode == 1 && corner_trailing(size, position)) {
+                    r = mix(r + 1);
+                    level = r & 1 ? 1 : -1;
+                } else {
+                    level = corner_level(&r);
+                }
+                lanes[(count % 8) / 2] |= ((uint32_t)level & 0xffffu) << (16 * (count % 2));
+                count++;
+                if (count % 8 == 0) {
+                    ez_model_buf_push_beat(EZ_BUF_REC, lanes);
+                    memset(lanes, 0, sizeof lanes);
+                }
+            }
+            if (count % 8 != 0)
+                ez_model_buf_push_beat(EZ_BUF_REC, lanes);
+        }
+    }
+    free(beats);
+}
+
+static int cmd_corner(int argc, char **argv)
+{
+    const char *params = NULL, *nal = NULL;
+    int seed = 1, mode = 1, status, beats;
+    uint32_t a[4], b[4];
+
+    ez_model_init();
+    for (int i = 0; i < argc; i++) {
+        if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
+            seed = atoi(argv[++i]);
+            random_slice((uint32_t)seed, 0);
+            decoder_shape();
+            ez_model_set(EZ_P_ENTROPY, 1);
+            ez_model_set(EZ_G_PCM_PCT, 0);
+        } else if (!strcmp(argv[i], "--mode") && i + 1 < argc) {
+            mode = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "--set") && i + 1 < argc) {
+            if (set_option(argv[++i]))
+                return 2;
+        } else if (!strcmp(argv[i], "--save-params") && i + 1 < argc) {
+            params = argv[++i];
+        } else if (!strcmp(argv[i], "--nal") && i + 1 < argc) {
+            nal = argv[++i];
+        } else {
+            usage();
+        }
+    }
+    ez_model_gen_slice(seed);
+    corner_blocks(mode, (uint32_t)seed);
+    ez_model_write_header();
+    status = ez_model_check_records();
+    if (status == EZ_ST_OK)
+        status = ez_model_encode();
+    if (status != EZ_ST_OK) {
+        printf("corner: seed %d mode %d: the records fail with status 0x%02x at MB %d\n", seed, mode, status,
+               ez_model_get(EZ_RES_ERR_MB));
+        return 1;
+    }
+    status = ez_model_decode();
+    beats = ez_model_buf_len(EZ_BUF_REC);
+    if (status != EZ_ST_OK || ez_model_buf_len(EZ_BUF_DEC) != beats + 1) {
+        printf("corner: seed %d mode %d: decode status 0x%02x, %d beats for %d\n", seed, mode, status,
+               ez_model_buf_len(EZ_BUF_DEC) - 1, beats);
+        return 1;
+    }
+    for (int k = 0; k < beats; k++) {
+        ez_model_buf_beat(EZ_BUF_REC, k, a);
+        ez_model_buf_beat(EZ_BUF_DEC, k, b);
+        if (memcmp(a, b, sizeof a)) {
+            printf("corner: seed %d mode %d: decoded beat %d differs\n", seed, mode, k);
+            return 1;
+        }
+    }
+    if (params && ez_model_save_params(params))
+        return 2;
+    if (nal && ez_model_buf_save(EZ_BUF_NAL, nal) < 0)
+        return 2;
+    return 0;
+}
+
 int main(int argc, char **argv)
 {
     if (argc < 2)
@@ -1194,6 +1339,8 @@ int main(int argc, char **argv)
         return cmd_gen(argc - 2, argv + 2);
     if (!strcmp(argv[1], "wrap"))
         return cmd_wrap(argc - 2, argv + 2);
+    if (!strcmp(argv[1], "corner"))
+        return cmd_corner(argc - 2, argv + 2);
     usage();
     return 2;
 }

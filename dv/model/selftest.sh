@@ -56,6 +56,18 @@ if [ "$mode" = cavlc ]; then
         fi
         seed=$((seed + 1))
     done
+    seed=1
+    while [ "$seed" -le "$((ffseeds / 3))" ]; do
+        if "$cli" corner --seed "$seed" --mode $((1 + seed % 2)) --save-params "$work/corner_$seed.params" \
+            --nal "$work/corner_$seed.nal" &&
+            dv/scripts/ffmpeg_check.sh "$work/corner_$seed.params" "$work/corner_$seed.nal" "$work"; then
+            ffok=$((ffok + 1))
+        else
+            echo "selftest: CAVLC corner seed $seed fails" >&2
+            ffbad=$((ffbad + 1))
+        fi
+        seed=$((seed + 1))
+    done
     echo "ffmpeg check of CAVLC slices: $ffok passed, $ffbad failed"
     [ "$ffbad" -eq 0 ] || failed=1
 
