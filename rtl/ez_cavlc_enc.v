@@ -37,7 +37,8 @@ module ez_cavlc_enc (
   `include "ez_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CODE_W = 64;
+  localparam integer CODE_W = 64;  // item codes
+  localparam integer JOINED_W = 96;  // walker codes
   localparam integer LEN_W = 7;
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
@@ -97,6 +98,8 @@ module ez_cavlc_enc (
   wire [3:0] mb_it_zeros;
   wire [1:0] mb_it_max;
   wire mb_it_release;
+  wire [3:0] mb_it_pos;
+  wire [15:0] mb_it_rest;
   wire it_valid;
   wire it_ready;
   wire [2:0] it_kind;
@@ -110,6 +113,8 @@ module ez_cavlc_enc (
   wire [3:0] it_zeros;
   wire [1:0] it_max;
   wire it_release;
+  wire [3:0] it_pos;
+  wire [15:0] it_rest;
   wire [1:0] lv_wr_en;
   wire [SLOT_W+5:0] lv_wr_addr0;
   wire [SLOT_W+5:0] lv_wr_addr1;
@@ -164,6 +169,8 @@ module ez_cavlc_enc (
       .it_zeros          (mb_it_zeros),
       .it_max            (mb_it_max),
       .it_release        (mb_it_release),
+      .it_pos            (mb_it_pos),
+      .it_rest           (mb_it_rest),
       .lv_wr_en          (lv_wr_en),
       .lv_wr_addr0       (lv_wr_addr0),
       .lv_wr_addr1       (lv_wr_addr1),
@@ -178,7 +185,7 @@ module ez_cavlc_enc (
   // ITEM QUEUE
   // The queue lets the next MB's header items wait while the walker is still
   // in the last blocks of the MB before.
-  localparam integer ITEM_W = 3 + CODE_W + LEN_W + SLOT_W + 2 + 3 + 5 + 2 + 4 + 2 + 1;
+  localparam integer ITEM_W = 3 + CODE_W + LEN_W + SLOT_W + 2 + 3 + 5 + 2 + 4 + 2 + 1 + 4 + 16;
   localparam integer ITEM_DEPTH = 8;
 
   wire [ITEM_W-1:0] mb_item = {
@@ -192,7 +199,9 @@ module ez_cavlc_enc (
     mb_it_ones,
     mb_it_zeros,
     mb_it_max,
-    mb_it_release
+    mb_it_release,
+    mb_it_pos,
+    mb_it_rest
   };
   wire [ITEM_W-1:0] item;
   // The queue's fill is not needed, its ready gives the room.
@@ -216,13 +225,13 @@ module ez_cavlc_enc (
   );
 
   assign {it_kind, it_value, it_length, it_slot, it_sub, it_class, it_total, it_ones, it_zeros, it_max,
-          it_release} = item;
+          it_release, it_pos, it_rest} = item;
 
   // WALKER TO ACCUMULATOR
   wire cd_valid;
   wire cd_ready;
   wire [1:0] cd_kind;
-  wire [CODE_W-1:0] cd_value;
+  wire [JOINED_W-1:0] cd_value;
   wire [LEN_W-1:0] cd_length;
 
   ez_cavlc_enc_walk u_walk (
@@ -242,6 +251,8 @@ module ez_cavlc_enc (
       .it_zeros   (it_zeros),
       .it_max     (it_max),
       .it_release (it_release),
+      .it_pos     (it_pos),
+      .it_rest    (it_rest),
       .lv_wr_en   (lv_wr_en),
       .lv_wr_addr0(lv_wr_addr0),
       .lv_wr_addr1(lv_wr_addr1),

@@ -43,6 +43,8 @@ module ez_cavlc_enc_mb (
     it_zeros,
     it_max,
     it_release,
+    it_pos,
+    it_rest,
     lv_wr_en,
     lv_wr_addr0,
     lv_wr_addr1,
@@ -150,6 +152,8 @@ module ez_cavlc_enc_mb (
   output reg [3:0] it_zeros;
   output reg [1:0] it_max;
   output reg it_release;
+  output reg [3:0] it_pos;
+  output reg [15:0] it_rest;
   output wire [1:0] lv_wr_en;  // even and odd levels of the block
   output wire [SLOT_W+5:0] lv_wr_addr0;
   output wire [SLOT_W+5:0] lv_wr_addr1;
@@ -389,11 +393,25 @@ module ez_cavlc_enc_mb (
   reg [4*2-1:0] ones_reg;
   reg [4*4-1:0] last_reg;  // highest coefficient index seen
   reg [1:0] item_sub_reg;
+  reg [63:0] blk_map_reg;
+
+  // highest nonzero coefficient of the item's 4x4 block and the others
+  reg [15:0] item_map;
+  reg [3:0] item_pos;
+  integer map_index;
+  always @(*) begin
+    item_pos = 4'd0;
+    for (map_index = 0; map_index < 16; map_index = map_index + 1) begin
+      item_map[map_index] = blk_map_reg[{map_index[3:0], item_sub_reg}];
+      if (item_map[map_index]) item_pos = map_index[3:0];
+    end
+  end
+  wire [15:0] item_rest = item_map & ~(16'd1 << item_pos);
 
   // Two levels a cycle go to the positions of the two lowest bits left.
   // Even levels of the block go to one bank and odd ones to the other.
-  reg [5:0] fill_pos;
-  reg [5:0] pair_pos;
+  reg  [ 5:0] fill_pos;
+  reg  [ 5:0] pair_pos;
   wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
   always @(*) begin
     fill_pos = 6'd0;
@@ -548,6 +566,8 @@ module ez_cavlc_enc_mb (
       it_zeros <= item_zeros;
       it_max <= blk_max_reg;
       it_release <= item_last;
+      it_pos <= item_pos;
+      it_rest <= item_rest;
       item_sub_reg <= item_sub_reg + 2'd1;
       if (item_last) begin
         slot_reg <= slot_reg + 1'b1;
@@ -765,6 +785,7 @@ module ez_cavlc_enc_mb (
               end
             end else if (map_wr_en) begin
               left_map_reg <= beat_map;
+              blk_map_reg <= beat_map;
               lane_reg <= 3'd0;
               blk_pos_reg <= beat_pos;
               blk_8x8_reg <= (b_cat == EZ_CAT_LUMA_8X8);

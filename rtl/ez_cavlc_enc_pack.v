@@ -26,9 +26,10 @@ module ez_cavlc_enc_pack (
   localparam [1:0] CD_ALIGN = 2'd1;
   localparam [1:0] CD_END = 2'd2;
 
-  localparam integer CODE_W = 64;
+  localparam integer CODE_W = 96;
   localparam integer LEN_W = 7;
-  localparam integer ACC_W = 96;
+  localparam integer COUNT_W = 8;  // 0 to 128 bits held
+  localparam integer ACC_W = 128;
   localparam integer TOKEN_BITS = 32;
 
   input wire clk;
@@ -48,21 +49,21 @@ module ez_cavlc_enc_pack (
   output reg [31:0] done_bits;
   output reg [31:0] done_cycles;
 
-  reg  [ACC_W-1:0] acc_reg;  // first bit in the MSB
-  reg  [LEN_W-1:0] count_reg;
-  reg  [     31:0] total_reg;
-  reg              ending_reg;
-  reg              stop_reg;
-  reg              running_reg;
-  reg  [     31:0] cycles_reg;
+  reg  [  ACC_W-1:0] acc_reg;  // first bit in the MSB
+  reg  [COUNT_W-1:0] count_reg;
+  reg  [       31:0] total_reg;
+  reg                ending_reg;
+  reg                stop_reg;
+  reg                running_reg;
+  reg  [       31:0] cycles_reg;
 
   // TOKEN OUT
-  wire             full_token = (count_reg >= 7'd32);
-  wire             last_token = ending_reg && !full_token && (count_reg != 7'd0);
-  wire             end_token = ending_reg && (count_reg == 7'd0);
-  wire [     31:0] head = acc_reg[ACC_W-1-:TOKEN_BITS];
-  wire [      5:0] last_length = count_reg[5:0];
-  wire [      5:0] last_shift = 6'd32 - last_length;
+  wire               full_token = (count_reg >= 8'd32);
+  wire               last_token = ending_reg && !full_token && (count_reg != 8'd0);
+  wire               end_token = ending_reg && (count_reg == 8'd0);
+  wire [       31:0] head = acc_reg[ACC_W-1-:TOKEN_BITS];
+  wire [        5:0] last_length = count_reg[5:0];
+  wire [        5:0] last_shift = 6'd32 - last_length;
 
   assign tok_valid = full_token || last_token || end_token;
 
@@ -78,20 +79,20 @@ module ez_cavlc_enc_pack (
     end
   end
 
-  wire              bits_out = tok_valid && tok_ready && !end_token;
-  wire [ ACC_W-1:0] acc_after = bits_out ? acc_reg << TOKEN_BITS : acc_reg;
-  wire [ LEN_W-1:0] count_after = !bits_out ? count_reg : full_token ? count_reg - 7'd32 : 7'd0;
+  wire               bits_out = tok_valid && tok_ready && !end_token;
+  wire [  ACC_W-1:0] acc_after = bits_out ? acc_reg << TOKEN_BITS : acc_reg;
+  wire [COUNT_W-1:0] count_after = !bits_out ? count_reg : full_token ? count_reg - 8'd32 : 8'd0;
 
   // CODE IN
   // An align code keeps as many of its bits as bring the RBSP, which starts
   // after the NAL header byte, to a byte boundary.
-  wire [       2:0] position = header_phase + total_reg[2:0];
-  wire [       2:0] align_length = 3'd0 - position;
-  wire [CODE_W-1:0] align_mask = ~({CODE_W{1'b1}} >> align_length);
-  wire [ LEN_W-1:0] code_length = (cd_kind == CD_ALIGN) ? {4'd0, align_length} : cd_length;
-  wire [CODE_W-1:0] code_value = (cd_kind == CD_ALIGN) ? cd_value & align_mask : cd_value;
+  wire [        2:0] position = header_phase + total_reg[2:0];
+  wire [        2:0] align_length = 3'd0 - position;
+  wire [ CODE_W-1:0] align_mask = ~({CODE_W{1'b1}} >> align_length);
+  wire [  LEN_W-1:0] code_length = (cd_kind == CD_ALIGN) ? {4'd0, align_length} : cd_length;
+  wire [ CODE_W-1:0] code_value = (cd_kind == CD_ALIGN) ? cd_value & align_mask : cd_value;
 
-  assign cd_ready = !ending_reg && (count_after <= 7'd32);
+  assign cd_ready = !ending_reg && (count_after <= 8'd32);
   wire                    take = cd_valid && cd_ready;
   // The low bits of the shifted code fall past the accumulator and are zero.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -101,7 +102,7 @@ module ez_cavlc_enc_pack (
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       acc_reg <= {ACC_W{1'b0}};
-      count_reg <= {LEN_W{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
       total_reg <= 32'd0;
       ending_reg <= 1'b0;
       stop_reg <= 1'b0;
@@ -114,7 +115,7 @@ module ez_cavlc_enc_pack (
           stop_reg   <= cd_value[0];
         end else begin
           acc_reg   <= acc_after | placed[ACC_W+CODE_W-1-:ACC_W];
-          count_reg <= count_after + code_length;
+          count_reg <= count_after + {1'b0, code_length};
           total_reg <= total_reg + {25'd0, code_length};
         end
       end

@@ -16,6 +16,8 @@ module ez_cavlc_enc_walk (
     it_zeros,
     it_max,
     it_release,
+    it_pos,
+    it_rest,
     lv_wr_en,
     lv_wr_addr0,
     lv_wr_addr1,
@@ -58,11 +60,12 @@ module ez_cavlc_enc_walk (
   localparam [2:0] OP_LEVEL = 3'd5;
   localparam [2:0] OP_SIGN = 3'd6;
 
-  localparam [1:0] W_IDLE = 2'd0;
-  localparam [1:0] W_COEF = 2'd1;
-  localparam [1:0] W_TAIL = 2'd2;
+  localparam W_IDLE = 1'b0;
+  localparam W_COEF = 1'b1;
 
-  localparam integer CODE_W = 64;
+  localparam integer ITEM_W = 64;
+  localparam integer CODE_W = 96;  // coeff_token, a level and the block's tail
+  localparam integer TAIL_W = 34;  // total_zeros and the run_before string
   localparam integer LEN_W = 7;
   localparam integer RUNS_W = 25;  // longest run_before string of a block
   localparam integer SLOTS = 4;
@@ -74,7 +77,7 @@ module ez_cavlc_enc_walk (
   input wire it_valid;
   output wire it_ready;
   input wire [2:0] it_kind;
-  input wire [CODE_W-1:0] it_value;
+  input wire [ITEM_W-1:0] it_value;
   input wire [LEN_W-1:0] it_length;
   input wire [SLOT_W-1:0] it_slot;
   input wire [1:0] it_sub;
@@ -84,6 +87,8 @@ module ez_cavlc_enc_walk (
   input wire [3:0] it_zeros;
   input wire [1:0] it_max;
   input wire it_release;
+  input wire [3:0] it_pos;  // highest nonzero coefficient of the block
+  input wire [15:0] it_rest;  // the other nonzero coefficients
   input wire [1:0] lv_wr_en;
   input wire [SLOT_W+5:0] lv_wr_addr0;
   input wire [SLOT_W+5:0] lv_wr_addr1;
@@ -106,17 +111,6 @@ module ez_cavlc_enc_walk (
       last_set = 4'd0;
       for (index = 0; index < 16; index = index + 1) begin
         if (bits[index]) last_set = index[3:0];
-      end
-    end
-  endfunction
-
-  function [15:0] sub_map;
-    input [63:0] map;
-    input [1:0] sub;
-    integer index;
-    begin
-      for (index = 0; index < 16; index = index + 1) begin
-        sub_map[index] = map[{index[3:0], sub}];
       end
     end
   endfunction
@@ -166,41 +160,17 @@ module ez_cavlc_enc_walk (
       .rd_data(lv_rd_data1)
   );
 
-  // CODE TABLES
-  reg  [ 2:0] run_table;
-  reg  [ 3:0] run_value;
-  wire [15:0] token_code;
-  wire [ 4:0] token_length;
-  wire [ 8:0] zeros_code;
-  wire [ 3:0] zeros_length;
-  wire [10:0] run_code;
-  wire [ 3:0] run_length;
-  reg         blk_dc_reg;
-  reg  [ 4:0] blk_total_reg;
-  reg  [ 3:0] blk_zeros_reg;
-
-  ez_cavlc_enc_vlc u_vlc (
-      .token_class (it_class),
-      .token_total (it_total),
-      .token_ones  (it_ones),
-      .token_code  (token_code),
-      .token_length(token_length),
-      .zeros_dc    (blk_dc_reg),
-      .zeros_total (blk_total_reg[3:0]),
-      .zeros_count (blk_zeros_reg),
-      .zeros_code  (zeros_code),
-      .zeros_length(zeros_length),
-      .run_table   (run_table),
-      .run_value   (run_value),
-      .run_code    (run_code),
-      .run_length  (run_length)
-  );
-
   // STAGE A, ITEMS AND THE COEFFICIENT WALK
-  reg [       1:0] walk_reg;
+  // A block's first coefficient is coded in the cycle its item is taken,
+  // with the coeff_token in front, and its last one carries total_zeros and
+  // the run_before string behind, so a block of n coefficients takes n cycles.
+  reg              walk_reg;
   reg [SLOT_W-1:0] blk_slot_reg;
   reg [       1:0] blk_sub_reg;
+  reg [       4:0] blk_total_reg;
   reg [       1:0] blk_ones_reg;
+  reg [       3:0] blk_zeros_reg;
+  reg              blk_dc_reg;
   reg              blk_coded_zeros_reg;  // total_zeros is coded
   reg              blk_release_reg;
   reg [       3:0] pos_reg;  // scan position of the coefficient coded next
@@ -217,40 +187,77 @@ module ez_cavlc_enc_walk (
   reg              a_bump_reg;
   reg              a_block_reg;  // a coeff_token, sets suffixLength
   reg [       2:0] a_sl_init_reg;
+  reg [      15:0] a_prefix_reg;
+  reg [       4:0] a_prefix_length_reg;
+  reg [TAIL_W-1:0] a_suffix_reg;
+  reg [       5:0] a_suffix_length_reg;
 
-  assign it_ready = advance && ((walk_reg == W_IDLE) || (walk_reg == W_TAIL && it_kind == IT_BLOCK));
+  assign it_ready = advance && (walk_reg == W_IDLE);
 
-  wire [15:0] item_map = sub_map(map_reg[it_slot], it_sub);
-  wire [ 3:0] item_pos = last_set(item_map);
-  wire [15:0] item_rest = item_map & ~(16'd1 << item_pos);
+  wire take_block = (walk_reg == W_IDLE) && it_valid && (it_kind == IT_BLOCK) && (it_total != 5'd0);
+  wire coef_step = take_block || (walk_reg == W_COEF);
+  wire item_coded_zeros = (it_max == MAX_4) ? (it_total != 5'd4) :
+      (it_max == MAX_15) ? (it_total != 5'd15) : (it_total != 5'd16);
 
-  wire [ 3:0] next_pos = last_set(rest_reg);
-  wire        has_next = (rest_reg != 16'd0);
-  wire [ 3:0] run = has_next ? pos_reg - next_pos - 4'd1 : pos_reg;
-  wire        last_coef = (index_reg == blk_total_reg - 5'd1);
-  wire        run_coded = !last_coef && (zeros_left_reg != 5'd0);
+  // current block, from the item in its first cycle
+  wire [SLOT_W-1:0] cur_slot = take_block ? it_slot : blk_slot_reg;
+  wire [1:0] cur_sub = take_block ? it_sub : blk_sub_reg;
+  wire [4:0] cur_total = take_block ? it_total : blk_total_reg;
+  wire [1:0] cur_ones = take_block ? it_ones : blk_ones_reg;
+  wire [3:0] cur_zeros = take_block ? it_zeros : blk_zeros_reg;
+  wire cur_dc = take_block ? (it_max == MAX_4) : blk_dc_reg;
+  wire cur_coded_zeros = take_block ? item_coded_zeros : blk_coded_zeros_reg;
+  wire cur_release = take_block ? it_release : blk_release_reg;
+  wire [3:0] cur_pos = take_block ? it_pos : pos_reg;
+  wire [15:0] cur_rest = take_block ? it_rest : rest_reg;
+  wire [4:0] cur_index = take_block ? 5'd0 : index_reg;
+  wire [4:0] cur_zeros_left = take_block ? {1'b0, it_zeros} : zeros_left_reg;
+  wire [RUNS_W-1:0] cur_runs = take_block ? {RUNS_W{1'b0}} : runs_reg;
+  wire [4:0] cur_runs_length = take_block ? 5'd0 : runs_length_reg;
 
-  always @(*) begin
-    run_table = (zeros_left_reg > 5'd6) ? 3'd6 : zeros_left_reg[2:0] - 3'd1;
-    run_value = run;
-  end
+  // CODE TABLES
+  wire [15:0] token_code;
+  wire [4:0] token_length;
+  wire [8:0] zeros_code;
+  wire [3:0] zeros_length;
+  wire [2:0] run_table = (cur_zeros_left > 5'd6) ? 3'd6 : cur_zeros_left[2:0] - 3'd1;
+  wire [3:0] run_value;
+  wire [10:0] run_code;
+  wire [3:0] run_length;
 
-  assign lv_rd_addr = {blk_slot_reg, pos_reg, blk_sub_reg};
+  ez_cavlc_enc_vlc u_vlc (
+      .token_class (it_class),
+      .token_total (it_total),
+      .token_ones  (it_ones),
+      .token_code  (token_code),
+      .token_length(token_length),
+      .zeros_dc    (cur_dc),
+      .zeros_total (cur_total[3:0]),
+      .zeros_count (cur_zeros),
+      .zeros_code  (zeros_code),
+      .zeros_length(zeros_length),
+      .run_table   (run_table),
+      .run_value   (run_value),
+      .run_code    (run_code),
+      .run_length  (run_length)
+  );
+
+  wire [3:0] next_pos = last_set(cur_rest);
+  wire has_next = (cur_rest != 16'd0);
+  assign run_value = has_next ? cur_pos - next_pos - 4'd1 : cur_pos;
+  wire last_coef = (cur_index == cur_total - 5'd1);
+  wire run_coded = !last_coef && (cur_zeros_left != 5'd0);
+
+  assign lv_rd_addr = {cur_slot, cur_pos, cur_sub};
 
   // The bank holding a level is the parity of the nonzero coefficients of
   // the whole block below it.
-  wire [63:0] below = map_reg[blk_slot_reg] & ((64'd1 << {pos_reg, blk_sub_reg}) - 64'd1);
+  wire [63:0] below = map_reg[cur_slot] & ((64'd1 << {cur_pos, cur_sub}) - 64'd1);
 
-  wire [RUNS_W-1:0] runs_shifted = runs_reg << run_length;
-  wire [CODE_W-1:0] tail_zeros = blk_coded_zeros_reg ? {55'd0, zeros_code} : {CODE_W{1'b0}};
-  wire [LEN_W-1:0] tail_zeros_length = blk_coded_zeros_reg ? {3'd0, zeros_length} : {LEN_W{1'b0}};
-  wire [CODE_W-1:0] tail_value = (tail_zeros << runs_length_reg) | {39'd0, runs_reg};
-  wire [LEN_W-1:0] tail_length = tail_zeros_length + {2'd0, runs_length_reg};
-  wire tail_merge = (walk_reg == W_TAIL);
-  wire [CODE_W-1:0] token_value = (tail_merge ? tail_value << token_length : {CODE_W{1'b0}}) |
-      {48'd0, token_code};
-  wire [LEN_W-1:0] token_total_length = (tail_merge ? tail_length : {LEN_W{1'b0}}) +
-      {2'd0, token_length};
+  wire [TAIL_W-1:0] tail_zeros = cur_coded_zeros ? {25'd0, zeros_code} : {TAIL_W{1'b0}};
+  wire [5:0] tail_zeros_length = cur_coded_zeros ? {2'd0, zeros_length} : 6'd0;
+  wire [TAIL_W-1:0] tail_value = (tail_zeros << cur_runs_length) | {9'd0, cur_runs};
+  wire [5:0] tail_length = tail_zeros_length + {1'b0, cur_runs_length};
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
@@ -262,75 +269,63 @@ module ez_cavlc_enc_walk (
       if (advance) begin
         a_valid_reg <= 1'b0;
         a_block_reg <= 1'b0;
-        a_bump_reg  <= 1'b0;
-        case (walk_reg)
-          W_IDLE, W_TAIL: begin
-            // A block's tail shares its cycle with the next block's coeff_token.
-            if (walk_reg == W_TAIL) begin
-              a_valid_reg <= 1'b1;
+        a_bump_reg <= 1'b0;
+        a_prefix_reg <= 16'd0;
+        a_prefix_length_reg <= 5'd0;
+        a_suffix_reg <= {TAIL_W{1'b0}};
+        a_suffix_length_reg <= 6'd0;
+        if (coef_step) begin
+          a_valid_reg <= 1'b1;
+          a_bank_reg <= ^below;
+          a_op_reg <= (cur_index < {3'd0, cur_ones}) ? OP_SIGN : OP_LEVEL;
+          a_bump_reg <= (cur_index == {3'd0, cur_ones}) && (cur_ones != 2'd3);
+          if (take_block) begin
+            a_prefix_reg <= token_code;
+            a_prefix_length_reg <= token_length;
+            a_block_reg <= 1'b1;
+            a_sl_init_reg <= (it_total > 5'd10 && it_ones != 2'd3) ? 3'd1 : 3'd0;
+          end
+          if (last_coef) begin
+            a_suffix_reg <= tail_value;
+            a_suffix_length_reg <= tail_length;
+            walk_reg <= W_IDLE;
+            if (cur_release) slot_free[cur_slot] <= 1'b1;
+          end else begin
+            walk_reg <= W_COEF;
+          end
+          blk_slot_reg <= cur_slot;
+          blk_sub_reg <= cur_sub;
+          blk_total_reg <= cur_total;
+          blk_ones_reg <= cur_ones;
+          blk_zeros_reg <= cur_zeros;
+          blk_dc_reg <= cur_dc;
+          blk_coded_zeros_reg <= cur_coded_zeros;
+          blk_release_reg <= cur_release;
+          pos_reg <= next_pos;
+          rest_reg <= cur_rest & ~(16'd1 << next_pos);
+          index_reg <= cur_index + 5'd1;
+          zeros_left_reg <= run_coded ? cur_zeros_left - {1'b0, run_value} : cur_zeros_left;
+          runs_reg <= run_coded ? (cur_runs << run_length) | {14'd0, run_code} : cur_runs;
+          runs_length_reg <= run_coded ? cur_runs_length + {1'b0, run_length} : cur_runs_length;
+        end else if (walk_reg == W_IDLE && it_valid) begin
+          a_valid_reg  <= 1'b1;
+          a_value_reg  <= {{(CODE_W - ITEM_W) {1'b0}}, it_value};
+          a_length_reg <= it_length;
+          case (it_kind)
+            IT_BITS: a_op_reg <= OP_BITS;
+            IT_UE: a_op_reg <= OP_UE;
+            IT_SE: a_op_reg <= OP_SE;
+            IT_ALIGN: a_op_reg <= OP_ALIGN;
+            IT_END: a_op_reg <= OP_END;
+            default: begin
+              // a block without coefficients is its coeff_token alone
               a_op_reg <= OP_BITS;
-              a_value_reg <= tail_value;
-              a_length_reg <= tail_length;
-              walk_reg <= W_IDLE;
-              if (blk_release_reg) slot_free[blk_slot_reg] <= 1'b1;
+              a_value_reg <= {80'd0, token_code};
+              a_length_reg <= {2'd0, token_length};
+              if (it_release) slot_free[it_slot] <= 1'b1;
             end
-            if (it_valid && it_ready) begin
-              a_valid_reg  <= 1'b1;
-              a_value_reg  <= it_value;
-              a_length_reg <= it_length;
-              case (it_kind)
-                IT_BITS: a_op_reg <= OP_BITS;
-                IT_UE: a_op_reg <= OP_UE;
-                IT_SE: a_op_reg <= OP_SE;
-                IT_ALIGN: a_op_reg <= OP_ALIGN;
-                IT_END: a_op_reg <= OP_END;
-                default: begin
-                  a_op_reg <= OP_BITS;
-                  a_value_reg <= token_value;
-                  a_length_reg <= token_total_length;
-                  a_block_reg <= 1'b1;
-                  a_sl_init_reg <= (it_total > 5'd10 && it_ones != 2'd3) ? 3'd1 : 3'd0;
-                end
-              endcase
-              if (it_kind == IT_BLOCK && it_total != 5'd0) begin
-                walk_reg <= W_COEF;
-                blk_slot_reg <= it_slot;
-                blk_sub_reg <= it_sub;
-                blk_total_reg <= it_total;
-                blk_ones_reg <= it_ones;
-                blk_zeros_reg <= it_zeros;
-                blk_dc_reg <= (it_max == MAX_4);
-                blk_coded_zeros_reg <= (it_max == MAX_4) ? (it_total != 5'd4) :
-                    (it_max == MAX_15) ? (it_total != 5'd15) : (it_total != 5'd16);
-                blk_release_reg <= it_release;
-                pos_reg <= item_pos;
-                rest_reg <= item_rest;
-                index_reg <= 5'd0;
-                zeros_left_reg <= {1'b0, it_zeros};
-                runs_reg <= {RUNS_W{1'b0}};
-                runs_length_reg <= 5'd0;
-              end else if (it_kind == IT_BLOCK && it_release) begin
-                slot_free[it_slot] <= 1'b1;
-              end
-            end
-          end
-          W_COEF: begin
-            a_valid_reg <= 1'b1;
-            a_bank_reg <= ^below;
-            a_op_reg <= (index_reg < {3'd0, blk_ones_reg}) ? OP_SIGN : OP_LEVEL;
-            a_bump_reg <= (index_reg == {3'd0, blk_ones_reg}) && (blk_ones_reg != 2'd3);
-            if (run_coded) begin
-              runs_reg <= runs_shifted | {14'd0, run_code};
-              runs_length_reg <= runs_length_reg + {1'b0, run_length};
-              zeros_left_reg <= zeros_left_reg - {1'b0, run};
-            end
-            index_reg <= index_reg + 5'd1;
-            pos_reg   <= next_pos;
-            rest_reg  <= rest_reg & ~(16'd1 << next_pos);
-            if (last_coef) walk_reg <= W_TAIL;
-          end
-          default: ;
-        endcase
+          endcase
+        end
       end
     end
   end
@@ -347,7 +342,8 @@ module ez_cavlc_enc_walk (
       {abs_minus_one[14:0], level_negative};
   /* verilator lint_on UNUSEDSIGNAL */
   reg [2:0] sl_reg;
-  wire [2:0] sl_first = (sl_reg == 3'd0) ? 3'd1 : sl_reg;
+  wire [2:0] sl_now = a_block_reg ? a_sl_init_reg : sl_reg;
+  wire [2:0] sl_first = (sl_now == 3'd0) ? 3'd1 : sl_now;
   wire [15:0] sl_limit = 16'd3 << (sl_first - 3'd1);
   wire [2:0] sl_next = (abs_minus_one >= sl_limit && sl_first != 3'd6) ? sl_first + 3'd1 : sl_first;
 
@@ -360,30 +356,38 @@ module ez_cavlc_enc_walk (
   reg [CODE_W-1:0] b_value_reg;
   reg [LEN_W-1:0] b_length_reg;
   reg [2:0] b_sl_reg;
+  reg [15:0] b_prefix_reg;
+  reg [4:0] b_prefix_length_reg;
+  reg [TAIL_W-1:0] b_suffix_reg;
+  reg [5:0] b_suffix_length_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       b_valid_reg <= 1'b0;
       sl_reg <= 3'd0;
     end else if (advance) begin
-      b_valid_reg  <= a_valid_reg;
-      b_op_reg     <= a_op_reg;
-      b_value_reg  <= a_value_reg;
-      b_length_reg <= a_length_reg;
-      b_sl_reg     <= sl_reg;
+      b_valid_reg         <= a_valid_reg;
+      b_op_reg            <= a_op_reg;
+      b_value_reg         <= a_value_reg;
+      b_length_reg        <= a_length_reg;
+      b_sl_reg            <= sl_now;
+      b_prefix_reg        <= a_prefix_reg;
+      b_prefix_length_reg <= a_prefix_length_reg;
+      b_suffix_reg        <= a_suffix_reg;
+      b_suffix_length_reg <= a_suffix_length_reg;
       if (a_valid_reg && a_block_reg) sl_reg <= a_sl_init_reg;
       case (a_op_reg)
         OP_SE: begin
           b_op_reg <= OP_UE;
-          b_value_reg <= {46'd0, se_code};
+          b_value_reg <= {78'd0, se_code};
         end
         OP_SIGN: begin
           b_op_reg <= OP_BITS;
-          b_value_reg <= {63'd0, level_negative};
+          b_value_reg <= {95'd0, level_negative};
           b_length_reg <= 7'd1;
         end
         OP_LEVEL: begin
-          b_value_reg <= {48'd0, level_code};
+          b_value_reg <= {80'd0, level_code};
           if (a_valid_reg) sl_reg <= sl_next;
         end
         default: ;
@@ -444,19 +448,27 @@ module ez_cavlc_enc_walk (
   reg [4:0] c_prefix_reg;
   reg [4:0] c_suffix_size_reg;
   reg [16:0] c_suffix_reg;
+  reg [15:0] c_prefix_code_reg;
+  reg [4:0] c_prefix_length_reg;
+  reg [TAIL_W-1:0] c_tail_reg;
+  reg [5:0] c_tail_length_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       c_valid_reg <= 1'b0;
     end else if (advance) begin
-      c_valid_reg  <= b_valid_reg;
-      c_op_reg     <= b_op_reg;
-      c_value_reg  <= b_value_reg;
-      c_length_reg <= b_length_reg;
+      c_valid_reg         <= b_valid_reg;
+      c_op_reg            <= b_op_reg;
+      c_value_reg         <= b_value_reg;
+      c_length_reg        <= b_length_reg;
+      c_prefix_code_reg   <= b_prefix_reg;
+      c_prefix_length_reg <= b_prefix_length_reg;
+      c_tail_reg          <= b_suffix_reg;
+      c_tail_length_reg   <= b_suffix_length_reg;
       case (b_op_reg)
         OP_UE: begin
           c_op_reg <= OP_BITS;
-          c_value_reg <= {44'd0, ue_plus_one};
+          c_value_reg <= {76'd0, ue_plus_one};
           c_length_reg <= {1'b0, ue_top, 1'b1};
         end
         OP_LEVEL: begin
@@ -488,15 +500,23 @@ module ez_cavlc_enc_walk (
   reg [2:0] d_op_reg;
   reg [CODE_W-1:0] d_value_reg;
   reg [LEN_W-1:0] d_length_reg;
+  reg [15:0] d_prefix_reg;
+  reg [4:0] d_prefix_length_reg;
+  reg [TAIL_W-1:0] d_suffix_reg;
+  reg [5:0] d_suffix_length_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       d_valid_reg <= 1'b0;
     end else if (advance) begin
-      d_valid_reg  <= c_valid_reg;
-      d_op_reg     <= c_op_reg;
-      d_value_reg  <= c_value_reg;
-      d_length_reg <= c_length_reg;
+      d_valid_reg         <= c_valid_reg;
+      d_op_reg            <= c_op_reg;
+      d_value_reg         <= c_value_reg;
+      d_length_reg        <= c_length_reg;
+      d_prefix_reg        <= c_prefix_code_reg;
+      d_prefix_length_reg <= c_prefix_length_reg;
+      d_suffix_reg        <= c_tail_reg;
+      d_suffix_length_reg <= c_tail_length_reg;
       if (c_op_reg == OP_LEVEL) begin
         d_op_reg <= OP_BITS;
         d_value_reg <= level_value;
@@ -505,30 +525,39 @@ module ez_cavlc_enc_walk (
     end
   end
 
-  // STAGE E, LEFT ALIGNMENT
+  // STAGE E, JOIN AND LEFT ALIGNMENT
   reg [1:0] e_kind_reg;
   reg [CODE_W-1:0] e_value_reg;
   reg [LEN_W-1:0] e_length_reg;
-  wire [LEN_W-1:0] align_shift = 7'd64 - d_length_reg;
+  wire [LEN_W-1:0] joined_length = {2'd0, d_prefix_length_reg} + d_length_reg +
+      {1'b0, d_suffix_length_reg};
+  wire [LEN_W-1:0] prefix_shift = 7'd96 - {2'd0, d_prefix_length_reg};
+  wire [LEN_W-1:0] core_shift = prefix_shift - d_length_reg;
+  wire [LEN_W-1:0] suffix_shift = 7'd96 - joined_length;
+  wire [CODE_W-1:0] prefix_part = (d_prefix_length_reg == 5'd0) ? {CODE_W{1'b0}} :
+      {80'd0, d_prefix_reg} << prefix_shift;
+  wire [CODE_W-1:0] core_part = (d_length_reg == 7'd0) ? {CODE_W{1'b0}} : d_value_reg << core_shift;
+  wire [CODE_W-1:0] suffix_part = (d_suffix_length_reg == 6'd0) ? {CODE_W{1'b0}} :
+      {62'd0, d_suffix_reg} << suffix_shift;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       e_valid_reg <= 1'b0;
     end else if (advance) begin
       e_valid_reg  <= d_valid_reg;
-      e_length_reg <= d_length_reg;
+      e_length_reg <= joined_length;
       case (d_op_reg)
         OP_ALIGN: begin
           e_kind_reg  <= CD_ALIGN;
-          e_value_reg <= {d_value_reg[6:0], 57'd0};
+          e_value_reg <= {d_value_reg[6:0], 89'd0};
         end
         OP_END: begin
           e_kind_reg  <= CD_END;
-          e_value_reg <= {63'd0, d_value_reg[0]};
+          e_value_reg <= {95'd0, d_value_reg[0]};
         end
         default: begin
           e_kind_reg  <= CD_BITS;
-          e_value_reg <= (d_length_reg == 7'd0) ? {CODE_W{1'b0}} : d_value_reg << align_shift;
+          e_value_reg <= prefix_part | core_part | suffix_part;
         end
       endcase
     end

@@ -53,7 +53,7 @@ module ez_cavlc_enc_chk (
   input wire map_wr_en;
   input wire [1:0] map_wr_slot;
   input wire [3:0] slot_free;
-  input wire [6:0] acc_count;
+  input wire [7:0] acc_count;
 
   wire tok_take = tok_valid && tok_ready;
   wire end_take = tok_take && (tok[EZ_TOK_KIND+:3] == EZ_TOK_END);
@@ -167,7 +167,7 @@ module ez_cavlc_enc_chk (
 
   // ACCUMULATOR
   accumulator_bound :
-  assert property (@(posedge clk) disable iff (!aresetn) acc_count <= 7'd96)
+  assert property (@(posedge clk) disable iff (!aresetn) acc_count <= 8'd128)
   else $error("bit accumulator holds %0d bits", acc_count);
 
   // KNOWN CONTROL
