@@ -22,18 +22,15 @@ these.
        ``cavlc_perf`` fail on that status. The last two also read the list
        of CAVLC fixture slices (``manifest_cavlc.txt`` beside the CABAC
        list), which the test script does not yet prepare.
-   * - Rate estimator not built
-     - The rate query port answers nothing (``rate_resp_valid`` stays low)
-       and the test ``rate_query`` fails. For CABAC encode jobs the
-       completion's est_bits holds the bits actually written after the
-       slice header (output bytes less the zero_byte, start code, NAL header
-       and header bits, so emulation prevention bytes are counted) times
-       256, not an estimate priced from context states. The 2% figure that
-       ``make test`` reports therefore compares written bits, and the
-       estimate target of the requirements is not yet measured. The
-       reference model still prices regular bins from the states at the
-       start of each MB, not from the state read for each bin as the
-       specification now asks, and must follow when the estimator is built.
+   * - Rate query test and model estimate out of date
+     - The rate estimator is built. The test ``rate_query`` still expects
+       the snapshot to be tagged with the last MB coded and prices ctxIdx
+       above 459 from the bank, where the specification tags it with the
+       next MB and gives those lanes cost 0, so it fails. The reference
+       model still prices regular bins from the states at the start of each
+       MB, not from the state read for each bin, so the scoreboard compares
+       est_bits with the written slice data (within 2%) and not yet with
+       the model.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
