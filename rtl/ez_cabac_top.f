@@ -35,10 +35,12 @@ rtl/ez_dec_cabac.v
 rtl/ez_dec_edge.v
 rtl/ez_dec_front.v
 rtl/ez_dec_inter.v
+rtl/ez_dec_inter_plan.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v
+rtl/ez_dec_resid_emit.v
 rtl/ez_dma.v
 rtl/ez_dma_rd_client.v
 rtl/ez_dma_wr_client.v

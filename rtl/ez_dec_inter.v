@@ -123,7 +123,6 @@ module ez_dec_inter (
   localparam [1:0] SHAPE_16X16 = 2'd0;  // also 8x8 inside a sub-macroblock
   localparam [1:0] SHAPE_16X8 = 2'd1;  // also 8x4
   localparam [1:0] SHAPE_8X16 = 2'd2;  // also 4x8
-  localparam [1:0] SHAPE_8X8 = 2'd3;  // also 4x4
 
   localparam [8:0] CTX_SUB_P = 9'd21;
   localparam [8:0] CTX_SUB_B = 9'd36;
@@ -281,135 +280,31 @@ module ez_dec_inter (
   reg [EZ_DATA_W-1:0] beat_reg;
   reg [EZ_DATA_W-1:0] mvd_data_reg;
 
-  // PARTITIONS OF THE MB TYPE
-  reg [1:0] mb_shape;
-  reg [1:0] part_uses0;
-  reg [1:0] part_uses1;
-  reg [3:0] pair_kind;
+  // PARTITIONS AND ELEMENTS OF THE MB
+  wire [1:0] mb_shape;
+  wire [7:0] sub_shape;
+  wire [3:0] ref_gt0_0;
+  wire [3:0] ref_gt0_1;
+  wire [7:0] ref_plan;
+  wire [31:0] mvd_plan;
 
-  always @(*) begin
-    pair_kind = mb_type_reg[4:1] - 4'd2;
-    if (!slice_b) begin
-      mb_shape   = (mb_type_reg == 6'd0) ? SHAPE_16X16 : (mb_type_reg == 6'd1) ? SHAPE_16X8 :
-          (mb_type_reg == 6'd2) ? SHAPE_8X16 : SHAPE_8X8;
-      part_uses0 = 2'b11;
-      part_uses1 = 2'b00;
-    end else if (mb_type_reg <= 6'd3) begin
-      mb_shape   = SHAPE_16X16;
-      part_uses0 = {2{mb_type_reg != 6'd2}};
-      part_uses1 = {2{mb_type_reg != 6'd1}};
-    end else if (mb_type_reg == 6'd22) begin
-      mb_shape   = SHAPE_8X8;
-      part_uses0 = 2'b00;
-      part_uses1 = 2'b00;
-    end else begin
-      mb_shape = mb_type_reg[0] ? SHAPE_8X16 : SHAPE_16X8;
-      case (pair_kind)
-        4'd0: {part_uses1, part_uses0} = 4'b0011;
-        4'd1: {part_uses1, part_uses0} = 4'b1100;
-        4'd2: {part_uses1, part_uses0} = 4'b1001;
-        4'd3: {part_uses1, part_uses0} = 4'b0110;
-        4'd4: {part_uses1, part_uses0} = 4'b1011;
-        4'd5: {part_uses1, part_uses0} = 4'b1110;
-        4'd6: {part_uses1, part_uses0} = 4'b0111;
-        4'd7: {part_uses1, part_uses0} = 4'b1101;
-        default: {part_uses1, part_uses0} = 4'b1111;
-      endcase
-    end
-  end
-
-  // SUB-MACROBLOCKS
-  reg [7:0] sub_shape;
-  reg [3:0] sub_uses0;
-  reg [3:0] sub_uses1;
-  reg [3:0] sub_direct;
-  reg [3:0] sub_value_of;
-  integer sub_index;
-
-  always @(*) begin
-    for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
-      sub_value_of = sub_reg[4*sub_index+:4];
-      if (!slice_b) begin
-        sub_shape[2*sub_index+:2] = sub_value_of[1:0];
-        sub_uses0[sub_index] = 1'b1;
-        sub_uses1[sub_index] = 1'b0;
-        sub_direct[sub_index] = 1'b0;
-      end else begin
-        sub_direct[sub_index] = (sub_value_of == 4'd0);
-        if (sub_value_of <= 4'd3) sub_shape[2*sub_index+:2] = SHAPE_16X16;
-        else if (sub_value_of >= 4'd10) sub_shape[2*sub_index+:2] = SHAPE_8X8;
-        else sub_shape[2*sub_index+:2] = sub_value_of[0] ? SHAPE_8X16 : SHAPE_16X8;
-        case (sub_value_of)
-          4'd1, 4'd4, 4'd5, 4'd10: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b01;
-          4'd2, 4'd6, 4'd7, 4'd11: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b10;
-          4'd0: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b00;
-          default: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b11;
-        endcase
-      end
-    end
-  end
-
-  assign no_small = (mb_shape != SHAPE_8X8) ||
-      ((sub_shape == 8'd0) && (sub_direct == 4'd0 || direct_8x8));
-
-  // USE OF EACH 8X8 BLOCK
-  reg [3:0] b8_uses0;
-  reg [3:0] b8_uses1;
-  reg [3:0] ref_gt0_0;
-  reg [3:0] ref_gt0_1;
-  reg [1:0] b8_part[0:3];
-  integer b8;
-
-  always @(*) begin
-    for (b8 = 0; b8 < 4; b8 = b8 + 1) begin
-      case (mb_shape)
-        SHAPE_16X16: b8_part[b8] = 2'd0;
-        SHAPE_16X8: b8_part[b8] = {1'b0, b8[1]};
-        SHAPE_8X16: b8_part[b8] = {1'b0, b8[0]};
-        default: b8_part[b8] = b8[1:0];
-      endcase
-      if (mb_shape == SHAPE_8X8) begin
-        b8_uses0[b8] = sub_uses0[b8];
-        b8_uses1[b8] = sub_uses1[b8];
-      end else begin
-        b8_uses0[b8] = part_uses0[b8_part[b8][0]];
-        b8_uses1[b8] = part_uses1[b8_part[b8][0]];
-      end
-      ref_gt0_0[b8] = b8_uses0[b8] && (ref0_reg[5*b8_part[b8]+:5] != 5'd0);
-      ref_gt0_1[b8] = b8_uses1[b8] && (ref1_reg[5*b8_part[b8]+:5] != 5'd0);
-    end
-  end
-
-  // ELEMENTS OF THE MB
-  wire [1:0] part_count = (mb_shape == SHAPE_16X16) ? 2'd0 : (mb_shape == SHAPE_8X8) ? 2'd3 : 2'd1;
-  reg [7:0] ref_plan;
-  reg [31:0] mvd_plan;
-  reg [1:0] plan_shape;
-  reg [1:0] plan_subparts;
-  reg plan_uses;
-  integer plan_list;
-  integer plan_part;
-  integer plan_sub;
-
-  always @(*) begin
-    ref_plan = 8'd0;
-    mvd_plan = 32'd0;
-    for (plan_list = 0; plan_list < 2; plan_list = plan_list + 1) begin
-      for (plan_part = 0; plan_part < 4; plan_part = plan_part + 1) begin
-        plan_shape = sub_shape[2*plan_part+:2];
-        plan_subparts = (mb_shape != SHAPE_8X8) ? 2'd0 : (plan_shape == SHAPE_16X16) ? 2'd0 :
-            (plan_shape == SHAPE_8X8) ? 2'd3 : 2'd1;
-        if (mb_shape == SHAPE_8X8)
-          plan_uses = (plan_list == 1) ? sub_uses1[plan_part] : sub_uses0[plan_part];
-        else plan_uses = (plan_list == 1) ? part_uses1[plan_part%2] : part_uses0[plan_part%2];
-        if (plan_part[1:0] > part_count) plan_uses = 1'b0;
-        ref_plan[4*plan_list+plan_part] = plan_uses &&
-            ((plan_list == 1) ? nref1 != 5'd0 : nref0 != 5'd0);
-        for (plan_sub = 0; plan_sub < 4; plan_sub = plan_sub + 1)
-        mvd_plan[16*plan_list+4*plan_part+plan_sub] = plan_uses && plan_sub[1:0] <= plan_subparts;
-      end
-    end
-  end
+  ez_dec_inter_plan u_plan (
+      .slice_b   (slice_b),
+      .direct_8x8(direct_8x8),
+      .mb_type   (mb_type_reg),
+      .sub_types (sub_reg),
+      .ref0_coded(nref0 != 5'd0),
+      .ref1_coded(nref1 != 5'd0),
+      .ref0      (ref0_reg),
+      .ref1      (ref1_reg),
+      .mb_shape  (mb_shape),
+      .sub_shape (sub_shape),
+      .no_small  (no_small),
+      .ref_gt0_0 (ref_gt0_0),
+      .ref_gt0_1 (ref_gt0_1),
+      .ref_plan  (ref_plan),
+      .mvd_plan  (mvd_plan)
+  );
 
   // First element of the plan, and the lowest pending one after the current one.
   reg [2:0] ref_first;

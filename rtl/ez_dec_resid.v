@@ -81,9 +81,9 @@ module ez_dec_resid (
   input wire [EZ_CTX_STATE_W-1:0] wr_data1;
   input wire pair_done;
   input wire pair_bin;
-  output reg beat_valid;
+  output wire beat_valid;
   input wire beat_ready;
-  output reg [EZ_DATA_W-1:0] beat_data;
+  output wire [EZ_DATA_W-1:0] beat_data;
   output wire busy;
   output wire emitting;
   output wire done;
@@ -105,7 +105,6 @@ module ez_dec_resid (
   localparam [3:0] R_SIGN = 4'd7;
   localparam [3:0] R_HANDOFF = 4'd8;
 
-  localparam integer LEVEL_W = 16;
   localparam integer MAX_COEFF = 64;
 
   // WINDOW SLOTS AND BANK READS
@@ -216,16 +215,6 @@ module ez_dec_resid (
   reg                    abs_zero_reg;  // abs_reg is zero
   reg                    abs_zero_next;
   reg                    bank_reg;  // level bank being decoded
-  reg [     LEVEL_W-1:0] level_mem                                        [0:2*MAX_COEFF-1];
-
-  // EMITTER STATE
-  reg                    emit_busy_reg;
-  reg                    emit_bank_reg;
-  reg [             3:0] emit_beat_reg;  // 0 block beat, then level beats
-  reg [   MAX_COEFF-1:0] emit_sig_reg;
-  reg [             3:0] emit_cat_reg;
-  reg [             3:0] emit_index_reg;
-  reg [             6:0] emit_count_reg;
 
   // CATEGORY CONSTANTS
   // They are taken when a block starts, so the bin loop sees registers only.
@@ -571,6 +560,7 @@ module ez_dec_resid (
   wire [ 5:0] level_slot = count_reg[5:0] - 6'd1 - level_index_reg[5:0];
   wire        last_level = level_index_reg + 7'd1 == count_reg;
   wire        emit_free;
+  wire        emit_busy;
   reg         block_end;
 
   // NEXT STATE
@@ -786,33 +776,32 @@ module ez_dec_resid (
   end
 
   // EMITTER
-  wire [6:0] emit_beats = (emit_count_reg + 7'd7) >> 3;
-  wire       emit_last = {3'd0, emit_beat_reg} == emit_beats;
-  assign emit_free = !emit_busy_reg || (beat_ready && emit_last);
-
-  reg [3:0] lane;
-  always @(*) begin
-    beat_valid = emit_busy_reg;
-    beat_data  = {EZ_DATA_W{1'b0}};
-    if (emit_beat_reg == 4'd0) begin
-      beat_data[EZ_R_SIGMAP+:MAX_COEFF] = emit_sig_reg;
-      beat_data[EZ_R_CAT+:4] = emit_cat_reg;
-      beat_data[EZ_R_BLK_IDX+:4] = emit_index_reg;
-      beat_data[EZ_R_TAG+:4] = EZ_TAG_BLOCK;
-    end else begin
-      for (lane = 4'd0; lane < 4'd8; lane = lane + 4'd1) begin
-        if ({emit_beat_reg - 4'd1, 3'd0} + {3'd0, lane} < emit_count_reg)
-          beat_data[lane*LEVEL_W+:LEVEL_W] = level_mem[{emit_bank_reg, emit_beat_reg[2:0] - 3'd1, 3'd0}+{3'd0, lane}];
-      end
-    end
-  end
+  ez_dec_resid_emit u_emit (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .kill       (kill),
+      .level_store(level_store),
+      .level_bank (bank_reg),
+      .level_slot (level_slot),
+      .level_value(level_value),
+      .block_end  (block_end),
+      .block_sig  (sig_reg),
+      .block_cat  (cat_reg),
+      .block_index(index_reg),
+      .block_count(count_reg),
+      .beat_valid (beat_valid),
+      .beat_ready (beat_ready),
+      .beat_data  (beat_data),
+      .busy       (emit_busy),
+      .free       (emit_free)
+  );
 
   assign busy = state_reg != R_IDLE;
   assign done = (state_reg == R_CBF && fire && !eng_bin) || block_end;
   assign coded = block_end;
   assign coeff_count = count_reg;
   assign sig_map = sig_reg;
-  assign emitting = emit_busy_reg;
+  assign emitting = emit_busy;
   assign error = (level_store && level_bad) ||
       (state_reg == R_EG_PREFIX && fire && eng_bin && eg_order_reg == 4'd15);
 
@@ -909,10 +898,6 @@ module ez_dec_resid (
     end
   end
 
-  always @(posedge clk) begin
-    if (level_store) level_mem[{bank_reg, level_slot}] <= level_value;
-  end
-
   // WINDOW LOAD AND UPDATE
   // The second bin follows the first, so its update is applied last.
   always @(posedge clk) begin
@@ -924,29 +909,6 @@ module ez_dec_resid (
     end else begin
       if (fire && local_a && eng_kind == EZ_BAD_REGULAR) window_reg[slot_a] <= new_state_a;
       if (paired && !pair_bypass[eng_bin]) window_reg[eng_bin?slot_b1 : slot_b0] <= new_state_b;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!aresetn || (kill && !(beat_valid && !beat_ready))) begin
-      emit_busy_reg  <= 1'b0;
-      emit_bank_reg  <= 1'b0;
-      emit_beat_reg  <= 4'd0;
-      emit_sig_reg   <= {MAX_COEFF{1'b0}};
-      emit_cat_reg   <= 4'd0;
-      emit_index_reg <= 4'd0;
-      emit_count_reg <= 7'd0;
-    end else if (block_end) begin
-      emit_busy_reg  <= 1'b1;
-      emit_bank_reg  <= bank_reg;
-      emit_beat_reg  <= 4'd0;
-      emit_sig_reg   <= sig_reg;
-      emit_cat_reg   <= cat_reg;
-      emit_index_reg <= index_reg;
-      emit_count_reg <= count_reg;
-    end else if (emit_busy_reg && beat_ready) begin
-      emit_beat_reg <= emit_beat_reg + 4'd1;
-      if (emit_last) emit_busy_reg <= 1'b0;
     end
   end
 

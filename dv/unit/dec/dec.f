@@ -4,9 +4,11 @@ rtl/ez_dec_edge.v
 rtl/ez_dec_bad.v
 rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
+rtl/ez_dec_inter_plan.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_resid.v
+rtl/ez_dec_resid_emit.v
 rtl/ez_dec_rec.v
 rtl/ez_nbr_store.v
 rtl/ez_fifo.v

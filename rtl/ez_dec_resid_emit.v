@@ -1,0 +1,110 @@
+// Block and level beats of the decoder's residual block parser, from a double-buffered level store.
+module ez_dec_resid_emit (
+    clk,
+    aresetn,
+    kill,
+    level_store,
+    level_bank,
+    level_slot,
+    level_value,
+    block_end,
+    block_sig,
+    block_cat,
+    block_index,
+    block_count,
+    beat_valid,
+    beat_ready,
+    beat_data,
+    busy,
+    free
+);
+
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LEVEL_W = 16;
+  localparam integer MAX_COEFF = 64;
+
+  input wire clk;
+  input wire aresetn;
+  input wire kill;
+  input wire level_store;
+  input wire level_bank;  // bank of the block being decoded
+  input wire [5:0] level_slot;
+  input wire [LEVEL_W-1:0] level_value;
+  input wire block_end;  // the block in level_bank is complete
+  input wire [MAX_COEFF-1:0] block_sig;
+  input wire [3:0] block_cat;
+  input wire [3:0] block_index;
+  input wire [6:0] block_count;
+  output reg beat_valid;
+  input wire beat_ready;
+  output reg [EZ_DATA_W-1:0] beat_data;
+  output wire busy;
+  output wire free;  // a block may end this cycle
+
+  // EMITTER STATE
+  reg                  busy_reg;
+  reg                  bank_reg;
+  reg  [          3:0] beat_reg;  // 0 block beat, then level beats
+  reg  [MAX_COEFF-1:0] sig_reg;
+  reg  [          3:0] cat_reg;
+  reg  [          3:0] index_reg;
+  reg  [          6:0] count_reg;
+  reg  [  LEVEL_W-1:0] level_mem                                   [0:2*MAX_COEFF-1];
+
+  wire [          6:0] beats = (count_reg + 7'd7) >> 3;
+  wire                 last = {3'd0, beat_reg} == beats;
+  assign free = !busy_reg || (beat_ready && last);
+  assign busy = busy_reg;
+
+  // BEATS
+  reg [3:0] lane;
+  always @(*) begin
+    beat_valid = busy_reg;
+    beat_data  = {EZ_DATA_W{1'b0}};
+    if (beat_reg == 4'd0) begin
+      beat_data[EZ_R_SIGMAP+:MAX_COEFF] = sig_reg;
+      beat_data[EZ_R_CAT+:4] = cat_reg;
+      beat_data[EZ_R_BLK_IDX+:4] = index_reg;
+      beat_data[EZ_R_TAG+:4] = EZ_TAG_BLOCK;
+    end else begin
+      for (lane = 4'd0; lane < 4'd8; lane = lane + 4'd1) begin
+        if ({beat_reg - 4'd1, 3'd0} + {3'd0, lane} < count_reg)
+          beat_data[lane*LEVEL_W+:LEVEL_W] = level_mem[{bank_reg, beat_reg[2:0] - 3'd1, 3'd0}+{3'd0, lane}];
+      end
+    end
+  end
+
+  // LEVEL STORE
+  always @(posedge clk) begin
+    if (level_store) level_mem[{level_bank, level_slot}] <= level_value;
+  end
+
+  // SEQUENCE
+  always @(posedge clk) begin
+    if (!aresetn || (kill && !(beat_valid && !beat_ready))) begin
+      busy_reg  <= 1'b0;
+      bank_reg  <= 1'b0;
+      beat_reg  <= 4'd0;
+      sig_reg   <= {MAX_COEFF{1'b0}};
+      cat_reg   <= 4'd0;
+      index_reg <= 4'd0;
+      count_reg <= 7'd0;
+    end else if (block_end) begin
+      busy_reg  <= 1'b1;
+      bank_reg  <= level_bank;
+      beat_reg  <= 4'd0;
+      sig_reg   <= block_sig;
+      cat_reg   <= block_cat;
+      index_reg <= block_index;
+      count_reg <= block_count;
+    end else if (busy_reg && beat_ready) begin
+      beat_reg <= beat_reg + 4'd1;
+      if (last) busy_reg <= 1'b0;
+    end
+  end
+
+endmodule
