@@ -515,8 +515,25 @@ module ez_cavlc_enc_mb (
 
 
   // ELEMENT OF THE STEP
-  wire [3:0] ipred_entry = rb_data[4*count_reg[3:0]+:4];
-  wire ipred_last = (count_reg[3:0] == (t8x8_reg ? 4'd3 : 4'd15));
+  // Four prediction modes go out as one item, 4 to 16 bits.
+  wire [15:0] ipred_group = rb_data[4*count_reg[3:0]+:16];
+  wire ipred_last = t8x8_reg || (count_reg[3:0] == 4'd12);
+  reg [15:0] ipred_value;
+  reg [4:0] ipred_length;
+  integer mode_index;
+  always @(*) begin
+    ipred_value  = 16'd0;
+    ipred_length = 5'd0;
+    for (mode_index = 0; mode_index < 4; mode_index = mode_index + 1) begin
+      if (ipred_group[4*mode_index+3]) begin
+        ipred_value  = {ipred_value[14:0], 1'b1};
+        ipred_length = ipred_length + 5'd1;
+      end else begin
+        ipred_value  = {ipred_value[11:0], 1'b0, ipred_group[4*mode_index+:3]};
+        ipred_length = ipred_length + 5'd4;
+      end
+    end
+  end
   wire [3:0] sub_entry = rb_data[EZ_R_SUB_TYPE+4*count_reg[1:0]+:4];
   wire [1:0] ref0_part = ref_left0_reg[0] ? 2'd0 : ref_left0_reg[1] ? 2'd1 :
       ref_left0_reg[2] ? 2'd2 : 2'd3;
@@ -700,9 +717,8 @@ module ez_cavlc_enc_mb (
           end
           F_IPRED: begin
             if (rb_valid && emit_free) begin
-              if (ipred_entry[3]) emit(IT_BITS, 64'd1, 7'd1);
-              else emit(IT_BITS, {61'd0, ipred_entry[2:0]}, 7'd4);
-              count_reg <= count_reg + 7'd1;
+              emit(IT_BITS, {48'd0, ipred_value}, {2'd0, ipred_length});
+              count_reg <= count_reg + 7'd4;
               if (ipred_last) step_reg <= job_chroma ? F_CPRED : F_CBP;
             end
           end
