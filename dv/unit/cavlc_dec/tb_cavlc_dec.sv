@@ -257,9 +257,48 @@ module tb_cavlc_dec;
     end
   end
 
-  // Slices in which the decoder scanned words past a full buffer.
-  int gap_slices = 0;
-  always @(posedge clk) if (u_dut.u_bits.gap_reg && !$past(u_dut.u_bits.gap_reg)) gap_slices++;
+  // CORNERS REACHED
+  // Probes count the corners that the random slices must reach.
+  int gap_slices = 0;  // words scanned past a full buffer
+  int deep_escapes = 0;  // level_prefix of 16 and above
+  int full_ones = 0;  // 16 coefficients with three trailing ones
+  int high_nc = 0;  // coeff_token with nC of 8 and above
+  int pcm_neighbors = 0;
+  int row_skips = 0;  // a skip run crossing a row
+  int last_skip_addr = -2;
+  int status_seen[3];  // syntax error, trunc, overrun
+  always @(posedge clk) begin
+    if (u_dut.u_bits.gap_reg && !$past(u_dut.u_bits.gap_reg)) gap_slices++;
+    if (u_dut.u_resid.state_reg == 3'd2 && u_dut.u_resid.take_len != 0 && !u_dut.u_resid.ones_phase &&
+        u_dut.u_resid.prefix >= 16)
+      deep_escapes++;
+    if (u_dut.u_resid.state_reg == 3'd1 && u_dut.u_resid.take_len != 0 && u_dut.u_resid.token_total == 16 &&
+        u_dut.u_resid.token_ones == 3)
+      full_ones++;
+    if (u_dut.u_resid.state_reg == 3'd1 && u_dut.u_resid.take_len != 0 && u_dut.u_resid.token_class == 3)
+      high_nc++;
+    if (rsp_valid && rsp_ready && (rsp_left[EZ_N_PCM] || rsp_top[EZ_N_PCM])) pcm_neighbors++;
+    if (beat_valid && beat_ready && beat_kind == 2'd1 && beat_data[EZ_R_SKIP]) begin
+      if (int'(beat_data[17:0]) == last_skip_addr + 1 && beat_data[17:0] % width_mbs == 0) row_skips++;
+      last_skip_addr <= int'(beat_data[17:0]);
+    end
+    if (syntax_error) status_seen[0]++;
+    if (trunc) status_seen[1]++;
+    if (overrun) status_seen[2]++;
+  end
+
+  task automatic check_corners();
+    check(deep_escapes > 0, "corners", "no level_prefix of 16 or above");
+    check(full_ones > 0, "corners", "no block of 16 coefficients with three trailing ones");
+    check(high_nc > 0, "corners", "no coeff_token with nC of 8 or above");
+    check(pcm_neighbors > 0, "corners", "no I_PCM neighbor");
+    check(row_skips > 0, "corners", "no skip run across a row");
+    check(gap_slices > 0, "corners", "no words scanned past a full buffer");
+    check(status_seen[0] > 0 && status_seen[1] > 0 && status_seen[2] > 0, "corners",
+          "not every error flag was raised");
+    $display("corners: %0d deep escapes, %0d full trailing ones, %0d high nC, %0d I_PCM neighbors, %0d row skips",
+             deep_escapes, full_ones, high_nc, pcm_neighbors, row_skips);
+  endtask
 
   // TRACE
   logic trace = 1'b0;
@@ -298,6 +337,7 @@ module tb_cavlc_dec;
     int decode_pic_size;  // 0 for the encoded size
     int metric;  // counts towards the throughput figure
     int loaded;  // taken from files by cv_load
+    int kill_at;  // cycles from start to a kill, 0 for none
   } slice_t;
 
   longint metric_coeffs = 0;
@@ -378,6 +418,10 @@ module tb_cavlc_dec;
         do @(posedge clk); while (!(end_pulses > 0 || flag_status >= 0));
       end
       begin
+        if (s.kill_at > 0) repeat (s.kill_at) @(posedge clk);
+        else wait (0);
+      end
+      begin
         repeat (200000 + 4 * data_bits) @(posedge clk);
         $error("%s: the decoder neither ended nor failed", s.name);
         failures++;
@@ -385,7 +429,18 @@ module tb_cavlc_dec;
     join_any
     disable fork;
 
-    if (flag_status >= 0) begin
+    if (s.kill_at > 0 && end_pulses == 0 && flag_status < 0) begin
+      // A job ended by kill leaves nothing to compare, but the decoder must
+      // go idle and decode the next slice.
+      kill <= 1'b1;
+      do @(posedge clk); while (!idle);
+      kill <= 1'b0;
+      feeding <= 1'b0;
+      repeat (4) @(posedge clk);
+      slices++;
+      $display("%s: killed after %0d cycles, %0d MBs out", s.name, s.kill_at, headers);
+      return;
+    end else if (flag_status >= 0) begin
       repeat ($urandom_range(5)) @(posedge clk);
       kill <= 1'b1;
       do @(posedge clk); while (!idle);
@@ -448,6 +503,7 @@ module tb_cavlc_dec;
     s.decode_pic_size = 0;
     s.metric = 0;
     s.loaded = 0;
+    s.kill_at = 0;
     return s;
   endfunction
 
@@ -585,6 +641,16 @@ module tb_cavlc_dec;
       run_slice(s);
     end
 
+    // KILLS IN MID-SLICE, EACH FOLLOWED BY A WHOLE SLICE
+    for (int n = 0; n < 8; n++) begin
+      random_knobs();
+      s = random_slice($sformatf("killed_%0d", n), base_seed * 1000 + 400 + n);
+      s.kill_at = $urandom_range(1, 1500);
+      run_slice(s);
+      s = random_slice($sformatf("after_kill_%0d", n), base_seed * 1000 + 450 + n);
+      run_slice(s);
+    end
+
     // COEFFICIENT-HEAVY SLICES
     for (int n = 0; n < 6; n++) begin
       random_knobs();
@@ -616,6 +682,7 @@ module tb_cavlc_dec;
       run_fixtures(fixture_list);
     end else begin
       random_slices();
+      check_corners();
     end
 
     if (metric_cycles > 0) begin
