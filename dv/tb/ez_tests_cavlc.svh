@@ -369,8 +369,29 @@ class ez_test_cavlc_fixtures extends ez_cavlc_test;
     super.new(env);
   endfunction
 
+  // Bytes must match the fixture's up to the stop bit of the RTL's slice.
+  function void compare_fixture(ez_job job);
+    byte unsigned seen[$];
+    int count = job.completion[EZ_C_OUT_BYTES+:32];
+    bit [7:0] mask = 8'hff;
+    env.mem.read_bytes(job.out_addr(), count, seen);
+    if (count == 0 || count > job.nal.size()) begin
+      ez_log::error($sformatf("%s: %0d bytes for a fixture of %0d", job.name, count, job.nal.size()));
+      return;
+    end
+    for (int i = 0; i < count - 1; i++)
+      if (seen[i] != job.nal[i]) begin
+        ez_log::error($sformatf("%s: byte %0d is %02h, the fixture has %02h", job.name, i, seen[i],
+                                job.nal[i]));
+        return;
+      end
+    for (int b = 0; b < 8 && !seen[count-1][b]; b++) mask[b] = 1'b0;
+    if (((seen[count-1] ^ job.nal[count-1]) & mask) != 0)
+      ez_log::error($sformatf("%s: last byte %02h, the fixture has %02h", job.name, seen[count-1],
+                              job.nal[count-1]));
+  endfunction
+
   virtual task body();
-    ez_test_reencode compare = new(env);
     string prefixes[$];
     int checked = 0;
     env.read_manifest(manifest(), prefixes);
@@ -398,7 +419,7 @@ class ez_test_cavlc_fixtures extends ez_cavlc_test;
       env.post(0, encode);
       env.wait_done(max_cycles);
       if (encode.done && encode.completion[EZ_C_STATUS+:8] == EZ_ST_OK) begin
-        compare.check_against_fixture(encode);
+        compare_fixture(encode);
         checked++;
       end
     end
