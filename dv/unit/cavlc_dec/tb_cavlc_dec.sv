@@ -338,6 +338,7 @@ module tb_cavlc_dec;
     int metric;  // counts towards the throughput figure
     int loaded;  // taken from files by cv_load
     int kill_at;  // cycles from start to a kill, 0 for none
+    int reset_at;  // cycles from start to a reset, 0 for none
   } slice_t;
 
   longint metric_coeffs = 0;
@@ -419,6 +420,7 @@ module tb_cavlc_dec;
       end
       begin
         if (s.kill_at > 0) repeat (s.kill_at) @(posedge clk);
+        else if (s.reset_at > 0) repeat (s.reset_at) @(posedge clk);
         else wait (0);
       end
       begin
@@ -429,7 +431,17 @@ module tb_cavlc_dec;
     join_any
     disable fork;
 
-    if (s.kill_at > 0 && end_pulses == 0 && flag_status < 0) begin
+    if (s.reset_at > 0 && end_pulses == 0 && flag_status < 0) begin
+      // A reset in mid-slice: the decoder and the neighbor store restart
+      // from it, and the first cycle after it is a start.
+      aresetn <= 1'b0;
+      feeding <= 1'b0;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      aresetn <= 1'b1;
+      slices++;
+      $display("%s: reset after %0d cycles, %0d MBs out", s.name, s.reset_at, headers);
+      return;
+    end else if (s.kill_at > 0 && end_pulses == 0 && flag_status < 0) begin
       // A job ended by kill leaves nothing to compare, but the decoder must
       // go idle and decode the next slice.
       kill <= 1'b1;
@@ -504,6 +516,7 @@ module tb_cavlc_dec;
     s.metric = 0;
     s.loaded = 0;
     s.kill_at = 0;
+    s.reset_at = 0;
     return s;
   endfunction
 
@@ -648,6 +661,16 @@ module tb_cavlc_dec;
       s.kill_at = $urandom_range(1, 1500);
       run_slice(s);
       s = random_slice($sformatf("after_kill_%0d", n), base_seed * 1000 + 450 + n);
+      run_slice(s);
+    end
+
+    // RESETS IN MID-SLICE, EACH FOLLOWED BY A WHOLE SLICE
+    for (int n = 0; n < 4; n++) begin
+      random_knobs();
+      s = random_slice($sformatf("reset_%0d", n), base_seed * 1000 + 500 + n);
+      s.reset_at = $urandom_range(1, 1500);
+      run_slice(s);
+      s = random_slice($sformatf("after_reset_%0d", n), base_seed * 1000 + 550 + n);
       run_slice(s);
     end
 
