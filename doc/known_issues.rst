@@ -36,6 +36,17 @@ these.
        gate-level test from X have not been run. They are release checks
        outside the per-landing CI. ``make synth`` has been run (see the
        README).
+   * - Slice gap of deferred batch jobs above 100 cycles
+     - A batch job picked while a live queue of its engine is enabled reads
+       its input only when the engine asks for its next job, so the memory
+       read latency is not hidden behind the running slice. A decode job
+       still starts while the records of the job before drain. With the gap
+       test's memory timing (reads of 40 to 60 cycles), batch queues and an
+       empty live queue enabled on each engine, the largest gap over seeds
+       44 to 46 is 104 to 130 cycles on encode and 95 to 111 on decode. No
+       test of the list runs this case yet. Hiding the latency needs the
+       input of a replaced job to be read early and flushed, which the
+       interface does not allow.
    * - Two decoder files are long
      - ``ez_dec_parse.v`` and ``ez_dec_resid.v`` hold about 950 lines each,
        near 600 lines of logic, and are not yet split.
