@@ -345,7 +345,13 @@ module ez_cavlc_enc_mb (
   end
 
   reg [POSITIONS-1:0] done_reg;
-  wire [POSITIONS-1:0] pending = expected & ~done_reg;
+  reg [POSITIONS-1:0] expected_reg;
+
+  // The header fields settle two cycles ahead of the first block beat, so the
+  // pattern of blocks is taken from a register off the ready path.
+  always @(posedge clk) expected_reg <= expected;
+
+  wire [POSITIONS-1:0] pending = expected_reg & ~done_reg;
   reg [4:0] pending_first;
   integer pos_index;
   always @(*) begin
@@ -385,7 +391,7 @@ module ez_cavlc_enc_mb (
   reg [SLOT_W-1:0] slot_reg;
   reg [SLOTS-1:0] slot_busy_reg;
   reg [63:0] left_map_reg;  // positions not yet filled
-  reg [2:0] lane_reg;
+  reg [1:0] lane_reg;  // pair of level lanes
   reg [4:0] blk_pos_reg;  // position of the block being collected
   reg blk_8x8_reg;
   reg [1:0] blk_max_reg;
@@ -424,8 +430,8 @@ module ez_cavlc_enc_mb (
 
   wire pair_here = (left_map_first != 64'd0);
   wire [63:0] left_map_next = left_map_first & (left_map_first - 64'd1);
-  wire [15:0] fill_level = rb_data[16*lane_reg+:16];
-  wire [15:0] pair_level = rb_data[16*lane_reg+16+:16];
+  wire [15:0] fill_level = rb_data[32*lane_reg+:16];
+  wire [15:0] pair_level = rb_data[32*lane_reg+16+:16];
   wire fill_one = (fill_level == 16'd1) || (fill_level == 16'hffff);
   wire pair_one = (pair_level == 16'd1) || (pair_level == 16'hffff);
   wire level_here = rb_valid && (rb_kind == EZ_RB_LEVEL);
@@ -548,7 +554,8 @@ module ez_cavlc_enc_mb (
   wire [3:0] ref_left1_next = ref_list1 ? ref_left1_reg & ~(4'd1 << ref1_part) : ref_left1_reg;
   wire ref_last = (ref_left0_next == 4'd0) && (ref_left1_next == 4'd0);
   wire [15:0] mvd_value = rb_data[16*count_reg[2:0]+:16];
-  wire mvd_beat_last = (count_reg[2:0] == 3'd7) || (count_reg + 7'd1 == mvd_items);
+  reg [6:0] mvd_left_reg;  // mvd components not yet coded
+  wire mvd_beat_last = (count_reg[2:0] == 3'd7) || (mvd_left_reg == 7'd1);
   wire pcm_half = count_reg[0];
   reg [63:0] pcm_value;
   integer byte_index;
@@ -607,7 +614,7 @@ module ez_cavlc_enc_mb (
       F_MVD: rb_ready = beat_fail || (emit_free && mvd_beat_last);
       F_PCM: rb_ready = beat_fail || (emit_free && pcm_half);
       F_RES: rb_ready = beat_fail || map_wr_en;
-      F_LEVEL: rb_ready = beat_fail || (level_here && (lane_reg == 3'd6 || left_map_next == 64'd0));
+      F_LEVEL: rb_ready = beat_fail || (level_here && (lane_reg == 2'd3 || left_map_next == 64'd0));
       default: rb_ready = 1'b0;
     endcase
   end
@@ -755,7 +762,8 @@ module ez_cavlc_enc_mb (
               ref_left1_reg <= ref_left1_next;
               if (ref_last) begin
                 count_reg <= 7'd0;
-                step_reg  <= (mvd_items != 7'd0) ? F_MVD : F_CBP;
+                mvd_left_reg <= mvd_items;
+                step_reg <= (mvd_items != 7'd0) ? F_MVD : F_CBP;
               end
             end
           end
@@ -763,7 +771,8 @@ module ez_cavlc_enc_mb (
             if (rb_valid && emit_free) begin
               emit(IT_SE, {{48{mvd_value[15]}}, mvd_value}, 7'd0);
               count_reg <= count_reg + 7'd1;
-              if (count_reg + 7'd1 == mvd_items) step_reg <= F_CBP;
+              mvd_left_reg <= mvd_left_reg - 7'd1;
+              if (mvd_left_reg == 7'd1) step_reg <= F_CBP;
             end
           end
           F_CBP: begin
@@ -802,7 +811,7 @@ module ez_cavlc_enc_mb (
             end else if (map_wr_en) begin
               left_map_reg <= beat_map;
               blk_map_reg <= beat_map;
-              lane_reg <= 3'd0;
+              lane_reg <= 2'd0;
               blk_pos_reg <= beat_pos;
               blk_8x8_reg <= (b_cat == EZ_CAT_LUMA_8X8);
               blk_max_reg <= (b_cat == EZ_CAT_CHROMA_DC) ? MAX_4 :
@@ -823,7 +832,7 @@ module ez_cavlc_enc_mb (
           F_LEVEL: begin
             if (level_here) begin
               left_map_reg <= left_map_next;
-              lane_reg <= lane_reg + 3'd2;
+              lane_reg <= lane_reg + 2'd1;
               tc_reg <= tc_next;
               last_reg <= last_next;
               ones_reg <= ones_next;
