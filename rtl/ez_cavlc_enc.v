@@ -40,8 +40,8 @@ module ez_cavlc_enc (
   localparam integer CODE_W = 64;  // item codes
   localparam integer JOINED_W = 96;  // walker codes
   localparam integer LEN_W = 7;
-  localparam integer SLOTS = 4;
-  localparam integer SLOT_W = 2;
+  localparam integer SLOTS = 4;  // blocks collected ahead of the walker
+  localparam integer SLOT_W = $clog2(SLOTS);
 
   input wire clk;
   input wire aresetn;
@@ -125,7 +125,9 @@ module ez_cavlc_enc (
   wire [63:0] map_wr_data;
   wire [SLOTS-1:0] slot_free;
 
-  ez_cavlc_enc_mb u_mb (
+  ez_cavlc_enc_mb #(
+      .SLOTS(SLOTS)
+  ) u_mb (
       .clk               (clk),
       .aresetn           (aresetn),
       .job_start         (ej_start),
@@ -234,7 +236,9 @@ module ez_cavlc_enc (
   wire [JOINED_W-1:0] cd_value;
   wire [LEN_W-1:0] cd_length;
 
-  ez_cavlc_enc_walk u_walk (
+  ez_cavlc_enc_walk #(
+      .SLOTS(SLOTS)
+  ) u_walk (
       .clk        (clk),
       .aresetn    (aresetn),
       .job_start  (ej_start),

@@ -80,8 +80,8 @@ module ez_cavlc_enc_mb (
   localparam integer TC_W = EZ_N_TC_W;
   localparam integer POSITIONS = 27;  // DC, 16 luma, 2 chroma DC, 8 chroma AC
   localparam [4:0] POS_NONE = 5'd31;
-  localparam integer SLOTS = 4;  // level buffer slots, blocks collected ahead of the walker
-  localparam integer SLOT_W = 2;
+  parameter integer SLOTS = 4;  // level buffer slots, a power of two
+  localparam integer SLOT_W = $clog2(SLOTS);
 
   // SYNTAX STEPS
   localparam [4:0] F_HDR = 5'd0;

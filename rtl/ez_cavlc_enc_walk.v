@@ -68,8 +68,8 @@ module ez_cavlc_enc_walk (
   localparam integer TAIL_W = 34;  // total_zeros and the run_before string
   localparam integer LEN_W = 7;
   localparam integer RUNS_W = 25;  // longest run_before string of a block
-  localparam integer SLOTS = 4;
-  localparam integer SLOT_W = 2;
+  parameter integer SLOTS = 4;  // level buffer slots, a power of two
+  localparam integer SLOT_W = $clog2(SLOTS);
 
   input wire clk;
   input wire aresetn;
