@@ -175,6 +175,13 @@ module tb_cavlc_enc;
   longint cycle = 0;
   longint coefficients = 0;
 
+  // corners seen at the record port: skipped MBs, I_PCM beats, luma 4x4
+  // blocks with 16 coefficients, levels that need a level_prefix above 15
+  int corner_skip = 0;
+  int corner_pcm = 0;
+  int corner_full = 0;
+  int corner_escape = 0;
+
   bit done_seen = 0;
   logic [31:0] seen_bits;
 
@@ -216,8 +223,20 @@ module tb_cavlc_enc;
       if (!in_job) first_cycle <= cycle;
       in_job <= 1;
       if (rb_kind == EZ_RB_BLOCK) coefficients <= coefficients + $countones(rb_data[63:0]);
+      if (rb_kind == EZ_RB_HDR && rb_data[EZ_R_SKIP]) corner_skip++;
+      if (rb_kind == EZ_RB_PCM) corner_pcm++;
+      if (rb_kind == EZ_RB_BLOCK && rb_data[EZ_R_CAT+:4] == EZ_CAT_LUMA_4X4 &&
+          rb_data[15:0] == 16'hffff)
+        corner_full++;
+      if (rb_kind == EZ_RB_LEVEL) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          if ($signed(rb_data[16*lane+:16]) >= 4096 || $signed(rb_data[16*lane+:16]) <= -4096)
+            corner_escape++;
+        end
+      end
     end
   end
+
 
   // EXPECTED SLICE DATA
   // RBSP of the model's NAL unit: start code and NAL header byte skipped,
@@ -266,6 +285,7 @@ module tb_cavlc_enc;
     int intra_pct;
     int i16_pct;
     int cbf_pct;
+    int density;
     int fail;  // break the header beat of a later record
   } knobs_t;
 
@@ -305,6 +325,7 @@ module tb_cavlc_enc;
     void'(ez_model_set(EZ_G_INTRA_PCT, k.intra_pct));
     void'(ez_model_set(EZ_G_I16_PCT, k.i16_pct));
     void'(ez_model_set(EZ_G_CBF_PCT, k.cbf_pct));
+    void'(ez_model_set(EZ_G_DENSITY, k.density));
     void'(ez_model_set(EZ_G_MVD_LIMIT_PCT, 10));
     void'(ez_model_set(EZ_G_PCM_ALIGN_RANDOM, 1));
     mbs = ez_model_gen_slice(seed);
@@ -442,6 +463,7 @@ module tb_cavlc_enc;
     k.intra_pct = 15;
     k.i16_pct = 30;
     k.cbf_pct = 70;
+    k.density = 30;
     k.fail = (index % 12 == 11);
     case (index % 8)
       // pictures one and two MBs wide
@@ -470,6 +492,7 @@ module tb_cavlc_enc;
       5: begin
         k.level_max = 1;
         k.cbf_pct   = 95;
+        k.density   = 100;
       end
       // coefficient-heavy
       6, 7: begin
@@ -504,6 +527,12 @@ module tb_cavlc_enc;
     end
     $display("METRIC cavlc_enc_slices %0d", slices_checked);
     $display("METRIC cavlc_enc_failed_jobs %0d", failed_checked);
+    $display("METRIC cavlc_enc_corners skip %0d pcm %0d full %0d escape %0d", corner_skip,
+             corner_pcm, corner_full, corner_escape);
+    if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0) begin
+      errors++;
+      $error("a corner of the test was not reached");
+    end
     if (heavy_cycles > 0) begin
       $display("METRIC cavlc_enc_coefficients_per_cycle %0.3f",
                real'(heavy_coefficients) / real'(heavy_cycles));
