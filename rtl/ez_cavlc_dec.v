@@ -440,6 +440,7 @@ module ez_cavlc_dec (
   end
 
   wire resid_busy;
+  wire resid_emitting;
   wire resid_done;
   wire [4:0] resid_total;
   wire resid_emitted;
@@ -447,7 +448,6 @@ module ez_cavlc_dec (
   wire [6:0] resid_error_len;
   wire resid_beat_valid;
   wire [EZ_DATA_W-1:0] resid_beat_data;
-  wire resid_owns_out = stage_reg == B_WAIT && state_reg == M_BLOCK;
 
   ez_cavlc_dec_resid u_resid (
       .clk       (clk),
@@ -466,13 +466,14 @@ module ez_cavlc_dec (
       .window_ok (window_ok),
       .take_len  (resid_take),
       .busy      (resid_busy),
+      .emitting  (resid_emitting),
       .done      (resid_done),
       .total     (resid_total),
       .emitted   (resid_emitted),
       .error     (resid_error),
       .error_len (resid_error_len),
       .beat_valid(resid_beat_valid),
-      .beat_ready(out_free && resid_owns_out),
+      .beat_ready(out_free),
       .beat_data (resid_beat_data)
   );
 
@@ -557,7 +558,7 @@ module ez_cavlc_dec (
         own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
       end
       M_COMMIT: begin
-        own_valid = one_after_pos || (stop_known && one_at_pos);
+        own_valid = !resid_emitting && (one_after_pos || (stop_known && one_at_pos));
         own_header = 1'b1;
         own_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg;
         own_data[EZ_R_MB_TYPE+:6] = mb_type_reg;
@@ -605,11 +606,11 @@ module ez_cavlc_dec (
       out_kind_reg  <= KIND_BODY;
     end else if (out_free) begin
       out_valid_reg <= 1'b0;
-      if (resid_owns_out && resid_beat_valid) begin
+      if (resid_beat_valid) begin
         out_valid_reg <= 1'b1;
         out_data_reg  <= resid_beat_data;
         out_kind_reg  <= KIND_BODY;
-      end else if (own_valid && !kill && !resid_owns_out) begin
+      end else if (own_valid && !kill) begin
         out_valid_reg <= 1'b1;
         out_data_reg  <= own_data;
         out_kind_reg  <= own_header ? KIND_HEADER : KIND_BODY;
@@ -683,6 +684,7 @@ module ez_cavlc_dec (
       trunc <= 1'b0;
     end else begin
       slice_end <= 1'b0;
+      if (resid_emitted) block_count_reg <= block_count_reg + 6'd1;
       if (kill) begin
         syntax_error <= 1'b0;
         overrun <= 1'b0;
@@ -1040,7 +1042,6 @@ module ez_cavlc_dec (
                   error_end_reg <= pos + {25'd0, resid_error_len};
                   state_reg <= M_ERROR_WAIT;
                 end
-                if (resid_emitted) block_count_reg <= block_count_reg + 6'd1;
                 if (resid_done) begin
                   block_reg <= block_reg + 4'd1;
                   stage_reg <= kind_reg;
@@ -1093,8 +1094,9 @@ module ez_cavlc_dec (
           // MB END
           M_MB_UPD: if (upd_ready) state_reg <= M_COMMIT;
 
+          // The header waits for the beats of the MB's last block.
           M_COMMIT: begin
-            if (one_after_pos || stop_known) begin
+            if (!resid_emitting && (one_after_pos || stop_known)) begin
               if (!one_at_pos) begin
                 trunc <= 1'b1;
                 state_reg <= M_HALT;

@@ -16,6 +16,7 @@ module ez_cavlc_dec_resid (
     window_ok,
     take_len,
     busy,
+    emitting,
     done,
     total,
     emitted,
@@ -47,23 +48,22 @@ module ez_cavlc_dec_resid (
   input wire window_ok;
   output reg [6:0] take_len;
   output wire busy;
+  output wire emitting;
   output reg done;
   output reg [4:0] total;
-  output reg emitted;
+  output wire emitted;
   output reg error;
   output reg [6:0] error_len;
-  output reg beat_valid;
+  output wire beat_valid;
   input wire beat_ready;
-  output reg [EZ_DATA_W-1:0] beat_data;
+  output wire [EZ_DATA_W-1:0] beat_data;
 
   localparam [2:0] R_IDLE = 3'd0;
   localparam [2:0] R_TOKEN = 3'd1;
   localparam [2:0] R_LEVEL = 3'd2;
   localparam [2:0] R_ZEROS = 3'd3;
   localparam [2:0] R_PLACE = 3'd4;
-  localparam [2:0] R_BLOCK = 3'd5;
-  localparam [2:0] R_CHUNKS = 3'd6;
-  localparam [2:0] R_PUSH = 3'd7;
+  localparam [2:0] R_HAND = 3'd5;  // waits to hand the block to the beat stage
 
   localparam [6:0] NO_MATCH_LEN = 7'd19;  // bits a failed table search reads
   localparam [6:0] PREFIX_FAIL_LEN = 7'd29;
@@ -90,13 +90,44 @@ module ez_cavlc_dec_resid (
   // the scan positions they take. A 4x4 block uses block 0 alone.
   reg [15:0] level_reg[0:63];  // {block, level index}
   reg [15:0] mask_reg[0:3];
-  reg [3:0] chunk_reg;  // 8x8 output, scan positions 4 chunk to 4 chunk + 3
-  reg [3:0] next_reg[0:3];  // next level of each 4x4 block to output
-  reg [2:0] lane_reg;  // lanes of lanes_reg filled
-  reg [127:0] lanes_reg;
-  reg second_reg;  // the second level beat of a 4x4 block
 
-  assign busy = state_reg != R_IDLE;
+  // BEAT STAGE
+  wire emit_busy;
+  wire load = state_reg == R_HAND && !emit_busy && !kill;
+  wire [1023:0] levels_flat;
+  wire [63:0] masks_flat;
+  wire [19:0] totals_flat;
+  genvar g;
+  generate
+    for (g = 0; g < 64; g = g + 1) begin : g_levels
+      assign levels_flat[16*g+:16] = level_reg[g];
+    end
+    for (g = 0; g < 4; g = g + 1) begin : g_masks
+      assign masks_flat[16*g+:16] = mask_reg[g];
+      assign totals_flat[5*g+:5]  = sub_total_reg[g];
+    end
+  endgenerate
+
+  ez_cavlc_dec_emit u_emit (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .kill       (kill),
+      .load       (load),
+      .load_cat   (cat_reg),
+      .load_index (index_reg),
+      .load_eight (eight_reg),
+      .load_levels(levels_flat),
+      .load_masks (masks_flat),
+      .load_totals(totals_flat),
+      .busy       (emit_busy),
+      .emitted    (emitted),
+      .beat_valid (beat_valid),
+      .beat_ready (beat_ready),
+      .beat_data  (beat_data)
+  );
+
+  assign busy = state_reg != R_IDLE || emit_busy;
+  assign emitting = emit_busy;
 
   // CODE TABLES
   reg [4:0] nc_reg;
@@ -172,67 +203,6 @@ module ez_cavlc_dec_resid (
   wire [4:0] zeros_room = max_reg - total_reg;
   wire [15:0] fill_mask = (16'd2 << place_reg[3:0]) - 16'd1;
 
-  // LEVEL BEATS OF A 4x4 BLOCK
-  // Ascending scan order is the reverse of decode order, so lane j of beat b
-  // takes level total - 1 - (8b + j).
-  reg [127:0] direct_lanes;
-  reg [4:0] lane_level;
-  always @(*) begin
-    direct_lanes = 128'd0;
-    for (i = 0; i < 8; i = i + 1) begin
-      lane_level = {1'b0, second_reg, i[2:0]};
-      if (lane_level < total_reg)
-        direct_lanes[16*i+:16] = level_reg[{2'b00, last_level[3:0]-lane_level[3:0]}];
-    end
-  end
-
-  // LEVEL BEATS OF AN 8x8 BLOCK
-  // Scan positions 4k to 4k + 3 hold coefficient k of the four 4x4 blocks.
-  // One such chunk is chunk_lanes behind the lanes already filled each cycle.
-  reg [191:0] chunk_lanes;
-  reg [  3:0] chunk_count;
-  reg [  3:0] chunk_flags;
-  always @(*) begin
-    chunk_lanes = {64'd0, lanes_reg};
-    chunk_count = {1'b0, lane_reg};
-    for (i = 0; i < 4; i = i + 1) begin
-      chunk_flags[i] = mask_reg[i][chunk_reg];
-      if (chunk_flags[i]) begin
-        chunk_lanes[16*chunk_count+:16] = level_reg[{i[1:0], next_reg[i]}];
-        chunk_count = chunk_count + 4'd1;
-      end
-    end
-  end
-  wire chunk_push = chunk_count[3];
-  wire chunk_last = chunk_reg == 4'd15;
-
-  wire [63:0] sig_map;
-  genvar g;
-  generate
-    for (g = 0; g < 64; g = g + 1) begin : g_sig
-      assign sig_map[g] = eight_reg ? mask_reg[g%4][g/4] : (g < 16 && mask_reg[0][g%16]);
-    end
-  endgenerate
-
-  // BEATS
-  always @(*) begin
-    beat_valid = 1'b0;
-    beat_data  = {EZ_DATA_W{1'b0}};
-    if (state_reg == R_BLOCK) begin
-      beat_valid = 1'b1;
-      beat_data[EZ_R_SIGMAP+:64] = sig_map;
-      beat_data[EZ_R_CAT+:4] = cat_reg;
-      beat_data[EZ_R_BLK_IDX+:4] = index_reg;
-      beat_data[EZ_R_TAG+:4] = EZ_TAG_BLOCK;
-    end else if (state_reg == R_CHUNKS) begin
-      beat_valid = chunk_push;
-      beat_data  = chunk_lanes[127:0];
-    end else if (state_reg == R_PUSH) begin
-      beat_valid = 1'b1;
-      beat_data  = eight_reg ? lanes_reg : direct_lanes;
-    end
-  end
-
   // ELEMENT LENGTHS
   always @(*) begin
     take_len = 7'd0;
@@ -278,21 +248,14 @@ module ez_cavlc_dec_resid (
       place_reg <= 5'd0;
       for (i = 0; i < 4; i = i + 1) begin
         mask_reg[i] <= 16'd0;
-        next_reg[i] <= 4'd0;
         sub_total_reg[i] <= 5'd0;
       end
-      chunk_reg <= 4'd0;
-      lane_reg <= 3'd0;
-      lanes_reg <= 128'd0;
-      second_reg <= 1'b0;
       done <= 1'b0;
       total <= 5'd0;
-      emitted <= 1'b0;
       error <= 1'b0;
       error_len <= 7'd0;
     end else begin
-      done <= 1'b0;
-      emitted <= 1'b0;
+      done  <= 1'b0;
       error <= 1'b0;
       if (kill) begin
         state_reg <= R_IDLE;
@@ -332,7 +295,7 @@ module ez_cavlc_dec_resid (
               end else if (token_total == 5'd0) begin
                 total <= 5'd0;
                 if (flush_reg && any_mask) begin
-                  state_reg <= R_BLOCK;
+                  state_reg <= R_HAND;
                 end else begin
                   done <= 1'b1;
                   state_reg <= R_IDLE;
@@ -406,7 +369,7 @@ module ez_cavlc_dec_resid (
                 else mask_reg[sub_reg][place_reg[3:0]] <= 1'b1;
                 total <= total_reg;
                 if (flush_reg) begin
-                  state_reg <= R_BLOCK;
+                  state_reg <= R_HAND;
                 end else begin
                   done <= 1'b1;
                   state_reg <= R_IDLE;
@@ -428,46 +391,12 @@ module ez_cavlc_dec_resid (
             end
           end
 
-          // BLOCK BEAT
-          R_BLOCK: begin
-            if (beat_ready) begin
-              emitted <= 1'b1;
-              chunk_reg <= 4'd0;
-              lane_reg <= 3'd0;
-              lanes_reg <= 128'd0;
-              second_reg <= 1'b0;
-              for (i = 0; i < 4; i = i + 1) next_reg[i] <= sub_total_reg[i][3:0] - 4'd1;
-              state_reg <= eight_reg ? R_CHUNKS : R_PUSH;
-            end
-          end
-
-          // LEVEL BEATS
-          R_CHUNKS: begin
-            if (!chunk_push || beat_ready) begin
-              for (i = 0; i < 4; i = i + 1) if (chunk_flags[i]) next_reg[i] <= next_reg[i] - 4'd1;
-              chunk_reg <= chunk_reg + 4'd1;
-              lane_reg  <= chunk_count[2:0];
-              lanes_reg <= chunk_push ? {64'd0, chunk_lanes[191:128]} : chunk_lanes[127:0];
-              if (chunk_last) begin
-                if (chunk_count[2:0] != 3'd0) begin
-                  state_reg <= R_PUSH;
-                end else begin
-                  for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
-                  done <= 1'b1;
-                  state_reg <= R_IDLE;
-                end
-              end
-            end
-          end
-
-          R_PUSH: begin
-            if (beat_ready) begin
-              second_reg <= 1'b1;
-              if (eight_reg || second_reg || total_reg <= 5'd8) begin
-                for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
-                done <= 1'b1;
-                state_reg <= R_IDLE;
-              end
+          // HAND-OVER
+          R_HAND: begin
+            if (!emit_busy) begin
+              for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
+              done <= 1'b1;
+              state_reg <= R_IDLE;
             end
           end
 

@@ -3,6 +3,7 @@
 rtl/ez_cavlc_dec.v
 rtl/ez_cavlc_dec_bits.v
 rtl/ez_cavlc_dec_cbp.v
+rtl/ez_cavlc_dec_emit.v
 rtl/ez_cavlc_dec_resid.v
 rtl/ez_cavlc_dec_vlc.v
 rtl/ez_nbr_store.v
