@@ -205,6 +205,7 @@ void ez_cabac_start_dec(ez_cabac *c, const uint8_t *rbsp, size_t rbsp_bits, size
 int ez_cabac_bin(ez_cabac *c, int ctx_idx, int bin)
 {
     uint8_t *st = &c->state[ctx_idx];
+    int read_state = *st;
     int p_state = *st >> 1;
     int mps = *st & 1;
     uint32_t lps = ez_range_lps[p_state][(c->range >> 6) & 3];
@@ -225,7 +226,7 @@ int ez_cabac_bin(ez_cabac *c, int ctx_idx, int bin)
         c->range = lps;
     }
 
-    c->est += ez_rate_cost_of(c->snap[ctx_idx], bin);
+    c->est += ez_rate_cost_of(read_state, bin);
     if (bin != mps) {
         if (p_state == 0)
             mps = 1 - mps;
