@@ -7,6 +7,7 @@ class ez_scoreboard;
   ez_job pending[16][$];
   ez_job stream_wait[16][$];
   ez_job finished[$];
+  ez_job posted[$];
   int completions;
   int data_checks;
   int stream_checks;
@@ -24,6 +25,7 @@ class ez_scoreboard;
   endfunction
 
   function void expect_job(ez_job job);
+    posted.push_back(job);
     pending[job.queue].push_back(job);
     if (job.decode && job.stream) stream_wait[job.queue].push_back(job);
   endfunction
@@ -35,6 +37,7 @@ class ez_scoreboard;
     job.index = old.index;
     for (int i = 0; i < pending[q].size(); i++)
       if (pending[q][i] == old) pending[q][i] = job;
+    foreach (posted[i]) if (posted[i] == old) posted[i] = job;
     for (int i = 0; i < stream_wait[q].size(); i++)
       if (stream_wait[q][i] == old) begin
         stream_wait[q].delete(i);
@@ -90,6 +93,9 @@ class ez_scoreboard;
     if (job.check_fields && status == EZ_ST_DESC_ERR && record[EZ_C_OUT_BYTES+:32] != 0)
       fail(job, $sformatf("DESC_ERR with out_bytes %0d", record[EZ_C_OUT_BYTES+:32]));
 
+    if (!job.decode && !job.check_fields && !job.check_data && job.status == EZ_ST_OK &&
+        status == EZ_ST_OK && job.records.size() > 0 && job.check_est)
+      check_estimate(job, record, model_estimate(job));
     if (!job.check_data) return;
     if (!job.decode && status == EZ_ST_OK) check_encode_data(job, record);
     if (job.decode && !job.stream && status == job.status && status != EZ_ST_ABORTED &&
@@ -117,7 +123,7 @@ class ez_scoreboard;
                           job.out_bytes));
     if (job.decode && record[EZ_C_EST_BITS+:32] != 0)
       fail(job, $sformatf("decode est_bits %0d", record[EZ_C_EST_BITS+:32]));
-    if (!job.decode && job.check_est) check_estimate(job, record[EZ_C_EST_BITS+:32]);
+    if (!job.decode && job.check_est) check_estimate(job, record, job.est_bits);
     if (!entropy && record[EZ_C_BINS+:32] != job.bin_count)
       fail(job, $sformatf("bins %0d, model %0d", record[EZ_C_BINS+:32], job.bin_count));
     if (entropy && record[EZ_C_BINS+:32] != 0)
@@ -126,28 +132,87 @@ class ez_scoreboard;
       fail(job, "cycles zero on a coded slice");
   endfunction
 
-  // The estimate must lie within 2% of the coded slice data. A slice under 1,024 data bits only
-  // reports its error, since a fraction of a bit is already 2% there.
+  // ESTIMATE
+  // est_bits must equal the model's figure, and lie within 2% of the slice data counted in the
+  // NAL unit as written. A slice under 1,024 bits only reports its error, since a fraction of a
+  // bit is already 2% there.
   real estimate_error_max;
+  real estimate_error_heavy_max;
   real estimate_error_small_max;
   string worst_small;
+  string worst_heavy;
+  int estimates_checked;
 
-  function void check_estimate(ez_job job, bit [31:0] seen);
-    real coded = 256.0 * job.data_bits;
+  // Bits from the first bit after the slice header through the rbsp_stop_one_bit.
+  function int nal_data_bits(ez_job job, int count);
+    byte unsigned nal[$];
+    byte unsigned rbsp[$];
+    int i = 0;
+    int zeros = 0;
+    int last;
+    mem.read_bytes(job.out_addr(), count, nal);
+    while (i + 2 < nal.size() && !(nal[i] == 0 && nal[i+1] == 0 && nal[i+2] == 1)) i++;
+    for (i = i + 4; i < nal.size(); i++) begin
+      if (zeros >= 2 && nal[i] == 8'h03) begin
+        zeros = 0;
+        continue;
+      end
+      rbsp.push_back(nal[i]);
+      zeros = (nal[i] == 0) ? zeros + 1 : 0;
+    end
+    last = rbsp.size() - 1;
+    while (last >= 0 && rbsp[last] == 0) last--;
+    if (last < 0) return -1;
+    for (int bit_index = 0; bit_index < 8; bit_index++)
+      if (rbsp[last][bit_index]) return 8 * last + 8 - bit_index - job.desc[EZ_D_HDR_BITS+:13];
+    return -1;
+  endfunction
+
+  // The model's estimate of a job built without it, from the job's descriptor, header and records.
+  function bit [31:0] model_estimate(ez_job job);
+    ez_model_init();
+    void'(ez_model_set_desc(job.desc));
+    ez_model_buf_clear(EZ_BUF_HDR);
+    foreach (job.header[i]) ez_model_buf_push_byte(EZ_BUF_HDR, job.header[i]);
+    void'(ez_model_set(EZ_P_HDR_BITS, job.desc[EZ_D_HDR_BITS+:13]));
+    ez_model_buf_clear(EZ_BUF_REC);
+    foreach (job.records[i]) ez_model_buf_push_beat(EZ_BUF_REC, job.records[i]);
+    if (ez_model_encode() != EZ_ST_OK) fail(job, "the model does not encode the job's records");
+    return ez_model_get(EZ_RES_EST_BITS);
+  endfunction
+
+  function void check_estimate(ez_job job, bit [255:0] record, bit [31:0] expected);
+    bit [31:0] seen = record[EZ_C_EST_BITS+:32];
+    int data_bits = nal_data_bits(job, record[EZ_C_OUT_BYTES+:32]);
+    real coded = 256.0 * data_bits;
     real error = seen > coded ? seen - coded : coded - seen;
     real relative = coded > 0 ? error / coded : 0.0;
-    if (job.data_bits < 1024) begin
-      if (relative > estimate_error_small_max) begin
+    int slice_type = job.desc[EZ_D_SLICE_TYPE+:2];
+    string text;
+    estimates_checked++;
+    if (seen != expected) fail(job, $sformatf("est_bits %0d, model %0d", seen, expected));
+    if (data_bits <= 0) begin
+      fail(job, "no stop bit in the NAL unit written");
+      return;
+    end
+    text = $sformatf("%s: est_bits %0d, %0d bits of slice data written, model estimate %0d", job.name,
+                     seen, data_bits, expected);
+    if (data_bits < 1024) begin
+      if (relative >= estimate_error_small_max) begin
         estimate_error_small_max = relative;
-        worst_small = $sformatf("%s: est_bits %0d, coded slice data %0d bits, model estimate %0d",
-                                job.name, seen, job.data_bits, job.est_bits);
+        worst_small = text;
       end
       return;
     end
     if (relative > estimate_error_max) estimate_error_max = relative;
+    if (slice_type != EZ_SLICE_B && job.desc[EZ_D_SLICE_QP+:6] <= 22 &&
+        relative >= estimate_error_heavy_max) begin
+      estimate_error_heavy_max = relative;
+      worst_heavy = text;
+    end
     if (relative > 0.02)
-      fail(job, $sformatf("est_bits %0d is %0.1f%% off the coded slice data of %0d bits (model %0d)",
-                          seen, 100.0 * relative, job.data_bits, job.est_bits));
+      fail(job, $sformatf("est_bits %0d is %0.2f%% off the %0d bits of slice data written",
+                          seen, 100.0 * relative, data_bits));
   endfunction
 
   // ENCODE OUTPUT
@@ -263,18 +328,40 @@ class ez_scoreboard;
       compare_records(job, packet.beats, "m_axis packet");
   endfunction
 
+  // Jobs that a reset cut are forgotten and need no completion.
   function void final_check();
+    int done = 0;
+    int forgotten = 0;
     for (int q = 0; q < 16; q++) begin
       for (int i = 0; i < pending[q].size(); i++) fail(pending[q][i], "no completion");
       for (int i = 0; i < stream_wait[q].size(); i++)
         if (stream_wait[q][i].status != EZ_ST_DESC_ERR) fail(stream_wait[q][i], "no m_axis packet");
     end
-    if (estimate_error_max > 0.0) $display("METRIC est_error_pct_max %0.2f", 100.0 * estimate_error_max);
-    if (estimate_error_small_max > 0.0) begin
-      $display("METRIC est_error_pct_max_small_slices %0.2f", 100.0 * estimate_error_small_max);
-      $display("largest estimate error below 1,024 bits: %s", worst_small);
+    foreach (posted[i]) begin
+      bit waiting = 0;
+      for (int k = 0; k < pending[posted[i].queue].size(); k++)
+        if (pending[posted[i].queue][k] == posted[i]) waiting = 1;
+      if (posted[i].done) done++;
+      else if (!waiting) forgotten++;
     end
-    $display("scoreboard: %0d completions, %0d memory checks, %0d m_axis packets, %0d streams",
-             completions, data_checks, stream_checks, streams_written);
+    if (done == 0) begin
+      failures++;
+      ez_log::error($sformatf("scoreboard: no job completed (%0d posted)", posted.size()));
+    end else if (done < posted.size() - forgotten) begin
+      failures++;
+      ez_log::error($sformatf("scoreboard: %0d of %0d posted jobs completed", done,
+                              posted.size() - forgotten));
+    end
+
+    if (estimates_checked > 0) begin
+      $display("METRIC est_error_pct_max %0.2f", 100.0 * estimate_error_max);
+      $display("METRIC est_error_pct_max_ip_qp22 %0.2f", 100.0 * estimate_error_heavy_max);
+      $display("METRIC est_error_pct_max_small_slices %0.2f", 100.0 * estimate_error_small_max);
+      if (worst_heavy.len() > 0) $display("largest estimate error of I and P slices at QP 22 and below: %s", worst_heavy);
+      if (worst_small.len() > 0) $display("largest estimate error below 1,024 bits: %s", worst_small);
+    end
+    $display("scoreboard: %0d of %0d posted jobs completed (%0d cut by reset), %0d completions, %0d memory checks, %0d m_axis packets, %0d streams, %0d estimates",
+             done, posted.size(), forgotten, completions, data_checks, stream_checks,
+             streams_written, estimates_checked);
   endfunction
 endclass

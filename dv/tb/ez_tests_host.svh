@@ -85,6 +85,14 @@ class ez_test_reg_access extends ez_test;
     check_reset_values("after reset");
     check_masks();
     first_cycle_access();
+
+    // one job through the registers just checked
+    fork
+      env.host.collect();
+    join_none
+    env.host.setup_queue(9, 0, 0, 0, 1, 4, 4);
+    env.post(9, small_job(0, 0));
+    env.wait_done(max_cycles);
   endtask
 endclass
 
@@ -316,13 +324,16 @@ class ez_test_drop extends ez_test;
   virtual task body();
     int dropped[16];
     env.host.setup_queue(0, 0, 1, 0, 1, 4, 4);
+    if (!codec_on) env.host.setup_queue(1, 0, 0, 0, 1, 4, 4);
     for (int i = 0; i < 6; i++) begin
       ez_packet junk = new();
       junk.tid = $urandom_range(15, 11);
       repeat ($urandom_range(40, 1)) junk.beats.push_back({$urandom, $urandom, $urandom, $urandom});
       dropped[junk.tid] += junk.beats.size();
       env.source.send(junk);
+      // A stream queue with no packet is never eligible, so descriptor errors go to a DRAM queue.
       if (codec_on) env.post(0, small_job(0, 1));
+      else env.post(1, small_job(0, 0));
     end
     env.wait_done(max_cycles);
     for (int q = 11; q < 16; q++) begin
