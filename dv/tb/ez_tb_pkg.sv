@@ -12,6 +12,7 @@ package ez_tb_pkg;
   `include "ez_tests_host.svh"
   `include "ez_tests_codec.svh"
   `include "ez_tests_review.svh"
+  `include "ez_tests_rate.svh"
   `include "ez_tests_cavlc.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
@@ -41,7 +42,6 @@ package ez_tb_pkg;
     ez_test_selfloop selfloop;
     ez_test_irq irq;
     ez_test_gap gap;
-    ez_test_rate_query rate_query;
     ez_test_enc_errors enc_errors;
     ez_test_inter inter;
     ez_test_dec_fixtures dec_fixtures;
@@ -160,10 +160,6 @@ package ez_tb_pkg;
         reencode = new(env);
         return reencode;
       end
-      "rate_query": begin
-        rate_query = new(env);
-        return rate_query;
-      end
       "gap": begin
         gap = new(env);
         return gap;
@@ -176,7 +172,12 @@ package ez_tb_pkg;
         enc_errors = new(env);
         return enc_errors;
       end
-      "stream_batch_head", "long_header", "reenable_quick": return make_review_test(name, env);
+      "stream_batch_head", "long_header", "reenable_quick", "long_outstanding", "cut_running",
+          "dec_alignment":
+      return make_review_test(name, env);
+      "rate_query", "qos_weights_enc", "qos_weights_dec", "qos_live_enc", "qos_live_dec", "qos_rr_enc",
+          "qos_rr_dec":
+      return make_rate_test(name, env);
       "cavlc_enc", "cavlc_dec", "cavlc_fixtures", "cavlc_loopback", "cavlc_mixed", "cavlc_corners",
           "cavlc_errors", "cavlc_perf":
       return make_cavlc_test(name, env);

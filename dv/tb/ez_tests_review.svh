@@ -241,10 +241,196 @@ class ez_test_reenable_quick extends ez_test;
   endtask
 endclass
 
+// Levels steered so that the arithmetic encoder holds more than 64 outstanding bits at once.
+class ez_test_long_outstanding extends ez_test;
+  function new(ez_env env);
+    super.new(env);
+  endfunction
+
+  // Dense 8x8 blocks of small levels, steered, hold long runs in a few seeds out of a hundred,
+  // so the seed is drawn again until the model's longest run passes 64 bits.
+  function ez_job steered_job(output int longest);
+    ez_slice slice;
+    ez_job job;
+    for (int tries = 0; tries < 400; tries++) begin
+      slice = small_slice(12);
+      slice.width = 4;
+      slice.height = 3;
+      slice.first_mb = 0;
+      slice.mb_count = 12;
+      slice.qp = 5 + (slice.gen_seed & 32'h7fff_ffff) % 40;
+      slice.heavy = 1;
+      slice.t8x8 = 1;
+      slice.t8x8_pct = 100;
+      slice.i16_pct = 0;
+      slice.pcm_pct = 0;
+      slice.level_limit_pct = 0;
+      job = env.new_job("steered", slice, 0, 0);
+      env.model_setup(slice);
+      void'(ez_model_set(EZ_G_LEVEL_MAX, 3));
+      void'(ez_model_set(EZ_G_STEER, 1));
+      void'(ez_model_gen_slice(slice.gen_seed));
+      void'(ez_model_write_header());
+      job.status = ez_model_encode();
+      longest = ez_model_get(EZ_RES_MAX_OUTSTANDING);
+      if (job.status == EZ_ST_OK && longest > 64) break;
+    end
+    env.finish_encode_job(job, slice);
+    return job;
+  endfunction
+
+  virtual task body();
+    int longest;
+    int best = 0;
+    env.host.setup_queue(3, 0, 0, 0, 1, 4, 4);
+    for (int i = 0; i < 3; i++) begin
+      ez_job job = steered_job(longest);
+      if (longest > best) best = longest;
+      env.post(3, job);
+    end
+    env.wait_done(max_cycles);
+    $display("METRIC long_outstanding_model_run_bits %0d", best);
+    if (best <= 64) ez_log::error($sformatf("no steered slice holds more than 64 outstanding bits (longest %0d)", best));
+  endtask
+endclass
+
+// A stream queue disabled while its running job reads its packet: the encode engine sees the
+// end marker of the cut packet and ends the job, and the queue works again once re-enabled.
+class ez_test_cut_running extends ez_test;
+  function new(ez_env env);
+    super.new(env);
+  endfunction
+
+  function ez_job long_stream_job();
+    ez_slice slice = small_slice(24);
+    slice.width = 6;
+    slice.height = 4;
+    slice.first_mb = 0;
+    slice.mb_count = 24;
+    slice.heavy = 1;
+    slice.pcm_pct = 0;
+    return env.encode_job(slice, 1);
+  endfunction
+
+  virtual task body();
+    ez_job cut_job;
+    bit seen;
+    int start;
+    bit [31:0] dropped;
+    env.host.setup_queue(6, 0, 1, 0, 1, 4, 4);
+
+    // a slow packet, so that the job runs well ahead of the beats
+    cut_job = long_stream_job();
+    cut_job.status = EZ_ST_ENC_SHORT;
+    cut_job.other_status.push_back(EZ_ST_OK);
+    cut_job.check_fields = 0;
+    cut_job.check_data = 0;
+    env.source.gap_pct = 90;
+    start = env.source.beats_sent;
+    env.post(6, cut_job);
+    wait_qreg_bits(6, EZ_QREG_STATUS, 32'h4, 40000, seen);
+    if (!seen) ez_log::error("the stream job never started");
+    while (env.source.beats_sent < start + 24) env.wait_cycles(1);
+    env.host.disable_queue(6);
+    env.source.gap_pct = 10;
+    while (env.source.pending() > 0) env.wait_cycles(10);
+    env.wait_done(max_cycles);
+    env.host.qread(6, EZ_QREG_DROP_COUNT, dropped);
+    $display("cut_running: job ended with status %h after %0d MBs, %0d beats dropped",
+             cut_job.completion[EZ_C_STATUS+:8], cut_job.completion[EZ_C_MB_COUNT+:18], dropped);
+    if (cut_job.done && cut_job.completion[EZ_C_STATUS+:8] == EZ_ST_OK &&
+        cut_job.completion[EZ_C_MB_COUNT+:18] == 24)
+      ez_log::error("the cut job coded every MB, so the cut came too late");
+    if (dropped == 0) ez_log::error("no beat of the cut packet was dropped");
+
+    // the queue carries on after the enable
+    env.host.enable_queue(6);
+    for (int i = 0; i < 2; i++) env.post(6, small_job(0, 1, 4));
+    env.wait_done(max_cycles);
+  endtask
+endclass
+
+// Decode jobs whose cabac_alignment_one_bits hold a zero end with DEC_SYNTAX, and the engine
+// decodes the next slice.
+class ez_test_dec_alignment extends ez_test;
+  function new(ez_env env);
+    super.new(env);
+  endfunction
+
+  // Index in the NAL unit of RBSP byte n, past the start code, the header byte and the emulation
+  // prevention bytes.
+  function int nal_index(int n);
+    int zeros = 0;
+    int length = ez_model_buf_len(EZ_BUF_NAL);
+    int i = 0;
+    int count = 0;
+    while (i + 2 < length && !(ez_model_buf_byte(EZ_BUF_NAL, i) == 0 &&
+           ez_model_buf_byte(EZ_BUF_NAL, i + 1) == 0 && ez_model_buf_byte(EZ_BUF_NAL, i + 2) == 1))
+      i++;
+    for (i = i + 4; i < length; i++) begin
+      int value = ez_model_buf_byte(EZ_BUF_NAL, i);
+      if (zeros >= 2 && value == 3) begin
+        zeros = 0;
+        continue;
+      end
+      if (count == n) return i;
+      count++;
+      zeros = (value == 0) ? zeros + 1 : 0;
+    end
+    return -1;
+  endfunction
+
+  // The header's length is drawn until it leaves alignment bits, and the first of them is cleared
+  // unless that would make an emulation prevention pattern.
+  function ez_job misaligned_job(bit stream);
+    ez_slice slice;
+    ez_job job;
+    for (int tries = 0; tries < 200; tries++) begin
+      int header_bits;
+      int index;
+      int value;
+      slice = small_slice(6);
+      slice.idr = $urandom_range(1);
+      slice.nal_ref_idc = $urandom_range(3, slice.idr);
+      job = env.new_job("dec_align", slice, 1, stream);
+      env.model_setup(slice);
+      void'(ez_model_gen_slice(slice.gen_seed));
+      header_bits = ez_model_write_header();
+      void'(ez_model_encode());
+      if (header_bits % 8 == 0) continue;
+      index = nal_index(header_bits / 8);
+      if (index < 2) continue;
+      value = ez_model_buf_byte(EZ_BUF_NAL, index) & ~(8'h80 >> (header_bits % 8));
+      if (value <= 3 && ez_model_buf_byte(EZ_BUF_NAL, index - 1) == 0 &&
+          ez_model_buf_byte(EZ_BUF_NAL, index - 2) == 0)
+        continue;
+      ez_model_buf_set_byte(EZ_BUF_NAL, index, value);
+      env.finish_decode_job(job, slice);
+      if (job.status == EZ_ST_DEC_SYNTAX) return job;
+    end
+    ez_log::error("no slice could be given a zero alignment bit");
+    return job;
+  endfunction
+
+  virtual task body();
+    env.host.setup_queue(1, 1, 0, 0, 1, 4, 4);
+    env.host.setup_queue(5, 1, 1, 0, 1, 4, 4);
+    for (int i = 0; i < 4; i++) begin
+      int q = i % 2 ? 5 : 1;
+      env.post(q, misaligned_job(q == 5));
+      env.post(q, small_job(1, q == 5));
+    end
+    env.wait_done(max_cycles);
+  endtask
+endclass
+
 function automatic ez_test make_review_test(string name, ez_env env);
   ez_test_stream_batch_head stream_batch_head;
   ez_test_long_header long_header;
   ez_test_reenable_quick reenable_quick;
+  ez_test_long_outstanding long_outstanding;
+  ez_test_cut_running cut_running;
+  ez_test_dec_alignment dec_alignment;
   case (name)
     "stream_batch_head": begin
       stream_batch_head = new(env);
@@ -257,6 +443,18 @@ function automatic ez_test make_review_test(string name, ez_env env);
     "reenable_quick": begin
       reenable_quick = new(env);
       return reenable_quick;
+    end
+    "long_outstanding": begin
+      long_outstanding = new(env);
+      return long_outstanding;
+    end
+    "cut_running": begin
+      cut_running = new(env);
+      return cut_running;
+    end
+    "dec_alignment": begin
+      dec_alignment = new(env);
+      return dec_alignment;
     end
     default: return null;
   endcase
