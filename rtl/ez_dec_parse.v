@@ -172,12 +172,6 @@ module ez_dec_parse (
   localparam [6:0] QP_DELTA_MAX_BINS = 7'd52;
   localparam [6:0] QP_DELTA_PLUS_26 = 7'd51;
   localparam [5:0] MB_B_DIRECT = 6'd0;
-  localparam [5:0] MB_B_8X8 = 6'd22;
-  localparam [8:0] CTX_SKIP_P = 9'd11;
-  localparam [8:0] CTX_SKIP_B = 9'd24;
-  localparam [8:0] CTX_TYPE_P = 9'd14;
-  localparam [8:0] CTX_TYPE_B = 9'd27;
-  localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
 
   // SLICE STATE
   reg [4:0] state_reg;
@@ -202,7 +196,6 @@ module ez_dec_parse (
   reg mb_intra_reg;
   reg mb_skip_reg;
   reg [3:0] type_code_reg;  // P and B mb_type prefix bins, the last in bit 0
-  reg [EZ_CTX_STATE_W-1:0] skip_state_reg[0:2];
   reg t8x8_reg;
   reg [3:0] cbp_luma_reg;
   reg [1:0] cbp_chroma_reg;
@@ -389,33 +382,39 @@ module ez_dec_parse (
       .bottom_mvd    (inter_bottom_mvd)
   );
 
-  // SKIP FLAG STATES
-  // The three mb_skip_flag contexts are read while the neighbors arrive, so
-  // the flag decodes from a register and pairs with the first mb_type bin.
-  function [EZ_CTX_STATE_W-1:0] bank_state;
-    input [EZ_CTX_BANK_W-1:0] bank;
-    input [1:0] pending;
-    input [8:0] addr0;
-    input [6:0] data0;
-    input [8:0] addr1;
-    input [6:0] data1;
-    input [8:0] ctx;
-    reg [PADDED_W-1:0] padded;
-    begin
-      padded = {{(PADDED_W - EZ_CTX_BANK_W) {1'b0}}, bank};
-      if (pending[1] && addr1 == ctx) bank_state = data1;
-      else if (pending[0] && addr0 == ctx) bank_state = data0;
-      else bank_state = padded[ctx*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-    end
-  endfunction
+  // SKIP FLAG AND MB_TYPE PREFIX
+  wire [EZ_CTX_IDX_W-1:0] skip_ctx;
+  wire [EZ_CTX_STATE_W-1:0] skip_state;
+  wire [EZ_CTX_IDX_W-1:0] type_first_ctx;
+  wire [EZ_CTX_IDX_W-1:0] prefix_ctx;
+  wire [7:0] prefix_step;
+  wire [7:0] skip_step;
 
-  wire [8:0] skip_base = slice_b ? CTX_SKIP_B : CTX_SKIP_P;
-  wire skip_a = left_avail_reg && !left_reg[EZ_N_SKIP];
-  wire skip_b = top_avail_reg && !top_reg[EZ_N_SKIP];
-  wire [1:0] skip_inc = {1'b0, skip_a} + {1'b0, skip_b};
-  wire direct_a = left_avail_reg && !left_reg[EZ_N_B_SKIP_DIRECT];
-  wire direct_b = top_avail_reg && !top_reg[EZ_N_B_SKIP_DIRECT];
-  wire [8:0] type_first_ctx = slice_b ? CTX_TYPE_B + {8'd0, direct_a} + {8'd0, direct_b} : CTX_TYPE_P;
+  ez_dec_mb_type u_mb_type (
+      .clk        (clk),
+      .load       (state_reg == P_NBR_RSP),
+      .slice_b    (slice_b),
+      .left_avail (left_avail_reg),
+      .top_avail  (top_avail_reg),
+      .left_edge  (left_reg),
+      .top_edge   (top_reg),
+      .bin_index  (bin_index_reg[2:0]),
+      .code       (type_code_reg),
+      .bank_bin   (eng_bank_bin),
+      .pair_bin   (pair_bin),
+      .dec_state  (dec_state),
+      .wr_en      (wr_en),
+      .wr_addr0   (wr_addr0),
+      .wr_data0   (wr_data0),
+      .wr_addr1   (wr_addr1),
+      .wr_data1   (wr_data1),
+      .skip_ctx   (skip_ctx),
+      .skip_state (skip_state),
+      .first_ctx  (type_first_ctx),
+      .prefix_ctx (prefix_ctx),
+      .prefix_step(prefix_step),
+      .skip_step  (skip_step)
+  );
 
   // WINDOW STATES FOR THE ENGINE
   always @(*) begin
@@ -431,7 +430,7 @@ module ez_dec_parse (
       end
       P_SKIP: begin
         local_a = 1'b1;
-        local_state_a = skip_state_reg[skip_inc];
+        local_state_a = skip_state;
       end
       P_INTER: begin
         local_a = 1'b1;
@@ -465,63 +464,9 @@ module ez_dec_parse (
   wire chroma1_b = top_avail_reg && (top_reg[EZ_N_PCM] || top_chroma == 2'd2);
   wire [2:0] align_bits = 3'd0 - bit_phase;
 
-  // MB_TYPE PREFIX OF P AND B SLICES
-  // In B slices the four bins after 1 1 form a code that ends the string or
-  // takes one more bin.
+  // MB_TYPE SUFFIX OF INTRA TYPES IN P AND B SLICES
   wire [8:0] suffix_base = slice_b ? 9'd32 : 9'd17;
-  reg [8:0] prefix_ctx;
-  always @(*) begin
-    if (!slice_b) begin
-      case (bin_index_reg[2:0])
-        3'd0: prefix_ctx = CTX_TYPE_P;
-        3'd1: prefix_ctx = CTX_TYPE_P + 9'd1;
-        default: prefix_ctx = type_code_reg[0] ? CTX_TYPE_P + 9'd3 : CTX_TYPE_P + 9'd2;
-      endcase
-    end else begin
-      case (bin_index_reg[2:0])
-        3'd0: prefix_ctx = type_first_ctx;
-        3'd1: prefix_ctx = CTX_TYPE_B + 9'd3;
-        3'd2: prefix_ctx = type_code_reg[0] ? CTX_TYPE_B + 9'd4 : CTX_TYPE_B + 9'd5;
-        default: prefix_ctx = CTX_TYPE_B + 9'd5;
-      endcase
-    end
-  end
   wire [3:0] type_code = {type_code_reg[2:0], eng_bank_bin};
-
-  // One prefix bin: {string ended, intra escape, mb_type}.
-  function [7:0] type_step;
-    input is_b;
-    input [2:0] index;
-    input [3:0] code;  // earlier bins, the last in bit 0
-    input bin;
-    reg [3:0] group;
-    reg [4:0] long_code;
-    begin
-      type_step = 8'd0;
-      group = {code[2:0], bin};
-      long_code = {code[3:0], bin};
-      if (!is_b) begin
-        case (index)
-          3'd0: if (bin) type_step = {2'b11, 6'd0};
-          3'd2: type_step = {2'b10, code[0] ? (bin ? 6'd1 : 6'd2) : (bin ? 6'd3 : 6'd0)};
-          default: type_step = 8'd0;
-        endcase
-      end else begin
-        case (index)
-          3'd0: if (!bin) type_step = {2'b10, MB_B_DIRECT};
-          3'd2: if (!code[0]) type_step = {2'b10, 5'd0, bin} + 8'd1;
-          3'd5: begin
-            if (group < 4'd8) type_step = {2'b10, 2'd0, group} + 8'd3;
-            else if (group == 4'd13) type_step = {2'b11, 6'd0};
-            else if (group == 4'd14) type_step = {2'b10, 6'd11};
-            else if (group == 4'd15) type_step = {2'b10, MB_B_8X8};
-          end
-          3'd6: type_step = {2'b10, 1'b0, long_code} - 8'd4;
-          default: type_step = 8'd0;
-        endcase
-      end
-    end
-  endfunction
 
   function is_step_direct;
     input [6:0] step;
@@ -560,7 +505,7 @@ module ez_dec_parse (
       end
       P_SKIP: begin
         eng_valid  = 1'b1;
-        eng_ctx    = skip_base + {7'd0, skip_inc};
+        eng_ctx    = skip_ctx;
         pair_valid = 2'b01;
         pair_bypass = 2'b00;
         pair_ctx0  = type_first_ctx;
@@ -639,8 +584,6 @@ module ez_dec_parse (
       bin_index_reg != QP_DELTA_PLUS_26;
 
   wire paired = fire & pair_done;
-  wire [7:0] prefix_step = type_step(slice_b, bin_index_reg[2:0], type_code_reg[3:0], eng_bank_bin);
-  wire [7:0] skip_step = type_step(slice_b, 3'd0, 4'd0, pair_bin);
   wire inter_t8x8 = !mb_intra_reg && t8x8_mode_reg && (is_direct16 ? direct8x8_reg : inter_no_small);
 
   // An inter MB with prediction syntax starts the inter unit as its mb_type ends.
@@ -650,16 +593,6 @@ module ez_dec_parse (
       type_done[6:0]
   );
 
-  // SKIP FLAG PREFETCH
-  integer skip_index;
-  always @(posedge clk) begin
-    if (state_reg == P_NBR_RSP) begin
-      for (skip_index = 0; skip_index < 3; skip_index = skip_index + 1)
-      skip_state_reg[skip_index] <= bank_state(
-          dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, skip_base + skip_index[8:0]
-      );
-    end
-  end
 
   // NEIGHBOR EDGES OF THIS MB
   ez_dec_edge u_edge (

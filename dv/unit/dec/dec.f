@@ -6,6 +6,7 @@ rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
 rtl/ez_dec_inter_plan.v
 rtl/ez_dec_mb_resid.v
+rtl/ez_dec_mb_type.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_emit.v
