@@ -16,6 +16,7 @@ rtl/ez_bin_ueg.v
 rtl/ez_cabac_top.v
 rtl/ez_cavlc_enc.v
 rtl/ez_cavlc_enc_cbp.v
+rtl/ez_cavlc_enc_fill.v
 rtl/ez_cavlc_enc_mb.v
 rtl/ez_cavlc_enc_nc.v
 rtl/ez_cavlc_enc_pack.v

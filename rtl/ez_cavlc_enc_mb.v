@@ -390,83 +390,44 @@ module ez_cavlc_enc_mb (
   // BLOCK COLLECTION
   reg [SLOT_W-1:0] slot_reg;
   reg [SLOTS-1:0] slot_busy_reg;
-  reg [63:0] left_map_reg;  // positions not yet filled
-  reg [1:0] lane_reg;  // pair of level lanes
   reg [4:0] blk_pos_reg;  // position of the block being collected
   reg blk_8x8_reg;
   reg [1:0] blk_max_reg;
-  reg [4*5-1:0] tc_reg;  // per 4x4 block of the beat
-  reg [4*2-1:0] ones_reg;
-  reg [4*4-1:0] last_reg;  // highest coefficient index seen
   reg [1:0] item_sub_reg;
-  reg [63:0] blk_map_reg;
 
-  // highest nonzero coefficient of the item's 4x4 block and the others
-  reg [15:0] item_map;
-  reg [3:0] item_pos;
-  integer map_index;
-  always @(*) begin
-    item_pos = 4'd0;
-    for (map_index = 0; map_index < 16; map_index = map_index + 1) begin
-      item_map[map_index] = blk_map_reg[{map_index[3:0], item_sub_reg}];
-      if (item_map[map_index]) item_pos = map_index[3:0];
-    end
-  end
-  wire [15:0] item_rest = item_map & ~(16'd1 << item_pos);
-
-  // Two levels a cycle go to the positions of the two lowest bits left.
-  // Even levels of the block go to one bank and odd ones to the other.
-  reg  [ 5:0] fill_pos;
-  reg  [ 5:0] pair_pos;
-  wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
-  always @(*) begin
-    fill_pos = 6'd0;
-    pair_pos = 6'd0;
-    for (pos_index = 63; pos_index >= 0; pos_index = pos_index - 1) begin
-      if (left_map_reg[pos_index]) fill_pos = pos_index[5:0];
-      if (left_map_first[pos_index]) pair_pos = pos_index[5:0];
-    end
-  end
-
-  wire pair_here = (left_map_first != 64'd0);
-  wire [63:0] left_map_next = left_map_first & (left_map_first - 64'd1);
-  wire [15:0] fill_level = rb_data[32*lane_reg+:16];
-  wire [15:0] pair_level = rb_data[32*lane_reg+16+:16];
-  wire fill_one = (fill_level == 16'd1) || (fill_level == 16'hffff);
-  wire pair_one = (pair_level == 16'd1) || (pair_level == 16'hffff);
   wire level_here = rb_valid && (rb_kind == EZ_RB_LEVEL);
   wire fill = (step_reg == F_LEVEL) && level_here;
+  wire level_last;
+  wire beat_end;
+  wire [4:0] item_tc;
+  wire [1:0] item_ones;
+  wire [3:0] item_zeros;
+  wire [3:0] item_pos;
+  wire [15:0] item_rest;
 
-  assign lv_wr_en = {fill && pair_here, fill};
-  assign lv_wr_addr0 = {slot_reg, fill_pos};
-  assign lv_wr_addr1 = {slot_reg, pair_pos};
-  assign lv_wr_data0 = fill_level;
-  assign lv_wr_data1 = pair_level;
-
-  // counts of the four 4x4 blocks after this cycle's levels
-  reg [4*5-1:0] tc_next;
-  reg [4*2-1:0] ones_next;
-  reg [4*4-1:0] last_next;
-  reg [1:0] ones_mid;
-  integer sub_index;
-  always @(*) begin
-    for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
-      tc_next[5*sub_index+:5] = tc_reg[5*sub_index+:5];
-      ones_mid = ones_reg[2*sub_index+:2];
-      last_next[4*sub_index+:4] = last_reg[4*sub_index+:4];
-      if (fill && fill_pos[1:0] == sub_index[1:0]) begin
-        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
-        ones_mid = !fill_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
-        last_next[4*sub_index+:4] = fill_pos[5:2];
-      end
-      if (fill && pair_here && pair_pos[1:0] == sub_index[1:0]) begin
-        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
-        ones_mid = !pair_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
-        last_next[4*sub_index+:4] = pair_pos[5:2];
-      end
-      ones_next[2*sub_index+:2] = ones_mid;
-    end
-  end
+  ez_cavlc_enc_fill #(
+      .SLOTS(SLOTS)
+  ) u_fill (
+      .clk        (clk),
+      .start      (map_wr_en),
+      .start_map  (beat_map),
+      .fill       (fill),
+      .level_data (rb_data),
+      .slot       (slot_reg),
+      .item_sub   (item_sub_reg),
+      .lv_wr_en   (lv_wr_en),
+      .lv_wr_addr0(lv_wr_addr0),
+      .lv_wr_addr1(lv_wr_addr1),
+      .lv_wr_data0(lv_wr_data0),
+      .lv_wr_data1(lv_wr_data1),
+      .level_last (level_last),
+      .beat_end   (beat_end),
+      .item_tc    (item_tc),
+      .item_ones  (item_ones),
+      .item_zeros (item_zeros),
+      .item_pos   (item_pos),
+      .item_rest  (item_rest)
+  );
 
   assign map_wr_en = (step_reg == F_RES) && block_next && !gap_block && rsp_have_reg &&
       !slot_busy_reg[slot_reg];
@@ -479,11 +440,6 @@ module ez_cavlc_enc_mb (
   // collected block of the item
   // The first item leaves in the cycle of the block's last level, so the
   // counts of that level are taken before they reach the registers.
-  wire level_last = fill && (left_map_next == 64'd0);
-  wire [4:0] item_tc = level_last ? tc_next[5*item_sub_reg+:5] : tc_reg[5*item_sub_reg+:5];
-  wire [1:0] item_ones = level_last ? ones_next[2*item_sub_reg+:2] : ones_reg[2*item_sub_reg+:2];
-  wire [3:0] item_index = level_last ? last_next[4*item_sub_reg+:4] : last_reg[4*item_sub_reg+:4];
-  wire [3:0] item_zeros = item_index + 4'd1 - item_tc[3:0];
   wire item_last = !blk_8x8_reg || (item_sub_reg == 2'd3);
 
   // NC OF THE BLOCK TO CODE
@@ -607,14 +563,14 @@ module ez_cavlc_enc_mb (
   always @(*) begin
     rb_ready = 1'b0;
     case (step_reg)
-      F_HDR: rb_ready = rb_valid && (beat_fail || (!req_pend_reg && !rsp_have_reg && emit_free));
+      F_HDR:   rb_ready = rb_valid && (beat_fail || (!req_pend_reg && !rsp_have_reg && emit_free));
       F_IPRED: rb_ready = beat_fail || (emit_free && ipred_last);
-      F_SUB: rb_ready = beat_fail;
-      F_REF: rb_ready = beat_fail || (emit_free && (count_reg != 7'd0) && ref_last);
-      F_MVD: rb_ready = beat_fail || (emit_free && mvd_beat_last);
-      F_PCM: rb_ready = beat_fail || (emit_free && pcm_half);
-      F_RES: rb_ready = beat_fail || map_wr_en;
-      F_LEVEL: rb_ready = beat_fail || (level_here && (lane_reg == 2'd3 || left_map_next == 64'd0));
+      F_SUB:   rb_ready = beat_fail;
+      F_REF:   rb_ready = beat_fail || (emit_free && (count_reg != 7'd0) && ref_last);
+      F_MVD:   rb_ready = beat_fail || (emit_free && mvd_beat_last);
+      F_PCM:   rb_ready = beat_fail || (emit_free && pcm_half);
+      F_RES:   rb_ready = beat_fail || map_wr_en;
+      F_LEVEL: rb_ready = beat_fail || beat_end;
       default: rb_ready = 1'b0;
     endcase
   end
@@ -809,16 +765,10 @@ module ez_cavlc_enc_mb (
                 done_reg[pending_first] <= 1'b1;
               end
             end else if (map_wr_en) begin
-              left_map_reg <= beat_map;
-              blk_map_reg <= beat_map;
-              lane_reg <= 2'd0;
               blk_pos_reg <= beat_pos;
               blk_8x8_reg <= (b_cat == EZ_CAT_LUMA_8X8);
               blk_max_reg <= (b_cat == EZ_CAT_CHROMA_DC) ? MAX_4 :
                   (b_cat == EZ_CAT_LUMA_AC || b_cat == EZ_CAT_CHROMA_AC) ? MAX_15 : MAX_16;
-              tc_reg <= 20'd0;
-              ones_reg <= 8'd0;
-              last_reg <= 16'd0;
               item_sub_reg <= 2'd0;
               slot_busy_reg[slot_reg] <= 1'b1;
               if (b_cat == EZ_CAT_LUMA_8X8) done_reg[beat_pos+:4] <= 4'hf;
@@ -830,16 +780,9 @@ module ez_cavlc_enc_mb (
             end
           end
           F_LEVEL: begin
-            if (level_here) begin
-              left_map_reg <= left_map_next;
-              lane_reg <= lane_reg + 2'd1;
-              tc_reg <= tc_next;
-              last_reg <= last_next;
-              ones_reg <= ones_next;
-              if (level_last) begin
-                step_reg <= F_ITEM;
-                if (emit_free) emit_item();
-              end
+            if (level_last) begin
+              step_reg <= F_ITEM;
+              if (emit_free) emit_item();
             end
           end
           F_ITEM: begin

@@ -7,6 +7,7 @@ rtl/ez_nbr_store.v
 rtl/ez_fifo.v
 rtl/ez_cavlc_enc_vlc.v
 rtl/ez_cavlc_enc_cbp.v
+rtl/ez_cavlc_enc_fill.v
 rtl/ez_cavlc_enc_mb.v
 rtl/ez_cavlc_enc_nc.v
 rtl/ez_cavlc_enc_walk.v

@@ -1,0 +1,147 @@
+// Level collection of one residual block, two levels a cycle into the level banks.
+module ez_cavlc_enc_fill (
+    clk,
+    start,
+    start_map,
+    fill,
+    level_data,
+    slot,
+    item_sub,
+    lv_wr_en,
+    lv_wr_addr0,
+    lv_wr_addr1,
+    lv_wr_data0,
+    lv_wr_data1,
+    level_last,
+    beat_end,
+    item_tc,
+    item_ones,
+    item_zeros,
+    item_pos,
+    item_rest
+);
+
+  parameter integer SLOTS = 4;  // level buffer slots, a power of two
+  localparam integer SLOT_W = $clog2(SLOTS);
+
+  input wire clk;
+  input wire start;  // a block beat is taken
+  input wire [63:0] start_map;  // its coefficients at 4i + sub
+  input wire fill;  // a level beat of the block is here
+  input wire [127:0] level_data;
+  input wire [SLOT_W-1:0] slot;
+  input wire [1:0] item_sub;
+  output wire [1:0] lv_wr_en;  // even and odd levels of the block
+  output wire [SLOT_W+5:0] lv_wr_addr0;
+  output wire [SLOT_W+5:0] lv_wr_addr1;
+  output wire [15:0] lv_wr_data0;
+  output wire [15:0] lv_wr_data1;
+  output wire level_last;  // the block's last level is here
+  output wire beat_end;  // the level beat is used up
+  output wire [4:0] item_tc;
+  output wire [1:0] item_ones;
+  output wire [3:0] item_zeros;
+  output reg [3:0] item_pos;  // highest nonzero coefficient of the 4x4 block
+  output wire [15:0] item_rest;  // the others
+
+  reg [63:0] map_reg;
+  reg [63:0] left_map_reg;  // positions not yet filled
+  reg [1:0] lane_reg;  // pair of level lanes
+  reg [4*5-1:0] tc_reg;  // TotalCoeff of each 4x4 block
+  reg [4*2-1:0] ones_reg;  // TrailingOnes so far
+  reg [4*4-1:0] last_reg;  // highest coefficient index seen
+
+  // POSITIONS
+  // Two levels a cycle go to the positions of the two lowest bits left.
+  // Even levels of the block go to one bank and odd ones to the other.
+  reg [5:0] fill_pos;
+  reg [5:0] pair_pos;
+  wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
+  integer pos_index;
+  always @(*) begin
+    fill_pos = 6'd0;
+    pair_pos = 6'd0;
+    for (pos_index = 63; pos_index >= 0; pos_index = pos_index - 1) begin
+      if (left_map_reg[pos_index]) fill_pos = pos_index[5:0];
+      if (left_map_first[pos_index]) pair_pos = pos_index[5:0];
+    end
+  end
+
+  wire pair_here = (left_map_first != 64'd0);
+  wire [63:0] left_map_next = left_map_first & (left_map_first - 64'd1);
+  wire [15:0] fill_level = level_data[32*lane_reg+:16];
+  wire [15:0] pair_level = level_data[32*lane_reg+16+:16];
+  wire fill_one = (fill_level == 16'd1) || (fill_level == 16'hffff);
+  wire pair_one = (pair_level == 16'd1) || (pair_level == 16'hffff);
+
+  assign lv_wr_en = {fill && pair_here, fill};
+  assign lv_wr_addr0 = {slot, fill_pos};
+  assign lv_wr_addr1 = {slot, pair_pos};
+  assign lv_wr_data0 = fill_level;
+  assign lv_wr_data1 = pair_level;
+  assign level_last = fill && (left_map_next == 64'd0);
+  assign beat_end = fill && (lane_reg == 2'd3 || left_map_next == 64'd0);
+
+  // COUNTS
+  // the four 4x4 blocks after this cycle's levels
+  reg [4*5-1:0] tc_next;
+  reg [4*2-1:0] ones_next;
+  reg [4*4-1:0] last_next;
+  reg [1:0] ones_mid;
+  integer sub_index;
+  always @(*) begin
+    for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
+      tc_next[5*sub_index+:5] = tc_reg[5*sub_index+:5];
+      ones_mid = ones_reg[2*sub_index+:2];
+      last_next[4*sub_index+:4] = last_reg[4*sub_index+:4];
+      if (fill && fill_pos[1:0] == sub_index[1:0]) begin
+        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
+        ones_mid = !fill_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
+        last_next[4*sub_index+:4] = fill_pos[5:2];
+      end
+      if (fill && pair_here && pair_pos[1:0] == sub_index[1:0]) begin
+        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
+        ones_mid = !pair_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
+        last_next[4*sub_index+:4] = pair_pos[5:2];
+      end
+      ones_next[2*sub_index+:2] = ones_mid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      map_reg <= start_map;
+      left_map_reg <= start_map;
+      lane_reg <= 2'd0;
+      tc_reg <= 20'd0;
+      ones_reg <= 8'd0;
+      last_reg <= 16'd0;
+    end else if (fill) begin
+      left_map_reg <= left_map_next;
+      lane_reg <= lane_reg + 2'd1;
+      tc_reg <= tc_next;
+      ones_reg <= ones_next;
+      last_reg <= last_next;
+    end
+  end
+
+  // ITEM OF A 4X4 BLOCK
+  // The first item leaves in the cycle of the block's last level, so the
+  // counts of that level are taken before they reach the registers.
+  wire [3:0] item_index = level_last ? last_next[4*item_sub+:4] : last_reg[4*item_sub+:4];
+  assign item_tc = level_last ? tc_next[5*item_sub+:5] : tc_reg[5*item_sub+:5];
+  assign item_ones = level_last ? ones_next[2*item_sub+:2] : ones_reg[2*item_sub+:2];
+  assign item_zeros = item_index + 4'd1 - item_tc[3:0];
+
+  reg [15:0] item_map;
+  integer map_index;
+  always @(*) begin
+    item_pos = 4'd0;
+    for (map_index = 0; map_index < 16; map_index = map_index + 1) begin
+      item_map[map_index] = map_reg[{map_index[3:0], item_sub}];
+      if (item_map[map_index]) item_pos = map_index[3:0];
+    end
+  end
+  assign item_rest = item_map & ~(16'd1 << item_pos);
+
+endmodule
