@@ -888,7 +888,8 @@ module tb_dec;
                            input int nmb, input int chroma, input int t8x8, input int qp,
                            input int heavy, input int pcm_pct, input int cut_pct,
                            input int slice_type = 2, input int nref0 = 0, input int nref1 = 0,
-                           input int direct8x8 = 1, input int init_idc = 0);
+                           input int direct8x8 = 1, input int init_idc = 0,
+                           input int dec_nref0 = -1, input int dec_pic_size = -1);
     string name = $sformatf("model_%0d", seed);
     byte unsigned nal[$];
     byte unsigned rbsp[$];
@@ -927,6 +928,16 @@ module tb_dec;
       if (keep < hdr_bits / 8 + 8) keep = hdr_bits / 8 + 8;
       while (keep > 1 && ez_model_buf_byte(EZ_BUF_NAL, keep - 1) == 0) keep--;
       ez_model_buf_truncate(EZ_BUF_NAL, keep);
+    end
+    // The decode may see fewer references or a smaller picture than the
+    // encode, which makes a ref_idx or the MB count out of range.
+    if (dec_nref0 >= 0) begin
+      nref0 = dec_nref0;
+      void'(ez_model_set(EZ_P_NREF0, nref0));
+    end
+    if (dec_pic_size >= 0) begin
+      pic_size = dec_pic_size;
+      void'(ez_model_set(EZ_P_PIC_SIZE, pic_size));
     end
     void'(ez_model_decode());
 
@@ -1039,6 +1050,29 @@ module tb_dec;
         $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
       $display("context banks compared after %0d MBs", ctx_compared);
       check(ctx_compared > 0, "model_pb", "no context bank was compared");
+      $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
+      if (failures != 0) $error("%0d checks failed", failures);
+      $finish;
+    end
+
+    // P and B slices decoded with fewer references or a smaller picture than
+    // they were coded for.
+    if ($value$plusargs("model_pb_errors=%d", model_runs)) begin
+      int syntax_seen = 0;
+      int overrun_seen = 0;
+      for (int t = 0; t < model_runs; t++) begin
+        automatic int s = base_seed * 100 + t;
+        automatic int w = 2 + s % 4;
+        automatic int n = w * 3;
+        if (t % 2 == 0)
+          run_model(s, w, n, 0, n, 1, t % 3 == 0, 20, 0, 3, 0, t % 4 == 0, 3 + t % 5, 2, 1, t % 3, 1 + t % 2);
+        else
+          run_model(s, w, n, 0, n, t % 4 == 1, 1, 24, 0, 3, 0, t % 4 == 3, 1, 1, 1, t % 3, -1, n - 1 - t % w);
+        if (done_status == EZ_ST_DEC_SYNTAX) syntax_seen++;
+        if (done_status == EZ_ST_DEC_OVERRUN) overrun_seen++;
+      end
+      $display("%0d slices ended with DEC_SYNTAX, %0d with DEC_OVERRUN", syntax_seen, overrun_seen);
+      check(syntax_seen > 0 && overrun_seen > 0, "model_pb_errors", "an error kind was not reached");
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
