@@ -24,7 +24,9 @@ module ez_cavlc_dec_chk (
     input wire         trunc,
     input wire [  6:0] mb_take,
     input wire [  6:0] resid_take,
-    input wire         window_ok
+    input wire         window_ok,
+    input wire         own_valid,
+    input wire         resid_beat_valid
 );
 
   wire flagged = syntax_error || overrun || trunc;
@@ -126,6 +128,12 @@ module ez_cavlc_dec_chk (
   assert property (@(posedge clk) disable iff (!aresetn) (mb_take | resid_take) <= 7'd64)
   else $error("element longer than the window");
 
+  // The MB layer and the residual beat stage never offer a beat together,
+  // because the header waits for the stage to empty.
+  one_beat_source :
+  assert property (@(posedge clk) disable iff (!aresetn) !(own_valid && resid_beat_valid))
+  else $error("MB layer and residual beat stage offer beats in the same cycle");
+
   // KNOWN CONTROL
   control_known :
   assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(
@@ -136,29 +144,31 @@ module ez_cavlc_dec_chk (
 endmodule
 
 bind ez_cavlc_dec ez_cavlc_dec_chk u_cavlc_dec_chk (
-    .clk         (clk),
-    .aresetn     (aresetn),
-    .kill        (kill),
-    .start       (start),
-    .rbsp_valid  (rbsp_valid),
-    .rbsp_ready  (rbsp_ready),
-    .req_valid   (req_valid),
-    .req_ready   (req_ready),
-    .req_mb_addr (req_mb_addr),
-    .upd_valid   (upd_valid),
-    .upd_ready   (upd_ready),
-    .upd_mb_addr (upd_mb_addr),
-    .beat_valid  (beat_valid),
-    .beat_ready  (beat_ready),
-    .beat_data   (beat_data),
-    .beat_kind   (beat_kind),
-    .mb_addr     (mb_addr),
-    .idle        (idle),
-    .slice_end   (slice_end),
-    .syntax_error(syntax_error),
-    .overrun     (overrun),
-    .trunc       (trunc),
-    .mb_take     (mb_take),
-    .resid_take  (resid_take),
-    .window_ok   (window_ok)
+    .clk             (clk),
+    .aresetn         (aresetn),
+    .kill            (kill),
+    .start           (start),
+    .rbsp_valid      (rbsp_valid),
+    .rbsp_ready      (rbsp_ready),
+    .req_valid       (req_valid),
+    .req_ready       (req_ready),
+    .req_mb_addr     (req_mb_addr),
+    .upd_valid       (upd_valid),
+    .upd_ready       (upd_ready),
+    .upd_mb_addr     (upd_mb_addr),
+    .beat_valid      (beat_valid),
+    .beat_ready      (beat_ready),
+    .beat_data       (beat_data),
+    .beat_kind       (beat_kind),
+    .mb_addr         (mb_addr),
+    .idle            (idle),
+    .slice_end       (slice_end),
+    .syntax_error    (syntax_error),
+    .overrun         (overrun),
+    .trunc           (trunc),
+    .mb_take         (mb_take),
+    .resid_take      (resid_take),
+    .window_ok       (window_ok),
+    .own_valid       (own_valid),
+    .resid_beat_valid(resid_beat_valid)
 );
