@@ -527,8 +527,10 @@ module tb_cavlc_enc;
     end
     $display("METRIC cavlc_enc_slices %0d", slices_checked);
     $display("METRIC cavlc_enc_failed_jobs %0d", failed_checked);
-    $display("METRIC cavlc_enc_corners skip %0d pcm %0d full %0d escape %0d", corner_skip,
-             corner_pcm, corner_full, corner_escape);
+    $display("METRIC cavlc_enc_skipped_mbs %0d", corner_skip);
+    $display("METRIC cavlc_enc_pcm_beats %0d", corner_pcm);
+    $display("METRIC cavlc_enc_full_blocks %0d", corner_full);
+    $display("METRIC cavlc_enc_escape_levels %0d", corner_escape);
     if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0) begin
       errors++;
       $error("a corner of the test was not reached");
