@@ -356,7 +356,14 @@ module tb_cavlc_enc;
     beats = ez_model_buf_len(EZ_BUF_REC);
     fail_beat = -1;
     if (k.fail && mbs > 1) fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
+    // Records arrive with gaps, except on the slices that measure throughput.
     for (int i = 0; i < beats; i++) begin
+      while (!k.heavy && $urandom_range(
+          99, 0
+      ) < 15) begin
+        sx_valid <= 1'b0;
+        @(posedge clk);
+      end
       ez_model_buf_beat(EZ_BUF_REC, i, beat);
       if (i == fail_beat) beat[EZ_R_TAG+:4] = 4'h0;
       sx_valid <= 1'b1;
