@@ -84,7 +84,10 @@ Units
      - Start-code search, NAL header check, emulation prevention removal,
        header skip, 32-bit RBSP words
    * - ez_dec_cabac
-     - Decode job control, two-bin arithmetic decoder and syntax parser
+     - Decode job control, two-bin arithmetic decoder and syntax parser. The
+       parser hands inter prediction (sub_mb_type, ref_idx, mvd) and each
+       MB's residual to units of their own, which decode from context windows
+       so that their bins pair
    * - ez_dec_rec
      - MB buffer, record and trailer output to ``m_axis`` or DMA
    * - ez_cavlc_enc

@@ -47,9 +47,6 @@ these.
        test of the list runs this case yet. Hiding the latency needs the
        input of a replaced job to be read early and flushed, which the
        interface does not allow.
-   * - Two decoder files are long
-     - ``ez_dec_parse.v`` and ``ez_dec_resid.v`` hold about 950 lines each,
-       near 600 lines of logic, and are not yet split.
    * - Three cover points of the test plan not reached
      - ``make coverage`` reaches 16 of 19. No top-level test makes an
        outstanding-bit run of more than 64 bits (the arithmetic encoder's
