@@ -44,6 +44,7 @@ module tb_encbin;
   logic                    pk_done_valid = 1'b0;
   logic                    pk_overflow = 1'b0;
   logic                    bae_done_valid = 1'b0;
+  logic                    est_done_valid = 1'b0;
   logic                    rb_valid;
   logic                    rb_ready;
   logic [           127:0] rb_data;
@@ -95,6 +96,11 @@ module tb_encbin;
       .bae_done_valid    (bae_done_valid),
       .bae_done_bins     (32'd7),
       .bae_done_cycles   (32'd9),
+      .est_done_valid    (est_done_valid),
+      .est_done_bits     (32'd800),
+      .cv_done_valid     (1'b0),
+      .cv_done_bits      (32'd0),
+      .cv_done_cycles    (32'd0),
       .rb_valid          (rb_valid),
       .rb_ready          (rb_ready),
       .rb_data           (rb_data),
@@ -246,6 +252,9 @@ module tb_encbin;
     @(posedge clk);
     bae_done_valid <= 1'b0;
     pk_done_valid  <= 1'b0;
+    est_done_valid <= 1'b1;
+    @(posedge clk);
+    est_done_valid <= 1'b0;
   endtask
 
   initial begin : main
