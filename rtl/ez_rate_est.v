@@ -43,7 +43,7 @@ module ez_rate_est (
   localparam integer LAST_INDEX = EZ_CTX_COUNT - 1;
   localparam [IDX_W-1:0] LAST_CTX = LAST_INDEX[IDX_W-1:0];
   localparam integer EST_W = 32;
-  localparam integer INC_W = 17;  // largest bundle: a raw PCM beat of 32,768
+  localparam integer INC_W = 17;  // a raw PCM beat adds 32,768
 
   input wire clk;
   input wire aresetn;
@@ -213,7 +213,7 @@ module ez_rate_est (
       .cost (bin_cost1)
   );
 
-  // Plain bits: bypass bins, ten per flush and 128 per raw beat.
+  // Bits at 256 each, ten per flush and 128 per raw beat
   wire [7:0] flush_bits = {3'd0, e1_flushes_reg, 3'd0} + {5'd0, e1_flushes_reg, 1'b0};
   wire [7:0] plain_bits = {3'd0, e1_bypass_reg} + flush_bits + (e1_raw_reg ? 8'd128 : 8'd0);
 
@@ -254,16 +254,13 @@ module ez_rate_est (
   end
 
   // ESTIMATE STAGE 4, SATURATING SUM
-  // The encoder's done follows its end token, which leaves the encoder at
-  // least five cycles after the last bundle was tapped, so the sum is
-  // complete when the done arrives and is reported in the next cycle.
-  // The sum starts from the cabac_alignment_one_bits after the slice header.
   reg [EST_W-1:0] est_reg;
   reg [EST_W-1:0] est_next;
 
   wire [2:0] header_align = 3'd0 - job_header_phase;
   wire [EST_W:0] sum = {1'b0, est_reg} + {{(EST_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
 
+  // The sum starts from the cabac_alignment_one_bits after the slice header.
   always @(*) begin
     est_next = est_reg;
     if (job_start) est_next = {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
@@ -275,6 +272,9 @@ module ez_rate_est (
     else est_reg <= est_next;
   end
 
+  // The encoder's done follows its end token, which leaves the encoder at
+  // least five cycles after the last bundle was tapped, so the sum is
+  // complete when the done arrives.
   always @(posedge clk) begin
     if (!aresetn) begin
       done_valid <= 1'b0;

@@ -69,8 +69,10 @@ module ez_ctx_mem_chk (
   else $error("decode write beyond the last context");
 
   // SNAPSHOT
+  // The antecedent samples aresetn too, since a one-cycle reset can end
+  // before disable iff sees it.
   snap_only_on_events :
-  assert property (@(posedge clk) disable iff (!aresetn) !snap_take && !snap_init |=> $stable(
+  assert property (@(posedge clk) disable iff (!aresetn) aresetn && !snap_take && !snap_init |=> $stable(
       snap_bank
   ) && $stable(
       snap_queue

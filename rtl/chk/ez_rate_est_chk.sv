@@ -15,8 +15,10 @@ module ez_rate_est_chk (
 );
 
   // QUERY LATENCY
+  // Antecedents also sample aresetn, since a one-cycle reset can end before
+  // disable iff sees it.
   answered_after_three :
-  assert property (@(posedge clk) disable iff (!aresetn) query_valid |-> ##3 resp_valid)
+  assert property (@(posedge clk) disable iff (!aresetn) aresetn && query_valid |-> ##3 resp_valid)
   else $error("rate query not answered three cycles later");
 
   answer_has_query :
@@ -29,17 +31,19 @@ module ez_rate_est_chk (
 
   // SLICE ESTIMATE
   estimate_monotonic :
-  assert property (@(posedge clk) disable iff (!aresetn) !job_start |=> est_reg >= $past(est_reg))
+  assert property (@(posedge clk) disable iff (!aresetn) aresetn && !job_start |=> est_reg >= $past(
+      est_reg
+  ))
   else $error("slice estimate fell within a job");
 
   estimate_still :
-  assert property (@(posedge clk) disable iff (!aresetn) !job_start && !e3_valid |=> $stable(
+  assert property (@(posedge clk) disable iff (!aresetn) aresetn && !job_start && !e3_valid |=> $stable(
       est_reg
   ))
   else $error("slice estimate changed with no increment");
 
   done_follows_end :
-  assert property (@(posedge clk) disable iff (!aresetn) tap_end |=> done_valid)
+  assert property (@(posedge clk) disable iff (!aresetn) aresetn && tap_end |=> done_valid)
   else $error("estimate done not in the cycle after the encoder's done");
 
   drained_at_end :
