@@ -25,8 +25,7 @@ elab:
 	  -f $(RTL_F)
 
 test:
-	SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/regress.sh dv/tests.list
-	SIM="$(SIM)" JOBS=$(JOBS) dv/scripts/run_tests.sh
+	SIM="$(SIM)" BUILD=$(BUILD) TB_OUT=$(BUILD)/tb JOBS=$(JOBS) dv/scripts/regress.sh dv/tests.list dv/tb/tests.list
 
 coverage:
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/coverage.sh
