@@ -130,7 +130,7 @@ module ez_dec_inter (
   localparam [8:0] CTX_MVD_Y = 9'd47;
   localparam [8:0] CTX_REF = 9'd54;
 
-  localparam integer WINDOW = 27;
+  localparam integer WINDOW = 32;  // 27 contexts, the rest read only past them
   localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
 
   localparam [4:0] EG_ORDER = 5'd3;

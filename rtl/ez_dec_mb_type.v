@@ -90,8 +90,9 @@ module ez_dec_mb_type (
   wire skip_a = left_avail && !left_edge[EZ_N_SKIP];
   wire skip_b = top_avail && !top_edge[EZ_N_SKIP];
   wire [1:0] skip_inc = {1'b0, skip_a} + {1'b0, skip_b};
-  assign skip_ctx   = skip_base + {7'd0, skip_inc};
-  assign skip_state = skip_state_reg[skip_inc];
+  assign skip_ctx = skip_base + {7'd0, skip_inc};
+  assign skip_state = skip_inc[1] ? skip_state_reg[2] : skip_inc[0] ? skip_state_reg[1] :
+      skip_state_reg[0];
 
   integer skip_index;
   always @(posedge clk) begin

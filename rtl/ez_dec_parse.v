@@ -468,12 +468,6 @@ module ez_dec_parse (
   wire [8:0] suffix_base = slice_b ? 9'd32 : 9'd17;
   wire [3:0] type_code = {type_code_reg[2:0], eng_bank_bin};
 
-  function is_step_direct;
-    input [6:0] step;
-    begin
-      is_step_direct = slice_b && !step[6] && step[5:0] == MB_B_DIRECT;
-    end
-  endfunction
 
 
   // ENGINE REQUEST
@@ -588,10 +582,11 @@ module ez_dec_parse (
 
   // An inter MB with prediction syntax starts the inter unit as its mb_type ends.
   assign type_done = (state_reg == P_SKIP) ? skip_step : prefix_step;
+  wire skip_direct = slice_b && !skip_step[6] && skip_step[5:0] == MB_B_DIRECT;
+  wire prefix_direct = slice_b && !prefix_step[6] && prefix_step[5:0] == MB_B_DIRECT;
+  wire done_direct = (state_reg == P_SKIP) ? skip_direct : prefix_direct;
   assign inter_start = fire && ((state_reg == P_SKIP && !eng_bin && paired) ||
-      state_reg == P_TYPE_PREFIX) && type_done[7] && !type_done[6] && !is_step_direct(
-      type_done[6:0]
-  );
+      state_reg == P_TYPE_PREFIX) && type_done[7] && !type_done[6] && !done_direct;
 
 
   // NEIGHBOR EDGES OF THIS MB
@@ -796,9 +791,7 @@ module ez_dec_parse (
                   bin_index_reg <= 7'd0;
                   mb_type_reg <= skip_step[5:0];
                   mb_intra_reg <= skip_step[6];
-                  state_reg <= skip_step[6] ? P_MB_TYPE : (is_step_direct(
-                      skip_step[6:0]
-                  ) ? P_CBP_LUMA : P_INTER);
+                  state_reg <= skip_step[6] ? P_MB_TYPE : (skip_direct ? P_CBP_LUMA : P_INTER);
                 end else begin
                   state_reg <= P_TYPE_PREFIX;
                 end
@@ -814,9 +807,7 @@ module ez_dec_parse (
                 bin_index_reg <= 7'd0;
                 mb_type_reg <= prefix_step[5:0];
                 mb_intra_reg <= prefix_step[6];
-                state_reg <= prefix_step[6] ? P_MB_TYPE : (is_step_direct(
-                    prefix_step[6:0]
-                ) ? P_CBP_LUMA : P_INTER);
+                state_reg <= prefix_step[6] ? P_MB_TYPE : (prefix_direct ? P_CBP_LUMA : P_INTER);
               end
             end
           end
