@@ -1,18 +1,75 @@
 #!/usr/bin/env bash
-# Synthesizes the whole design for the ASAP7 slow corner and reports timing.
-# Usage: tools/synth.sh OUT_DIR
+# Synthesizes the whole design for the ASAP7 slow corner and reports timing and area by unit.
+# Usage: tools/synth.sh OUT_DIR [ENDPOINTS_PER_UNIT]
 set -euo pipefail
 out=${1:-build/synth}
+count=${2:-8}
 mkdir -p "$out"
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
 for family in AO INVBUF OA SEQ SIMPLE; do
-  libs+=(--lib "$(ls "$lib_dir"/asap7sc7p5t_${family}_RVT_SS_nldm_*.lib* | head -n 1)")
+  libs+=("$(ls "$lib_dir"/asap7sc7p5t_${family}_RVT_SS_nldm_*.lib* | head -n 1)")
 done
 for macro in $(grep -v '^\s*#' dv/macros/macros.f); do
-  libs+=(--lib "$lib_dir/$(basename "$macro" .v).lib")
+  libs+=("$lib_dir/$(basename "$macro" .v).lib")
 done
+sources=$(grep -v "^+" rtl/ez_cabac_top.f | tr "\n" " ")
 
-gatesyn --top ez_cabac_top "${libs[@]}" --sdc syn/constraints.sdc --threads "$(nproc)" \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --stat "$out/stat.txt" -o "$out/ez_cabac_top.v" -f rtl/ez_cabac_top.f 2>&1 | tee "$out/synth.log"
+# Hierarchy is kept only to name cells by unit, and logic is still optimized across it.
+cat >"$out/synth.tcl" <<'EOF'
+lassign $argv out count threads libs sources
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+set_thread_count $threads
+read_rtl -top ez_cabac_top -include rtl $sources
+set_keep_hierarchy -all -across
+set_design_rules -same_polarity
+read_sdc syn/constraints.sdc
+synthesize
+
+proc unit_of {name} {
+  set parts [split $name ./]
+  expr {[llength $parts] > 1 ? [lindex $parts 0] : "top"}
+}
+
+# AREA BY UNIT
+set area [dict create]
+foreach cell [get_cells *] {
+  set unit [unit_of [get_full_name $cell]]
+  if {![dict exists $area $unit]} { dict set area $unit 0.0 }
+  dict set area $unit [expr {[dict get $area $unit] + [get_property $cell area]}]
+}
+
+# ENDPOINTS BY UNIT
+# These slacks are taken before wide nets are buffered, so a path through a large fan-out reads
+# later here than in the layout estimate of the FLOW-040 note.
+set pins [concat [all_registers -data_pins] [all_outputs]]
+foreach cell [get_cells * -filter "is_memory==true"] {
+  set pins [concat $pins [get_pins -of_objects $cell -filter "direction==input"]]
+}
+set ends [dict create]
+foreach pin $pins {
+  set slack [get_property $pin slack_max]
+  if {$slack < 1e29} { dict lappend ends [unit_of [get_full_name $pin]] [list $slack $pin] }
+}
+
+set report [open $out/units.txt w]
+puts $report [format "%-14s %10s %10s  %s" unit area slack endpoint]
+foreach unit [lsort [dict keys $area]] {
+  puts $report [format "%-14s %10.1f" $unit [dict get $area $unit]]
+  if {![dict exists $ends $unit]} continue
+  set sorted [lsort -real -index 0 [dict get $ends $unit]]
+  foreach end [lrange $sorted 0 [expr {$count - 1}]] {
+    puts $report [format "%-14s %10s %10.1f  %s" "" "" [lindex $end 0] [get_full_name [lindex $end 1]]]
+  }
+  report_checks -to [lindex $sorted 0 1] -digits 1 >> $out/unit_paths.txt
+}
+close $report
+
+report_results > $out/results.txt
+report_estimate > $out/estimate.txt
+report_cell_usage > $out/stat.txt
+write_netlist -flat -paths $out/ez_cabac_top.v
+EOF
+
+rm -f "$out/unit_paths.txt"
+gatesyn "$out/synth.tcl" "$out" "$count" "$(nproc)" "${libs[*]}" "$sources" 2>&1 | tee "$out/synth.log"
