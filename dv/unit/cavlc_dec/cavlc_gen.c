@@ -162,6 +162,25 @@ void cv_cut(int bits)
         rbsp_len = n;
 }
 
+/* Inserts count zero bits before slice data bit bit, keeping the RBSP whole bytes. */
+void cv_insert_zeros(int bit, int count)
+{
+    size_t total = 8 * rbsp_len, at = (size_t)hdr_bits + (size_t)bit, n = (total + (size_t)count + 7) / 8;
+    uint8_t *out = (uint8_t *)calloc(n + 1, 1);
+    size_t q = 0;
+
+    for (size_t p = 0; p < total; p++) {
+        if (p == at)
+            q += (size_t)count;
+        if (ez_bit_at(rbsp, p))
+            out[q >> 3] |= (uint8_t)(0x80 >> (q & 7));
+        q++;
+    }
+    free(rbsp);
+    rbsp = out;
+    rbsp_len = n;
+}
+
 /* Appends zero bytes to the RBSP, then a byte 0x80 if one_after is set. */
 void cv_pad(int bytes, int one_after)
 {

@@ -32,6 +32,10 @@ module tb_cavlc_dec;
   import "DPI-C" function int cv_word(input int i);
   import "DPI-C" function void cv_flip(input int bit_index);
   import "DPI-C" function void cv_cut(input int bits);
+  import "DPI-C" function void cv_insert_zeros(
+    input int bit_index,
+    input int count
+  );
   import "DPI-C" function void cv_pad(
     input int bytes,
     input int one_after
@@ -229,7 +233,8 @@ module tb_cavlc_dec;
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
     beat_ready  <= $urandom_range(99) >= stall_pct;
-    if (beat_valid && beat_ready) begin
+    // A beat offered while reset is low belongs to the job the reset ended.
+    if (aresetn && beat_valid && beat_ready) begin
       if (beat_kind == 2'd1) begin
         got.push_back(beat_data);
         foreach (held[i]) got.push_back(held[i]);
@@ -334,6 +339,7 @@ module tb_cavlc_dec;
     int cut;  // slice data bits kept, 0 for all
     int pad;  // zero bytes appended to the RBSP
     int pad_one;  // a one bit after them
+    int zeros;  // zero bits inserted at a random place
     int decode_pic_size;  // 0 for the encoded size
     int metric;  // counts towards the throughput figure
     int loaded;  // taken from files by cv_load
@@ -371,6 +377,7 @@ module tb_cavlc_dec;
     for (int f = 0; f < s.flips; f++) cv_flip($urandom_range(cv_bits() - 1));
     if (s.cut > 0) cv_cut(s.cut);
     if (s.pad > 0) cv_pad(s.pad, s.pad_one);
+    if (s.zeros > 0) cv_insert_zeros($urandom_range(cv_bits() - 1), s.zeros);
     pic = s.decode_pic_size > 0 ? s.decode_pic_size : s.pic_size;
     expected_status = cv_decode(pic);
     expected_mbs = cv_mb_count();
@@ -474,6 +481,9 @@ module tb_cavlc_dec;
     if (expected_status != EZ_ST_OK && flag_status >= 0)
       check(flag_mb == expected_err, s.name, $sformatf("failing MB %0d, expected %0d", flag_mb, expected_err));
     check(headers == expected_mbs, s.name, $sformatf("%0d MBs, expected %0d", headers, expected_mbs));
+    if (got.size() != expected.size())
+      for (int k = 0; k < got.size() + 1; k++)
+        $display("  beat %0d: got %h expected %h", k, k < got.size() ? got[k] : 'x, k < expected.size() ? expected[k] : 'x);
     check(got.size() == expected.size(), s.name, $sformatf("%0d beats, expected %0d", got.size(), expected.size()));
     for (int i = 0; i < got.size() && i < expected.size(); i++)
       if (got[i] !== expected[i]) begin
@@ -512,6 +522,7 @@ module tb_cavlc_dec;
     s.cut = 0;
     s.pad = 0;
     s.pad_one = 0;
+    s.zeros = 0;
     s.decode_pic_size = 0;
     s.metric = 0;
     s.loaded = 0;
@@ -651,6 +662,19 @@ module tb_cavlc_dec;
                      s.direct8x8, s.nref0, s.nref1));
         s.cut = $urandom_range(1, cv_bits());
       end
+      run_slice(s);
+    end
+
+    // ONE BIT FLIPPED IN A SHORT SLICE
+    // Short slices put the flip in every kind of element, so each error
+    // branch of the syntax is reached.
+    for (int n = 0; n < 150; n++) begin
+      random_knobs();
+      s = random_slice($sformatf("flip_%0d", n), base_seed * 1000 + 600 + n);
+      s.first_mb = 0;
+      s.mb_count = $urandom_range(1, 3);
+      if (n % 3 == 2) s.zeros = $urandom_range(32, 40);
+      else s.flips = 1;
       run_slice(s);
     end
 
