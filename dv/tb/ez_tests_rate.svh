@@ -356,8 +356,8 @@ class ez_test_qos extends ez_test;
   endfunction
 endclass
 
-// Three always-ready batch queues of weights 1, 2 and 4 share the engine in that ratio, and a
-// weight written while its queue runs applies from the queue's next turn.
+// Three always-ready batch queues of weights 1, 2 and 4 share the engine in that ratio, turn by
+// turn in queue order, and a weight written while the queues run applies from the next turn.
 class ez_test_qos_weights extends ez_test_qos;
   int queue_of_weight[int] = '{1: 8, 2: 9, 4: 10};
   int rounds = 6;
@@ -390,6 +390,19 @@ class ez_test_qos_weights extends ez_test_qos;
         ez_log::error($sformatf("%s: queue %0d kept the engine for %0d slices, weight %0d (picks%s)",
                                 phase, run_queue[i], run_length[i], weight_of[run_queue[i]],
                                 order_text(order, from, to)));
+
+    // turns in ascending queue number, wrapping
+    for (int i = 1; i < run_queue.size(); i++) begin
+      int expected = -1;
+      foreach (weight_of[q]) if (q > run_queue[i-1] && expected < 0) expected = q;
+      if (expected < 0) void'(weight_of.first(expected));
+      if (run_queue[i] != expected) begin
+        ez_log::error($sformatf("%s: queue %0d took the turn after queue %0d, expected queue %0d (picks%s)",
+                                phase, run_queue[i], run_queue[i-1], expected,
+                                order_text(order, from, to)));
+        break;
+      end
+    end
     for (int i = from; i < to; i++) count[order[i].queue]++;
     foreach (weight_of[q])
       $display("METRIC qos_%s_%s_share_q%0d %0.3f", decode ? "dec" : "enc", phase, q,
