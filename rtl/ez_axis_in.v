@@ -213,10 +213,20 @@ module ez_axis_in (
     end
   end
 
+  // A packet is counted in the cycle after its first beat is written, to keep
+  // the port's tid out of the purge count. A queue's first beat is never
+  // written in its purge cycle, so the count taken then is the same.
+  reg [15:0] written_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) written_reg <= 16'd0;
+    else written_reg <= first_written ? (16'd1 << beat_tid) : 16'd0;
+  end
+
   genvar g;
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_queue
-      wire [8:0] packets_next = packets_reg[g] + {8'd0, first_written && (beat_tid == g)} -
+      wire [8:0] packets_next = packets_reg[g] + {8'd0, written_reg[g]} -
           {8'd0, pop && head_last && (head_tid == g)};
       wire out_busy = (in_progress_next || discard_next) && (out_tid_next == g);
       wire kept = sx_purge_keep && head_offered && (head_tid == g);
