@@ -118,6 +118,8 @@ module ez_nbr_store (
   reg  [ADDR_W-1:0] dividend_reg;
   reg  [ COL_W-1:0] remainder_reg;
   reg  [ COL_W-1:0] col_reg;  // column of the next request
+  reg  [ADDR_W-1:0] left_next_reg;  // left neighbor of the next request
+  reg  [ADDR_W-1:0] top_next_reg;  // top neighbor of the next request
 
   wire [ COL_W-1:0] remainder_half = mod_step(remainder_reg, dividend_reg[ADDR_W-1], width_reg);
   wire [ COL_W-1:0] remainder_step = mod_step(remainder_half, dividend_reg[ADDR_W-2], width_reg);
@@ -137,6 +139,8 @@ module ez_nbr_store (
       dividend_reg <= {ADDR_W{1'b0}};
       remainder_reg <= {COL_W{1'b0}};
       col_reg <= {COL_W{1'b0}};
+      left_next_reg <= {ADDR_W{1'b0}};
+      top_next_reg <= {ADDR_W{1'b0}};
     end else if (slice_start) begin
       first_reg <= slice_first_mb;
       width_reg <= slice_width_mbs;
@@ -149,17 +153,25 @@ module ez_nbr_store (
       dividend_reg  <= {dividend_reg[ADDR_W-3:0], 2'b00};
       remainder_reg <= remainder_step;
       init_step_reg <= init_step_reg + 1'b1;
+      left_next_reg <= first_reg - 1'b1;
+      top_next_reg  <= first_reg - {{(ADDR_W - COL_W) {1'b0}}, width_reg};
       if (init_step_reg == STEP_LAST) begin
         init_busy_reg <= 1'b0;
         col_reg <= remainder_step;
       end
     end else if (req_fire) begin
       col_reg <= col_last ? {COL_W{1'b0}} : col_reg + 1'b1;
+      left_next_reg <= left_next_reg + 1'b1;
+      top_next_reg <= top_next_reg + 1'b1;
     end
   end
 
   // REQUEST ACCEPT
-  wire [ADDR_W-1:0] req_top_addr = req_mb_addr - {{(ADDR_W - COL_W) {1'b0}}, width_reg};
+  // Neighbor addresses come from counters rather than from req_mb_addr, which
+  // keeps the subtraction off the path into the 168-bit response registers.
+  // Requests arrive in MB order from the slice's first MB, as the checker
+  // asserts.
+  wire [ADDR_W-1:0] req_top_addr = top_next_reg;
   wire              req_left_avail = (col_reg != {COL_W{1'b0}}) && (req_mb_addr > first_reg);
   wire              req_top_avail = ({1'b0, req_mb_addr} >= first_plus_width_reg);
 
@@ -168,6 +180,7 @@ module ez_nbr_store (
   reg               read_reg;  // line buffer data arrives this cycle
   reg               top_override_reg;
   reg  [ADDR_W-1:0] rsp_addr_reg;
+  reg  [ADDR_W-1:0] rsp_left_addr_reg;
   reg  [ADDR_W-1:0] rsp_top_addr_reg;
   reg               rsp_left_avail_reg;
   reg               rsp_top_avail_reg;
@@ -175,7 +188,7 @@ module ez_nbr_store (
 
   // The neighbor updates are matched at the request cycle against the
   // incoming address and later against the held one.
-  wire [ADDR_W-1:0] left_addr = req_fire ? req_mb_addr - 1'b1 : rsp_addr_reg - 1'b1;
+  wire [ADDR_W-1:0] left_addr = req_fire ? left_next_reg : rsp_left_addr_reg;
   wire [ADDR_W-1:0] top_addr = req_fire ? req_top_addr : rsp_top_addr_reg;
   wire              tracking = req_fire || pend_reg;
   wire              left_hit = tracking && upd_fire && (upd_mb_addr == left_addr);
@@ -187,6 +200,7 @@ module ez_nbr_store (
       read_reg <= 1'b0;
       top_override_reg <= 1'b0;
       rsp_addr_reg <= {ADDR_W{1'b0}};
+      rsp_left_addr_reg <= {ADDR_W{1'b0}};
       rsp_top_addr_reg <= {ADDR_W{1'b0}};
       rsp_left_avail_reg <= 1'b0;
       rsp_top_avail_reg <= 1'b0;
@@ -203,6 +217,7 @@ module ez_nbr_store (
       if (req_fire) begin
         pend_reg <= 1'b1;
         rsp_addr_reg <= req_mb_addr;
+        rsp_left_addr_reg <= left_next_reg;
         rsp_top_addr_reg <= req_top_addr;
         rsp_left_avail_reg <= req_left_avail;
         rsp_top_avail_reg <= req_top_avail;
