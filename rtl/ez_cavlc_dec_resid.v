@@ -49,8 +49,8 @@ module ez_cavlc_dec_resid (
   output reg [6:0] take_len;
   output wire busy;
   output wire emitting;
-  output reg done;
-  output reg [4:0] total;
+  output wire done;
+  output wire [4:0] total;
   output wire emitted;
   output reg error;
   output reg [6:0] error_len;
@@ -91,43 +91,6 @@ module ez_cavlc_dec_resid (
   reg [15:0] level_reg[0:63];  // {block, level index}
   reg [15:0] mask_reg[0:3];
 
-  // BEAT STAGE
-  wire emit_busy;
-  wire load = state_reg == R_HAND && !emit_busy && !kill;
-  wire [1023:0] levels_flat;
-  wire [63:0] masks_flat;
-  wire [19:0] totals_flat;
-  genvar g;
-  generate
-    for (g = 0; g < 64; g = g + 1) begin : g_levels
-      assign levels_flat[16*g+:16] = level_reg[g];
-    end
-    for (g = 0; g < 4; g = g + 1) begin : g_masks
-      assign masks_flat[16*g+:16] = mask_reg[g];
-      assign totals_flat[5*g+:5]  = sub_total_reg[g];
-    end
-  endgenerate
-
-  ez_cavlc_dec_emit u_emit (
-      .clk        (clk),
-      .aresetn    (aresetn),
-      .kill       (kill),
-      .load       (load),
-      .load_cat   (cat_reg),
-      .load_index (index_reg),
-      .load_eight (eight_reg),
-      .load_levels(levels_flat),
-      .load_masks (masks_flat),
-      .load_totals(totals_flat),
-      .busy       (emit_busy),
-      .emitted    (emitted),
-      .beat_valid (beat_valid),
-      .beat_ready (beat_ready),
-      .beat_data  (beat_data)
-  );
-
-  assign busy = state_reg != R_IDLE || emit_busy;
-  assign emitting = emit_busy;
 
   // CODE TABLES
   reg [4:0] nc_reg;
@@ -224,10 +187,64 @@ module ez_cavlc_dec_resid (
     end
   end
 
-  // SEQUENCE
-  wire [5:0] level_at = {sub_reg, count_reg[3:0]};
+  wire emit_busy;
+  wire load;
   wire any_mask = mask_reg[0] != 16'd0 || mask_reg[1] != 16'd0 || mask_reg[2] != 16'd0 ||
       mask_reg[3] != 16'd0;
+
+  // END OF A BLOCK
+  // A block ends on a coeff_token of no coefficients or on its last level's
+  // position. Done is given in that cycle, so the next block can start in the
+  // cycle after it. A block with beats is handed to the beat stage at once
+  // when that stage is free, with the positions marked in this cycle.
+  wire token_end = state_reg == R_TOKEN && window_ok && !kill && token_hit && token_total == 5'd0;
+  wire place_end = state_reg == R_PLACE && window_ok && !kill &&
+      (zeros_left_reg == 5'd0 || count_reg == last_level);
+  wire wants_hand = flush_reg && (place_end || (token_end && any_mask));
+  wire [15:0] place_mask = zeros_left_reg == 5'd0 ? mask_reg[sub_reg] | fill_mask :
+      mask_reg[sub_reg] | (16'd1 << place_reg[3:0]);
+  assign load  = (wants_hand || (state_reg == R_HAND && !kill)) && !emit_busy;
+  assign done  = ((token_end || place_end) && !wants_hand) || load;
+  assign total = state_reg == R_TOKEN ? 5'd0 : total_reg;
+
+  // BEAT STAGE
+  wire [1023:0] levels_flat;
+  wire [  63:0] masks_flat;
+  wire [  19:0] totals_flat;
+  genvar g;
+  generate
+    for (g = 0; g < 64; g = g + 1) begin : g_levels
+      assign levels_flat[16*g+:16] = level_reg[g];
+    end
+    for (g = 0; g < 4; g = g + 1) begin : g_masks
+      assign masks_flat[16*g+:16] = (state_reg == R_PLACE && g == sub_reg) ? place_mask : mask_reg[g];
+      assign totals_flat[5*g+:5] = sub_total_reg[g];
+    end
+  endgenerate
+
+  ez_cavlc_dec_emit u_emit (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .kill       (kill),
+      .load       (load),
+      .load_cat   (cat_reg),
+      .load_index (index_reg),
+      .load_eight (eight_reg),
+      .load_levels(levels_flat),
+      .load_masks (masks_flat),
+      .load_totals(totals_flat),
+      .busy       (emit_busy),
+      .emitted    (emitted),
+      .beat_valid (beat_valid),
+      .beat_ready (beat_ready),
+      .beat_data  (beat_data)
+  );
+
+  assign busy = state_reg != R_IDLE || emit_busy;
+  assign emitting = emit_busy;
+
+  // SEQUENCE
+  wire [5:0] level_at = {sub_reg, count_reg[3:0]};
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -250,12 +267,9 @@ module ez_cavlc_dec_resid (
         mask_reg[i] <= 16'd0;
         sub_total_reg[i] <= 5'd0;
       end
-      done <= 1'b0;
-      total <= 5'd0;
       error <= 1'b0;
       error_len <= 7'd0;
     end else begin
-      done  <= 1'b0;
       error <= 1'b0;
       if (kill) begin
         state_reg <= R_IDLE;
@@ -293,13 +307,8 @@ module ez_cavlc_dec_resid (
                 error_len <= {2'b00, token_len};
                 state_reg <= R_IDLE;
               end else if (token_total == 5'd0) begin
-                total <= 5'd0;
-                if (flush_reg && any_mask) begin
-                  state_reg <= R_HAND;
-                end else begin
-                  done <= 1'b1;
-                  state_reg <= R_IDLE;
-                end
+                state_reg <= wants_hand && !load ? R_HAND : R_IDLE;
+                if (load) for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
               end else begin
                 state_reg <= R_LEVEL;
               end
@@ -365,15 +374,9 @@ module ez_cavlc_dec_resid (
           R_PLACE: begin
             if (window_ok) begin
               if (zeros_left_reg == 5'd0 || count_reg == last_level) begin
-                if (zeros_left_reg == 5'd0) mask_reg[sub_reg] <= mask_reg[sub_reg] | fill_mask;
-                else mask_reg[sub_reg][place_reg[3:0]] <= 1'b1;
-                total <= total_reg;
-                if (flush_reg) begin
-                  state_reg <= R_HAND;
-                end else begin
-                  done <= 1'b1;
-                  state_reg <= R_IDLE;
-                end
+                mask_reg[sub_reg] <= place_mask;
+                state_reg <= wants_hand && !load ? R_HAND : R_IDLE;
+                if (load) for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
               end else if (!run_hit) begin
                 error <= 1'b1;
                 error_len <= NO_MATCH_LEN;
@@ -393,9 +396,8 @@ module ez_cavlc_dec_resid (
 
           // HAND-OVER
           R_HAND: begin
-            if (!emit_busy) begin
+            if (load) begin
               for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
-              done <= 1'b1;
               state_reg <= R_IDLE;
             end
           end
