@@ -42,6 +42,7 @@ class ez_axi_mem;
   bit [127:0] w_data[$];
   bit [15:0] w_strb[$];
   bit w_last[$];
+  realtime w_time[$];
   ez_axi_burst b_pending[16][$];
   ez_axi_burst r_pending[16][$];
   ez_axi_burst r_current;
@@ -59,6 +60,11 @@ class ez_axi_mem;
   int rule_errors;
   longint id0_write_cycle[bit [39:0]];
   ez_axi_burst answered_writes[$];
+
+  // PORT PROBES
+  // Time of the first R beat and of the W beat of each data line of IDs 1 and 2.
+  realtime read_taken[bit [35:0]];
+  realtime write_taken[bit [35:0]];
 
   // PREVIOUS CYCLE, FOR STABILITY CHECKS
   bit prev_aw_wait;
@@ -189,6 +195,7 @@ class ez_axi_mem;
     w_data.delete();
     w_strb.delete();
     w_last.delete();
+    w_time.delete();
     for (int i = 0; i < 16; i++) begin
       b_pending[i].delete();
       r_pending[i].delete();
@@ -286,6 +293,7 @@ class ez_axi_mem;
     w_data.push_back(vif.wdata);
     w_strb.push_back(vif.wstrb);
     w_last.push_back(vif.wlast);
+    w_time.push_back($realtime);
   endfunction
 
   // Write data may run ahead of its address, so beats wait in w_data until their burst is known.
@@ -296,6 +304,7 @@ class ez_axi_mem;
       bit [127:0] data = w_data.pop_front();
       bit [15:0] strb = w_strb.pop_front();
       bit last = w_last.pop_front();
+      realtime taken = w_time.pop_front();
       bit expect_last = (burst.beat == burst.beats - 1);
       if (last != expect_last)
         rule_error($sformatf("AW id %0d at %h: wlast %0d on beat %0d of %0d", burst.id, burst.addr,
@@ -310,6 +319,7 @@ class ez_axi_mem;
       end
       if (burst.resp == 2'd0)
         for (int i = 0; i < 16; i++) if (strb[i]) write_byte(addr + i, data[8*i+:8]);
+      if (burst.id == 4'd1 || burst.id == 4'd2) write_taken[addr[39:4]] = taken;
       burst.beat++;
       if (burst.beat == burst.beats) begin
         void'(aw_queue.pop_front());
@@ -377,6 +387,7 @@ class ez_axi_mem;
     if (vif.rvalid && !vif.rready && strict_rready)
       rule_error("rready low while rvalid is high");
     if (r_current != null && vif.rvalid && vif.rready) begin
+      note_read(r_current.id, r_current.addr + 16 * r_current.beat);
       r_current.beat++;
       if (r_current.beat == r_current.beats) begin
         void'(r_pending[r_current.id].pop_front());
@@ -400,6 +411,19 @@ class ez_axi_mem;
       vif.rvalid <= 1'b0;
       vif.rlast <= 1'b0;
     end
+  endfunction
+
+  function void note_read(bit [3:0] id, bit [39:0] addr);
+    if ((id == 4'd1 || id == 4'd2) && !read_taken.exists(addr[39:4])) read_taken[addr[39:4]] = $realtime;
+  endfunction
+
+  // Time of the first R beat of a line, or of the W beat that wrote it; -1 when there was none.
+  function realtime first_read(bit [39:0] addr);
+    return read_taken.exists(addr[39:4]) ? read_taken[addr[39:4]] : -1.0;
+  endfunction
+
+  function realtime line_written(bit [39:0] addr);
+    return write_taken.exists(addr[39:4]) ? write_taken[addr[39:4]] : -1.0;
   endfunction
 
   function void drive_ready();

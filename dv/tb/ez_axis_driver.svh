@@ -5,6 +5,7 @@ class ez_axis_driver;
   int packets_sent;
   int beats_sent;
   bit busy;
+  realtime first_taken[ez_packet];  // first beat of a packet taken
 
   function new(virtual ez_axis_if vif);
     this.vif = vif;
@@ -60,6 +61,7 @@ class ez_axis_driver;
           taken = vif.tvalid && vif.tready;
         end
         if (!taken) break;
+        if (i == 0) first_taken[packet] = $realtime;
         beats_sent++;
       end
       idle();

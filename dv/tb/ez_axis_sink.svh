@@ -6,6 +6,12 @@ class ez_axis_sink;
   int beats_taken;
   int packets_taken;
 
+  // PORT PROBES
+  // First beat and trailer of each packet, by queue and ring slot of the trailer
+  realtime open_first[16];
+  realtime packet_first[int];
+  realtime packet_last[int];
+
   bit prev_wait;
   bit [132:0] prev_beat;
 
@@ -46,14 +52,22 @@ class ez_axis_sink;
     if (open_packet[tid] == null) begin
       open_packet[tid] = new();
       open_packet[tid].tid = vif.tid;
+      open_first[tid] = $realtime;
     end
     open_packet[tid].beats.push_back(vif.tdata);
     beats_taken++;
     if (vif.tlast) begin
+      int key = packet_key(tid, vif.tdata[EZ_R_T_INDEX+:16]);
+      packet_first[key] = open_first[tid];
+      packet_last[key] = $realtime;
       packets_taken++;
       sb.stream_packet(open_packet[tid]);
       open_packet[tid] = null;
     end
+  endfunction
+
+  function int packet_key(int tid, int index);
+    return (tid << 16) | index;
   endfunction
 
   function void check_idle();
