@@ -19,6 +19,8 @@ class ez_slice;
   int t8x8_pct = -1;
   int level_limit_pct = -1;
   int qpd_pct = -1;
+  int skip_pct = -1;
+  int intra_pct = -1;
   bit heavy = 0;
   bit pcm_align_random = 0;
   longint out_cap = -1;
@@ -49,6 +51,317 @@ class ez_slice;
   endfunction
 endclass
 
+typedef bit [3219:0] ez_bank;
+
+// Context states of one CABAC job: the model's after init and after each MB, and those seen.
+class ez_ctx_track;
+  ez_job job;
+  int slice_type;
+  int first_mb;
+  int width;
+  ez_bank expected[$];  // [0] after init, [k+1] after MB k
+  ez_bank seen[$];
+  ez_ctx_track source;  // encode job whose banks a loopback decode must reproduce
+  bit closed;
+endclass
+
+// Compares the decode bank after every MB, and the encode bank at every snapshot, with the model.
+class ez_ctx_check;
+  ez_scoreboard sb;
+  ez_ctx_track track_of[ez_job];
+  int encode_compared;
+  int decode_compared;
+  int loop_compared;
+  int mismatches;
+  int reported_max = 8;
+  bit trace = $test$plusargs("CTX_TRACE");
+
+  // ENCODE RUN
+  ez_ctx_track enc_candidates[$];
+  int enc_snaps;
+  bit enc_running;
+
+  // DECODE RUN
+  ez_ctx_track dec_candidates[$];
+  bit dec_running;
+  bit dec_updated;
+  bit dec_identified;
+  int dec_first_mb;
+  bit dec_init_pending;
+  ez_bank dec_init_bank;
+
+  // Context 276 (end_of_slice_flag) is never stored or updated, and ctxIdx 11 to 59 have no
+  // initial values in I slices, so neither is compared.
+  static function ez_bank mask(int slice_type);
+    ez_bank keep = '1;
+    keep[7*276+:7] = '0;
+    if (slice_type == EZ_SLICE_I) keep[7*11+:7*49] = '0;
+    return keep;
+  endfunction
+
+  static function bit same(ez_bank a, ez_bank b, int slice_type);
+    return ((a ^ b) & mask(slice_type)) == '0;
+  endfunction
+
+  static function string difference(ez_bank seen, ez_bank expected, int slice_type);
+    ez_bank diff = (seen ^ expected) & mask(slice_type);
+    int count = 0;
+    string first = "";
+    for (int c = 0; c < EZ_MODEL_CTX_COUNT; c++)
+      if (diff[7*c+:7] != 0) begin
+        if (count == 0)
+          first = $sformatf("ctxIdx %0d is pStateIdx %0d valMPS %0d, expected %0d %0d", c,
+                            seen[7*c+1+:6], seen[7*c], expected[7*c+1+:6], expected[7*c]);
+        count++;
+      end
+    return $sformatf("%0d contexts differ, first %s", count, first);
+  endfunction
+
+  function new(ez_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  // Jobs the scoreboard waits for, with the model's banks, that a run of banks can belong to.
+  function void waiting(bit decode, ref ez_ctx_track tracks[$]);
+    tracks.delete();
+    for (int q = 0; q < 16; q++)
+      foreach (sb.pending[q][i]) begin
+        ez_job job = sb.pending[q][i];
+        if (job.decode == decode && track_of.exists(job) && !track_of[job].closed)
+          tracks.push_back(track_of[job]);
+      end
+  endfunction
+
+  // A CABAC job made without the model may own the run, which then cannot be judged.
+  function bit unknown_waiting(bit decode);
+    for (int q = 0; q < 16; q++)
+      foreach (sb.pending[q][i]) begin
+        ez_job job = sb.pending[q][i];
+        if (job.decode == decode && !job.desc[EZ_D_ENTROPY] && job.status != EZ_ST_DESC_ERR &&
+            !track_of.exists(job))
+          return 1;
+      end
+    return 0;
+  endfunction
+
+  function void forget();
+    foreach (track_of[job]) track_of[job].closed = 1;
+    enc_candidates.delete();
+    dec_candidates.delete();
+    enc_running = 0;
+    dec_running = 0;
+  endfunction
+
+  function void report(ez_ctx_track track, string what, ez_bank seen, ez_bank expected);
+    mismatches++;
+    if (mismatches <= reported_max)
+      ez_log::error($sformatf("%s: %s: %s", track.job.name, what,
+                              difference(seen, expected, track.slice_type)));
+  endfunction
+
+  // Banks are read in the cycle after the snapshot, the neighbor update or the end of init.
+  task run();
+    bit enc_sample = 0;
+    bit dec_sample = 0;
+    bit enc_busy = 0;
+    bit dec_busy = 0;
+    int dec_addr = 0;
+    forever begin
+      @(posedge tb_top.clk);
+      if (!tb_top.ctl.aresetn) begin
+        close_encode();
+        close_decode();
+        enc_sample = 0;
+        dec_sample = 0;
+        enc_busy = 0;
+        dec_busy = 0;
+        dec_init_pending = 0;
+        continue;
+      end
+
+      if (enc_busy && !tb_top.dut.u_ctx_mem.enc_init_busy)
+        encode_bank(tb_top.dut.u_ctx_mem.enc_state);
+      if (enc_sample) encode_bank(tb_top.dut.u_ctx_mem.snap_state);
+      if (dec_busy && !tb_top.dut.u_ctx_mem.dec_init_busy)
+        decode_init(tb_top.dut.u_ctx_mem.dec_state);
+      if (dec_sample) decode_update(dec_addr, tb_top.dut.u_ctx_mem.dec_state);
+
+      enc_busy = tb_top.dut.u_ctx_mem.enc_init_busy;
+      dec_busy = tb_top.dut.u_ctx_mem.dec_init_busy;
+      if (tb_top.dut.u_ctx_mem.enc_init_start) start_encode();
+      enc_sample = tb_top.dut.u_ctx_mem.snap_take;
+      if (tb_top.dut.u_dec_nbr.slice_start) start_decode(tb_top.dut.u_dec_nbr.slice_first_mb,
+                                                         tb_top.dut.u_dec_nbr.slice_width_mbs);
+      dec_sample = tb_top.dut.u_dec_nbr.upd_valid && tb_top.dut.u_dec_nbr.upd_ready;
+      dec_addr = tb_top.dut.u_dec_nbr.upd_mb_addr;
+    end
+  endtask
+
+  // ENCODE
+  function void close_encode();
+    ez_ctx_track pick = null;
+    if (!enc_running || enc_snaps == 0) begin
+      enc_candidates.delete();
+      enc_running = 0;
+      return;
+    end
+    foreach (enc_candidates[i])
+      if (enc_candidates[i].expected.size() == enc_snaps) begin
+        pick = enc_candidates[i];
+        break;
+      end
+    if (pick == null && enc_candidates.size() > 0) pick = enc_candidates[0];
+    if (pick != null) pick.closed = 1;
+    enc_candidates.delete();
+    enc_running = 0;
+  endfunction
+
+  function void start_encode();
+    close_encode();
+    enc_running = 1;
+    enc_snaps = 0;
+    waiting(0, enc_candidates);
+  endfunction
+
+  // The encode jobs that the bank can belong to are narrowed at every snapshot, since the engine's
+  // order of jobs across queues is the arbiters' choice. The first bank of a run is the initialized
+  // one, the others are taken at MB ends.
+  function void encode_bank(ez_bank bank);
+    ez_ctx_track still[$];
+    int k = enc_snaps++;
+    if (!enc_running) return;
+    foreach (enc_candidates[i])
+      if (enc_candidates[i].expected.size() > k &&
+          same(bank, enc_candidates[i].expected[k], enc_candidates[i].slice_type))
+        still.push_back(enc_candidates[i]);
+    if (still.size() == 0) begin
+      // A run whose initialized bank matches no job is left to the final check.
+      foreach (enc_candidates[i])
+        if (k > 0 && enc_candidates[i].expected.size() > k && !unknown_waiting(0)) begin
+          report(enc_candidates[i], $sformatf("encode bank after MB %0d differs from the model",
+                                              enc_candidates[i].first_mb + k - 1), bank,
+                 enc_candidates[i].expected[k]);
+          enc_candidates[i].closed = 1;
+          break;
+        end
+      enc_candidates.delete();
+      enc_running = 0;
+      return;
+    end
+    foreach (still[i]) still[i].seen.push_back(bank);
+    encode_compared++;
+    enc_candidates = still;
+  endfunction
+
+  // DECODE
+  function void close_decode();
+    if (dec_running && dec_identified && dec_candidates.size() > 0) dec_candidates[0].closed = 1;
+    dec_candidates.delete();
+    dec_running = 0;
+  endfunction
+
+  function void start_decode(int first_mb, int width);
+    ez_ctx_track tracks[$];
+    if (trace) $display("%0t contexts: decode slice at MB %0d", $time, first_mb);
+    close_decode();
+    dec_running = 1;
+    dec_updated = 0;
+    dec_identified = 0;
+    dec_first_mb = first_mb;
+    waiting(1, tracks);
+    foreach (tracks[i])
+      if (tracks[i].first_mb == first_mb && tracks[i].width == width)
+        dec_candidates.push_back(tracks[i]);
+    if (dec_init_pending) decode_init(dec_init_bank);
+  endfunction
+
+  // Initialization may end before or after the neighbor store is told of the slice, and that of a
+  // job failing at its first MB may overlap the next job's, so a bank that matches no job leaves
+  // the jobs as they were and the first MB decides.
+  function void decode_init(ez_bank bank);
+    ez_ctx_track still[$];
+    if (trace)
+      $display("%0t contexts: decode init, run %0d updated %0d candidates %0d", $time, dec_running,
+               dec_updated, dec_candidates.size());
+    if (!dec_running || dec_updated) begin
+      dec_init_pending = 1;
+      dec_init_bank = bank;
+      return;
+    end
+    dec_init_pending = 0;
+    foreach (dec_candidates[i])
+      if (same(bank, dec_candidates[i].expected[0], dec_candidates[i].slice_type))
+        still.push_back(dec_candidates[i]);
+    if (still.size() == 0) return;
+    dec_identified = 1;
+    decode_compared++;
+    dec_candidates = still;
+  endfunction
+
+  function void decode_update(int addr, ez_bank bank);
+    ez_ctx_track still[$];
+    int k = addr - dec_first_mb + 1;
+    if (trace)
+      $display("%0t contexts: decode update MB %0d, run %0d identified %0d candidates %0d", $time,
+               addr, dec_running, dec_identified, dec_candidates.size());
+    if (!dec_running) return;
+    dec_updated = 1;
+    foreach (dec_candidates[i])
+      if (dec_candidates[i].expected.size() > k &&
+          same(bank, dec_candidates[i].expected[k], dec_candidates[i].slice_type))
+        still.push_back(dec_candidates[i]);
+    if (still.size() == 0) begin
+      if (trace)
+        foreach (dec_candidates[i])
+          if (dec_candidates[i].expected.size() > k)
+            $display("%0t contexts: against %s: %s", $time, dec_candidates[i].job.name,
+                     difference(bank, dec_candidates[i].expected[k], dec_candidates[i].slice_type));
+      if (dec_candidates.size() > 0 && dec_identified && !unknown_waiting(1)) begin
+        ez_ctx_track track = dec_candidates[0];
+        if (track.expected.size() > k)
+          report(track, $sformatf("decode bank after MB %0d differs from the model", addr), bank,
+                 track.expected[k]);
+        track.closed = 1;
+      end
+      dec_candidates.delete();
+      dec_running = 0;
+      return;
+    end
+    dec_identified = 1;
+    foreach (still[i]) begin
+      while (still[i].seen.size() < k) still[i].seen.push_back('0);
+      still[i].seen.push_back(bank);
+      if (still[i].source != null && still[i].source.seen.size() > k) begin
+        loop_compared++;
+        if (!same(bank, still[i].source.seen[k], still[i].slice_type))
+          report(still[i], $sformatf("decode bank after MB %0d differs from the encoder's", addr),
+                 bank, still[i].source.seen[k]);
+      end
+    end
+    decode_compared++;
+    dec_candidates = still;
+  endfunction
+
+  // A finished CABAC job with no bank matched had a wrong first bank, or the probes were lost.
+  function void final_check();
+    int missed = 0;
+    string first = "";
+    foreach (track_of[job])
+      if (job.done && job.completion[7:0] == EZ_ST_OK && track_of[job].expected.size() > 1 &&
+          track_of[job].seen.size() == 0) begin
+        if (missed == 0) first = job.name;
+        missed++;
+      end
+    if (missed > 0)
+      ez_log::error($sformatf("contexts: no bank of %0d finished jobs matched the model, the first is %s",
+                              missed, first));
+    if (mismatches > reported_max)
+      ez_log::error($sformatf("contexts: %0d bank mismatches in all", mismatches));
+    $display("contexts: %0d encode snapshots, %0d decode MBs compared with the model, %0d decode MBs with the encoder",
+             encode_compared, decode_compared, loop_compared);
+  endfunction
+endclass
+
 class ez_env;
   virtual ez_ctl_if ctl;
   virtual ez_rate_if rate;
@@ -57,10 +370,13 @@ class ez_env;
   ez_axis_driver source;
   ez_axis_sink sink;
   ez_scoreboard sb;
+  ez_ctx_check ctx;
   string test_name;
   int seed;
   bit [31:0] next_tag;
   int jobs_made;
+  ez_packet packet_of[ez_job];
+  realtime period;
 
   function new(virtual ez_ctl_if ctl, virtual ez_axi_if axi, virtual ez_axil_if axil,
                virtual ez_axis_if s_axis, virtual ez_axis_if m_axis, virtual ez_rate_if rate,
@@ -77,6 +393,7 @@ class ez_env;
     host = new(axil, mem, sb);
     source = new(s_axis);
     sink = new(m_axis, sb);
+    ctx = new(sb);
     void'($value$plusargs("M_AXIS_STALL=%d", sink.stall_pct));
     next_tag = {seed[7:0], 24'h000001};
   endfunction
@@ -91,7 +408,17 @@ class ez_env;
       host.count_cycles();
       source.run();
       sink.run();
+      ctx.run();
+      measure_period();
     join_none
+  endtask
+
+  task measure_period();
+    realtime start;
+    @(posedge ctl.clk);
+    start = $realtime;
+    @(posedge ctl.clk);
+    period = $realtime - start;
   endtask
 
   task apply_reset(int cycles = 8);
@@ -110,6 +437,7 @@ class ez_env;
     end
     host.forget_queues();
     source.flush();
+    ctx.forget();
   endfunction
 
   task wait_cycles(int count);
@@ -147,6 +475,8 @@ class ez_env;
     if (slice.level_limit_pct >= 0)
       void'(ez_model_set(EZ_G_LEVEL_LIMIT_PCT, slice.level_limit_pct));
     if (slice.qpd_pct >= 0) void'(ez_model_set(EZ_G_QPD_PCT, slice.qpd_pct));
+    if (slice.skip_pct >= 0) void'(ez_model_set(EZ_G_SKIP_PCT, slice.skip_pct));
+    if (slice.intra_pct >= 0) void'(ez_model_set(EZ_G_INTRA_PCT, slice.intra_pct));
     void'(ez_model_set(EZ_G_HEAVY, slice.heavy));
     void'(ez_model_set(EZ_G_PCM_ALIGN_RANDOM, slice.pcm_align_random));
   endfunction
@@ -206,6 +536,7 @@ class ez_env;
     void'(ez_model_write_ps());
     read_bytes(EZ_BUF_PS, job.parameter_sets);
     if (job.status != EZ_ST_OK) job.expect_bytes.delete();
+    take_banks(job, EZ_PATH_ENC);
     place_job(job, slice);
   endfunction
 
@@ -306,7 +637,26 @@ class ez_env;
     read_bytes(EZ_BUF_NAL, job.nal);
     read_beats(EZ_BUF_DEC, job.expect_records);
     read_beats(EZ_BUF_REC, job.records);
+    take_banks(job, EZ_PATH_DEC);
     place_job(job, slice);
+  endfunction
+
+  // The model's context banks after init and after every MB of the job just coded.
+  function void take_banks(ez_job job, int path);
+    ez_ctx_track track;
+    int count = ez_model_ctx_snapshots(path);
+    if (ez_model_get(EZ_P_ENTROPY) != 0 || count == 0) return;
+    track = new();
+    track.job = job;
+    track.slice_type = ez_model_get(EZ_P_SLICE_TYPE);
+    track.first_mb = ez_model_get(EZ_P_FIRST_MB);
+    track.width = ez_model_get(EZ_P_WIDTH);
+    for (int k = -1; k < count; k++) begin
+      ez_bank bank;
+      ez_model_ctx_bank(path, k, bank);
+      track.expected.push_back(bank);
+    end
+    ctx.track_of[job] = track;
   endfunction
 
   function void place_job(ez_job job, ez_slice slice, longint out_cap = -1);
@@ -559,7 +909,10 @@ class ez_env;
 
   task post(int q, ez_job job, bit write_tail = 1);
     host.post(q, job, write_tail);
-    if (!job.decode && job.stream) source.send(record_packet(job));
+    if (!job.decode && job.stream) begin
+      packet_of[job] = record_packet(job);
+      source.send(packet_of[job]);
+    end
   endtask
 
   task wait_done(int max_cycles = 200000);
@@ -600,10 +953,76 @@ class ez_env;
     end
   endtask
 
+  // PORT PROBES
+  function realtime input_start(ez_job job);
+    if (!job.decode && job.stream) begin
+      if (!packet_of.exists(job) || !source.first_taken.exists(packet_of[job])) return -1.0;
+      return source.first_taken[packet_of[job]];
+    end
+    return mem.first_read(job.in_addr());
+  endfunction
+
+  function realtime output_first(ez_job job);
+    int key = sink.packet_key(job.queue, job.index);
+    if (job.decode && job.stream) return sink.packet_first.exists(key) ? sink.packet_first[key] : -1.0;
+    return mem.line_written(job.out_addr());
+  endfunction
+
+  function realtime output_last(ez_job job);
+    int key = sink.packet_key(job.queue, job.index);
+    if (job.decode && job.stream) return sink.packet_last.exists(key) ? sink.packet_last[key] : -1.0;
+    if (job.decode) return mem.line_written(job.out_addr() + 16 * job.expect_records.size() - 16);
+    return mem.line_written(job.out_addr() + job.expect_bytes.size() - 1);
+  endfunction
+
+  // Cycles from the job's first input beat to its last output beat, both counted, or -1.
+  function real port_cycles(ez_job job);
+    realtime start = input_start(job);
+    realtime stop = output_last(job);
+    if (start < 0 || stop < start || period <= 0) return -1.0;
+    return (stop - start) / period + 1.0;
+  endfunction
+
+  // Cycles from each slice's last output beat to the next slice's first on the same path, for
+  // slices of different queues.
+  function void slice_gaps(ez_job jobs[$], ref real gaps[$]);
+    ez_job done[$];
+    gaps.delete();
+    foreach (jobs[i])
+      if (jobs[i].done && jobs[i].completion[7:0] == EZ_ST_OK && output_first(jobs[i]) >= 0 &&
+          output_last(jobs[i]) >= 0)
+        done.push_back(jobs[i]);
+    done.sort(job) with (output_first(job));
+    for (int i = 1; i < done.size(); i++)
+      if (done[i].queue != done[i-1].queue)
+        gaps.push_back((output_first(done[i]) - output_last(done[i-1])) / period);
+  endfunction
+
+  // Slices of a libx264 stream split by the fixture step, by slice type.
+  function void fixture_slices(string stream, int slice_type, ref string prefixes[$]);
+    string manifest = "build/tb/fixtures/manifest.txt";
+    string dir;
+    int cut = 0;
+    void'($value$plusargs("FIXTURES=%s", manifest));
+    for (int i = 0; i < manifest.len(); i++) if (manifest[i] == "/") cut = i;
+    dir = manifest.substr(0, cut - 1);
+    for (int n = 0; n < 100; n++) begin
+      string prefix = $sformatf("%s/%s/slice_%04d", dir, stream, n);
+      int file = $fopen({prefix, ".params"}, "r");
+      if (file == 0) break;
+      $fclose(file);
+      ez_model_init();
+      if (ez_model_load_params({prefix, ".params"}) == 0 &&
+          ez_model_get(EZ_P_SLICE_TYPE) == slice_type)
+        prefixes.push_back(prefix);
+    end
+  endfunction
+
   // END OF TEST
   task finish();
     host.stop_collect();
     sb.final_check();
+    ctx.final_check();
     sink.check_idle();
     host.check_irq_counts();
     $display("IRQ_STATUS bits seen: %h", host.irq_status_seen);
