@@ -13,6 +13,19 @@ these.
 
    * - Issue
      - Reason and figure
+   * - Throughput and slice gap counted at the ports miss their targets
+     - Counted at the ports as the interface specification defines them,
+       decode reaches 1.22 bins per cycle on random heavy I slices and 1.28
+       on the libx264 heavy I slices, 1.16 and 1.07 on P slices, and encode
+       reaches 1.98 on the libx264 heavy P slices. Only the first slice of a
+       run meets the target (decode 1.64, encode 2.73). A later slice counts
+       from the lookahead read of its input, which starts while the slice
+       before it is still being coded. The gap between slices of different
+       queues is 1,088 cycles (encode) and 583 (decode) on 6-MB slices, and
+       up to 1,353 and 2,093 on heavy slices, because the first W beat of a
+       slice waits for a burst of bitstream and its first record beat waits
+       for the whole first MB. ``perf_enc``, ``perf_dec``, ``perf_enc_p``,
+       ``perf_dec_p`` and ``gap`` fail.
    * - CAVLC encode and decode not built
      - The CAVLC units are later work. Until they land, the scheduler
        completes a descriptor with the entropy bit set as DESC_ERR without
@@ -53,9 +66,3 @@ these.
        own testbench makes runs of 11,200 bits), shows a cut packet's end
        marker to the encode engine, or ends a decode job with DEC_SYNTAX
        (the decoder's own testbench does).
-   * - Context agreement after every MB checked per unit only
-     - The encoder's context states are compared with the model after every
-       MB in the binarizer's and the arithmetic encoder's own testbenches.
-       No test compares the decoder's bank with the encoder's or the model's
-       after every MB, at the top level or in the decoder's testbench, which
-       checks records, status and bin counts.

@@ -23,9 +23,64 @@ Checks
   decodes in ffmpeg with ``-err_detect explode`` (run by ``make test``).
 - Bound checkers assert handshakes, FIFOs, range bounds after every bin, one
   completion per picked job and the ring invariants in every run.
+- The context banks agree with the model after every MB, in every top-level
+  test (see Context agreement below).
+- Throughput and slice gaps are counted at the ports as the interface
+  specification defines them (see Performance below).
 - Every test runs from random initial state, resets in mid-traffic are in
   ``reset_mid`` and port use in the first cycle after reset in
   ``reg_access``.
+
+Context agreement
+-----------------
+
+A checker in the testbench reads the context banks through the probe points
+of the architecture note and compares them with the model's states for the
+job:
+
+- the decode bank in the cycle after each handshake of the decode neighbor
+  store's update, against the model's decode after that MB,
+- the decode bank in the first cycle after ``dec_init_busy`` falls, against
+  the initialized states,
+- the encode bank in the first cycle after ``enc_init_busy`` falls and the
+  snapshot bank in the cycle after each ``snap_take``, against the model's
+  encode,
+- in ``loopback``, the decode bank after each MB against the encode bank
+  seen after the same MB of the slice that the RTL encoded.
+
+Two groups of contexts are masked, and every other context is compared:
+
+- ctxIdx 276, the end_of_slice_flag context, which the standard fixes at
+  pStateIdx 63 and which never changes,
+- ctxIdx 11 to 59 in I slices, which the standard gives no initial values
+  for I slices and which no I-slice syntax element uses.
+
+Jobs on one engine run in arbiter order, so the checker narrows the jobs
+that a run of banks can belong to at every bank and, once a bank of the run
+has matched, reports the first differing context of the job it was
+matching. A run that matches no job the scoreboard waits for (a job made
+without the model, or one failing before its first MB) is not judged. A job
+that completes OK with no bank matched fails the test, so a lost probe or a
+wrong first bank cannot pass unseen.
+
+Performance
+-----------
+
+The testbench counts throughput and slice gaps at the ports, with the
+memory model, the ``s_axis`` driver and the ``m_axis`` sink noting the
+time of each beat they exchange, and takes bins from the model. The
+throughput tests run slices of at least 40 MBs with 10% random stall on
+``m_axis`` and on W, on two queues in turn so that every hand-over is also
+a gap between streams. ``perf_enc`` and ``perf_dec`` measure random
+coefficient-heavy I slices at QP 12 to 22 and the I slices of the libx264
+streams ``cabac_i_heavy_qp18`` and ``cabac_i_heavy_qp22``, and
+``perf_enc_p`` and ``perf_dec_p`` measure P slices and the P slices of
+``cabac_p_heavy_qp18``. The encode tests code the records that the RTL
+decoded from those slices, and use the model's records for a slice that the
+RTL does not decode. ``dec_inter`` with ``+ERRORS`` measures the encoder
+beside damaged decode slices. A test prints the lowest figure of any slice
+and fails below 2.0 bins per cycle (encode), 1.4 (decode) or above 100
+cycles of gap.
 
 Cover points
 ------------

@@ -10,6 +10,7 @@ package ez_tb_pkg;
   `include "ez_env.svh"
   `include "ez_test_base.svh"
   `include "ez_tests_host.svh"
+  `include "ez_tests_inter.svh"
   `include "ez_tests_codec.svh"
   `include "ez_tests_review.svh"
   `include "ez_tests_rate.svh"

@@ -122,6 +122,8 @@ class ez_test_loopback extends ez_test;
       if (!source.done || source.completion[7:0] != EZ_ST_OK) continue;
       env.mem.read_bytes(source.out_addr(), source.completion[EZ_C_OUT_BYTES+:32], nal);
       loop_job = env.decode_nal(slice, nal, 1);
+      if (env.ctx.track_of.exists(loop_job) && env.ctx.track_of.exists(source))
+        env.ctx.track_of[loop_job].source = env.ctx.track_of[source];
       for (int k = 0; k < source.records.size(); k++)
         if (k >= loop_job.expect_records.size() || loop_job.expect_records[k] != source.records[k]) begin
           ez_log::error($sformatf("loopback %0d: model decode of the RTL stream differs at beat %0d", i,
@@ -189,70 +191,140 @@ class ez_test_b2b extends ez_test;
   endtask
 endclass
 
-// Throughput on coefficient-heavy I slices and the gap between back-to-back slices.
+// Throughput on coefficient-heavy slices and the gap between them, counted at the ports.
 class ez_test_perf extends ez_test;
   bit decode;
   bit inter;
+  string path;
+  real target;
+  int queues[2];
+  real rate_min = 1.0e9;
+  real rate_sum = 0.0;
+  int rate_count = 0;
+  real gap_max = 0.0;
 
   function new(ez_env env, bit decode, bit inter = 0);
     super.new(env);
     this.decode = decode;
     this.inter = inter;
+    path = {decode ? "dec" : "enc", inter ? "_p" : ""};
+    target = decode ? 1.4 : 2.0;
+    queues = decode ? '{9, 10} : '{0, 1};
   endfunction
+
+  // Slices alternate between two queues, so that every hand-over is a gap between streams.
+  task run_jobs(ez_job jobs[$]);
+    foreach (jobs[i]) env.post(queues[i%2], jobs[i], 0);
+    foreach (queues[k]) env.host.write_tail(queues[k]);
+    env.wait_done(max_cycles * 4);
+  endtask
+
+  function void measure(string source, ez_job jobs[$]);
+    real gaps[$];
+    real low = 1.0e9;
+    foreach (jobs[i]) begin
+      real cycles = env.port_cycles(jobs[i]);
+      real rate;
+      if (!jobs[i].done || jobs[i].completion[7:0] != EZ_ST_OK) continue;
+      if (cycles <= 0) begin
+        ez_log::error($sformatf("%s: the port probes saw no first input or last output beat",
+                                jobs[i].name));
+        continue;
+      end
+      rate = jobs[i].bin_count / cycles;
+      $display("METRIC %s_%s_bins_per_cycle_slice%0d %0.3f", path, source, i, rate);
+      $display("%s: %0d MBs, %0d bins in %0.0f cycles", jobs[i].name, jobs[i].mb_count,
+               jobs[i].bin_count, cycles);
+      rate_sum += rate;
+      rate_count++;
+      if (rate < low) low = rate;
+    end
+    if (low < rate_min) rate_min = low;
+    if (low < 1.0e9) $display("METRIC %s_%s_bins_per_cycle_min %0.3f", path, source, low);
+    else ez_log::error($sformatf("%s: no %s slice was measured", path, source));
+    env.slice_gaps(jobs, gaps);
+    foreach (gaps[i]) if (gaps[i] > gap_max) gap_max = gaps[i];
+  endfunction
+
+  function ez_job random_job();
+    ez_slice slice = new();
+    slice.gen_seed = $urandom;
+    slice.width = 11;
+    slice.height = 4;
+    slice.mb_count = $urandom_range(44, 40);
+    slice.first_mb = $urandom_range(44 - slice.mb_count);
+    slice.qp = $urandom_range(22, 12);
+    slice.heavy = 1;
+    slice.pcm_pct = 0;
+    if (inter) begin
+      slice.slice_type = EZ_SLICE_P;
+      slice.init_idc = $urandom_range(2);
+      slice.idr = 0;
+      slice.nref0 = $urandom_range(3);
+    end
+    return decode ? env.decode_job(slice, 1) : env.encode_job(slice, 0);
+  endfunction
+
+  // The records come from the RTL's own decode. Where that decode fails (P slices until the
+  // decoder parses them), the model's records stand in, so the encoder is still measured.
+  task fixture_records(string prefix, ref bit [127:0] records[$]);
+    ez_job job = env.fixture_decode_job(prefix, 0);
+    records.delete();
+    if (job == null) return;
+    job.other_status = '{EZ_ST_DEC_SYNTAX, EZ_ST_DEC_TRUNC, EZ_ST_DEC_OVERRUN};
+    env.ctx.track_of.delete(job);
+    env.post(3, job);
+    env.wait_done(max_cycles * 2);
+    if (job.done && job.completion[7:0] == EZ_ST_OK) begin
+      for (int k = 0; k < job.completion[EZ_C_OUT_BYTES+:32] / 16 - 1; k++)
+        records.push_back(env.mem.read_line(job.out_addr() + 16 * k));
+    end else begin
+      $display("%s: the RTL decode ended with status %h, the model's records are encoded",
+               prefix, job.completion[7:0]);
+      for (int k = 0; k < job.expect_records.size() - 1; k++)
+        records.push_back(job.expect_records[k]);
+    end
+  endtask
 
   virtual task body();
     ez_job jobs[$];
-    real rate_min = 1.0e9;
-    real rate_sum = 0.0;
-    real gap_max = 0.0;
-    real gap_sum = 0.0;
-    string path = {decode ? "dec" : "enc", inter ? "_p" : ""};
-    real target = decode ? 1.4 : 2.0;
-    int q = decode ? 9 : 0;
+    string streams[$];
+    string prefixes[$];
     env.mem.read_latency_min = 10;
     env.mem.read_latency_max = 20;
     env.mem.write_latency_min = 10;
     env.mem.write_latency_max = 10;
-    env.host.setup_queue(q, decode, decode, 0, 1, 4, 4);
-    for (int i = 0; i < 5; i++) begin
-      ez_slice slice = new();
-      slice.gen_seed = $urandom;
-      slice.width = 8;
-      slice.height = 2;
-      slice.mb_count = 8;
-      slice.qp = $urandom_range(22, 12);
-      slice.heavy = 1;
-      if (inter) begin
-        slice.slice_type = EZ_SLICE_P;
-        slice.idr = 0;
-        slice.nref0 = 1;
+    foreach (queues[k]) env.host.setup_queue(queues[k], decode, decode, 0, 1, 4, 4);
+
+    // random heavy slices
+    for (int i = 0; i < 6; i++) jobs.push_back(random_job());
+    run_jobs(jobs);
+    measure("random", jobs);
+
+    // libx264 heavy streams
+    streams = inter ? '{"cabac_p_heavy_qp18"} : '{"cabac_i_heavy_qp18", "cabac_i_heavy_qp22"};
+    foreach (streams[i]) env.fixture_slices(streams[i], inter ? EZ_SLICE_P : EZ_SLICE_I, prefixes);
+    if (prefixes.size() > 4) prefixes = prefixes[0:3];
+    jobs.delete();
+    if (!decode) env.host.setup_queue(3, 1, 0, 0, 1, 4, 4);
+    foreach (prefixes[i]) begin
+      ez_job job;
+      if (decode) begin
+        job = env.fixture_decode_job(prefixes[i], 1);
+      end else begin
+        bit [127:0] records[$];
+        fixture_records(prefixes[i], records);
+        if (records.size() > 0) job = env.fixture_encode_job(prefixes[i], records);
       end
-      slice.pcm_pct = 0;
-      jobs.push_back(decode ? env.decode_job(slice, 1) : env.encode_job(slice, 0));
-      env.post(q, jobs[i], 0);
+      if (job != null) jobs.push_back(job);
     end
-    env.host.write_tail(q);
-    env.wait_done(max_cycles * 2);
-    foreach (jobs[i]) begin
-      real bin_total = jobs[i].completion[EZ_C_BINS+:32];
-      real cycles = jobs[i].completion[EZ_C_CYCLES+:32];
-      real rate = cycles > 0 ? bin_total / cycles : 0.0;
-      if (!jobs[i].done) continue;
-      $display("METRIC %s_bins_per_cycle_slice%0d %0.3f", path, i, rate);
-      rate_sum += rate;
-      if (rate < rate_min) rate_min = rate;
-      if (i > 0) begin
-        bit [39:0] slot = env.host.queues[q].cpl_base + 32 * jobs[i].cpl_slot;
-        bit [39:0] prev = env.host.queues[q].cpl_base + 32 * jobs[i-1].cpl_slot;
-        real gap = real'(env.mem.id0_write_cycle[slot]) - real'(env.mem.id0_write_cycle[prev]) - cycles;
-        gap_sum += gap;
-        if (gap > gap_max) gap_max = gap;
-      end
-    end
+    run_jobs(jobs);
+    measure("fixture", jobs);
+
+    if (rate_count == 0) rate_min = 0.0;
     $display("METRIC %s_bins_per_cycle_min %0.3f", path, rate_min);
-    $display("METRIC %s_bins_per_cycle_mean %0.3f", path, rate_sum / jobs.size());
+    if (rate_count > 0) $display("METRIC %s_bins_per_cycle_mean %0.3f", path, rate_sum / rate_count);
     $display("METRIC %s_slice_gap_cycles_max %0.1f", path, gap_max);
-    $display("METRIC %s_slice_gap_cycles_mean %0.1f", path, gap_sum / (jobs.size() - 1));
     if (rate_min < target)
       ez_log::error($sformatf("%s bins per cycle %0.3f below the target %0.1f", path, rate_min,
                               target));
@@ -283,7 +355,9 @@ class ez_test_selfloop extends ez_test;
   endtask
 endclass
 
-// libx264 slices decoded to memory and to m_axis.
+typedef class ez_test_reencode;
+
+// libx264 slices decoded to memory and to m_axis, and for P and B encoded again.
 class ez_test_dec_fixtures extends ez_test;
   bit inter;
 
@@ -295,6 +369,7 @@ class ez_test_dec_fixtures extends ez_test;
   virtual task body();
     string prefixes[$];
     string manifest = "build/tb/fixtures/manifest.txt";
+    ez_job to_memory[$];
     void'($value$plusargs("FIXTURES=%s", manifest));
     if (inter) manifest = {manifest.substr(0, manifest.len() - 5), "_inter.txt"};
     env.read_manifest(manifest, prefixes);
@@ -303,9 +378,37 @@ class ez_test_dec_fixtures extends ez_test;
     foreach (prefixes[i]) begin
       ez_job job = env.fixture_decode_job(prefixes[i], i % 2);
       if (job != null) env.post(i % 2 ? 12 : 3, job);
+      if (job != null && i % 2 == 0) to_memory.push_back(job);
     end
     env.wait_done(max_cycles * 4);
     if (prefixes.size() == 0) ez_log::error("no fixture slices to decode");
+    if (inter) reencode(to_memory);
+  endtask
+
+  // P and B slices that the RTL decoded to memory are encoded again by the RTL.
+  task reencode(ez_job decodes[$]);
+    ez_test_reencode compare = new(env);
+    int checked = 0;
+    env.host.setup_queue(0, 0, 0, 0, 1, 4, 4);
+    foreach (decodes[i]) begin
+      ez_job encode;
+      bit [127:0] records[$];
+      if (!decodes[i].done || decodes[i].completion[7:0] != EZ_ST_OK) continue;
+      for (int k = 0; k < decodes[i].completion[EZ_C_OUT_BYTES+:32] / 16 - 1; k++)
+        records.push_back(env.mem.read_line(decodes[i].out_addr() + 16 * k));
+      encode = env.fixture_encode_job(decodes[i].name, records);
+      if (encode == null) continue;
+      env.post(0, encode);
+      env.wait_done(max_cycles);
+      if (encode.done && encode.completion[7:0] == EZ_ST_OK) begin
+        compare.check_against_fixture(encode);
+        checked++;
+      end
+    end
+    $display("%0d of %0d fixture slices encoded again", checked, decodes.size());
+    if (checked < decodes.size())
+      ez_log::error($sformatf("%0d fixture slices decoded to memory were not encoded again",
+                              decodes.size() - checked));
   endtask
 endclass
 
@@ -315,27 +418,33 @@ class ez_test_reencode extends ez_test;
     super.new(env);
   endfunction
 
-  // Bytes must match up to the stop bit of the RTL's slice. libx264 may end its flush with more bits
-  // and append cabac_zero_words, so what follows the stop bit is not compared.
+  // Bytes must match from the start code up to the stop bit of the RTL's slice. libx264 may end its
+  // flush with more bits and append cabac_zero_words, so what follows the stop bit is not compared,
+  // and it puts a zero_byte before the first NAL unit of each picture, which the slice's
+  // parameters do not carry.
   task check_against_fixture(ez_job job);
     byte unsigned seen[$];
+    byte unsigned fixture[$] = job.nal;
     int count = job.completion[EZ_C_OUT_BYTES+:32];
     bit [7:0] mask = 8'hff;
     env.mem.read_bytes(job.out_addr(), count, seen);
-    if (count == 0 || count > job.nal.size()) begin
-      ez_log::error($sformatf("%s: %0d bytes for a fixture of %0d", job.name, count, job.nal.size()));
+    while (seen.size() > 3 && seen[2] == 0) void'(seen.pop_front());
+    while (fixture.size() > 3 && fixture[2] == 0) void'(fixture.pop_front());
+    count = seen.size();
+    if (count == 0 || count > fixture.size()) begin
+      ez_log::error($sformatf("%s: %0d bytes for a fixture of %0d", job.name, count, fixture.size()));
       return;
     end
     for (int i = 0; i < count - 1; i++)
-      if (seen[i] != job.nal[i]) begin
-        ez_log::error($sformatf("%s: byte %0d is %02h, the fixture has %02h", job.name, i, seen[i],
-                                job.nal[i]));
+      if (seen[i] != fixture[i]) begin
+        ez_log::error($sformatf("%s: byte %0d after the zero bytes is %02h, the fixture has %02h",
+                                job.name, i, seen[i], fixture[i]));
         return;
       end
     for (int b = 0; b < 8 && !seen[count-1][b]; b++) mask[b] = 1'b0;
-    if (((seen[count-1] ^ job.nal[count-1]) & mask) != 0)
+    if (((seen[count-1] ^ fixture[count-1]) & mask) != 0)
       ez_log::error($sformatf("%s: last byte %02h, the fixture has %02h", job.name, seen[count-1],
-                              job.nal[count-1]));
+                              fixture[count-1]));
   endtask
 
   virtual task body();
@@ -377,34 +486,24 @@ class ez_test_gap extends ez_test;
     super.new(env);
   endfunction
 
-  // Completion writes follow the last bin by a nearly fixed delay here (write responses take 10
-  // cycles, every decode queue sends to m_axis), so their spacing less the next slice's own cycles
-  // is the gap.
   task measure(string path, ez_job jobs[$]);
-    ez_job done[$];
-    real gap_max = 0.0;
+    real gaps[$];
+    real gap_max = -1.0e9;
     real gap_sum = 0.0;
-    foreach (jobs[i]) if (jobs[i].done && jobs[i].completion[7:0] == EZ_ST_OK) done.push_back(jobs[i]);
-    done.sort(job) with (cpl_cycle(job));
-    for (int i = 1; i < done.size(); i++) begin
-      real gap = real'(cpl_cycle(done[i])) - real'(cpl_cycle(done[i-1])) -
-          real'(done[i].completion[EZ_C_CYCLES+:32]);
-      gap_sum += gap;
-      if (gap > gap_max) gap_max = gap;
-    end
-    if (done.size() < 2) begin
+    env.slice_gaps(jobs, gaps);
+    if (gaps.size() == 0) begin
       ez_log::error($sformatf("%s: too few slices to measure a gap", path));
       return;
     end
+    foreach (gaps[i]) begin
+      gap_sum += gaps[i];
+      if (gaps[i] > gap_max) gap_max = gaps[i];
+    end
     $display("METRIC %s_gap_cycles_max %0.1f", path, gap_max);
-    $display("METRIC %s_gap_cycles_mean %0.1f", path, gap_sum / (done.size() - 1));
+    $display("METRIC %s_gap_cycles_mean %0.1f", path, gap_sum / gaps.size());
     if (gap_max > 100.0)
       ez_log::error($sformatf("%s: gap between slices of %0.1f cycles, above 100", path, gap_max));
   endtask
-
-  function longint cpl_cycle(ez_job job);
-    return env.mem.id0_write_cycle[env.host.queues[job.queue].cpl_base + 32 * job.cpl_slot];
-  endfunction
 
   virtual task body();
     ez_job encodes[$];
@@ -451,6 +550,12 @@ class ez_test_inter extends ez_test;
 
   virtual task body();
     int q = decode ? 5 : 4;
+    if (decode) begin
+      ez_test_dec_inter test = new(env);
+      test.max_cycles = max_cycles;
+      test.body();
+      return;
+    end
     env.host.setup_queue(q, decode, decode, 0, 1, 4, 4);
     for (int i = 0; i < 10; i++) begin
       ez_slice slice = small_slice(12);
