@@ -107,14 +107,16 @@ module ez_dec_inter (
   localparam [2:0] EZ_BAD_REGULAR = 3'd0;
   localparam [2:0] EZ_BAD_BYPASS = 3'd1;
 
-  localparam [2:0] I_IDLE = 3'd0;
-  localparam [2:0] I_SUB = 3'd1;
-  localparam [2:0] I_PLAN = 3'd2;
-  localparam [2:0] I_REF = 3'd3;
-  localparam [2:0] I_BEAT = 3'd4;
-  localparam [2:0] I_PREFIX = 3'd5;
-  localparam [2:0] I_TAIL = 3'd6;
-  localparam [2:0] I_END = 3'd7;
+  localparam [3:0] I_IDLE = 4'd0;
+  localparam [3:0] I_SUB = 4'd1;
+  localparam [3:0] I_PLAN = 4'd2;
+  localparam [3:0] I_REF = 4'd3;
+  localparam [3:0] I_BEAT = 4'd4;
+  localparam [3:0] I_PREFIX = 4'd5;
+  localparam [3:0] I_TAIL = 4'd6;
+  localparam [3:0] I_END = 4'd7;
+  localparam [3:0] I_CONTEXT = 4'd8;
+  localparam [3:0] I_REF_CONTEXT = 4'd9;
 
   localparam [1:0] TAIL_ONES = 2'd0;
   localparam [1:0] TAIL_SUFFIX = 2'd1;
@@ -250,7 +252,7 @@ module ez_dec_inter (
   endfunction
 
   // JOB AND MB STATE
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg [5:0] mb_type_reg;
   reg [15:0] sub_reg;
   reg [19:0] ref0_reg;
@@ -271,7 +273,24 @@ module ez_dec_inter (
   reg [4:0] order_reg;
   reg [4:0] ones_order_reg;
   reg [15:0] suffix_reg;
-  reg [16:0] small_abs_reg;
+  reg [3:0] small_abs_reg;
+  reg [EZ_CTX_IDX_W-1:0] first_ctx_reg;  // first prefix bin of the mvd component
+  reg [EZ_CTX_IDX_W-1:0] ref_first_ctx_reg;  // first bin of the ref_idx
+
+  // FINISHED COMPONENT
+  // A component is finished in the cycle of its last bin and its value is
+  // formed in the next, off the path of the bins.
+  reg end_valid_reg;
+  reg end_long_reg;
+  reg end_negative_reg;
+  reg [3:0] end_small_reg;
+  reg [4:0] end_ones_reg;
+  reg [15:0] end_suffix_reg;
+  reg [15:0] end_mask_reg;
+  reg end_list_reg;
+  reg end_comp_reg;
+  reg end_flush_reg;
+  reg [1:0] end_slot_reg;
   reg [15:0] mvd_x_reg;
   reg [1:0] pair_slot_reg;
 
@@ -425,6 +444,12 @@ module ez_dec_inter (
   wire [4:0] sub_pair10 = sub_value(slice_b, length1 + 3'd1, {code1[4:0], 1'b0});
   wire [4:0] sub_pair11 = sub_value(slice_b, length1 + 3'd1, {code1[4:0], 1'b1});
 
+  // A mvd beat about to be full waits for the beat buffer, and no bin fires
+  // while a finished component that may be out of range is checked.
+  wire beat_busy = beat_full_reg || (end_valid_reg && end_flush_reg);
+  wire mvd_hold = (beat_busy && comp_reg && (pair_slot_reg == 2'd3 || !mvd_more)) ||
+      (end_valid_reg && end_long_reg && end_ones_reg == EG_ORDER_LIMIT - 5'd1);
+
   // ENGINE REQUEST
   wire tail_last = tail_reg == TAIL_SIGN;
   always @(*) begin
@@ -445,21 +470,20 @@ module ez_dec_inter (
       end
       I_REF: begin
         eng_valid  = 1'b1;
-        eng_ctx    = ref_ctx(ref_first_ctx, count_reg);
-        pair_ctx1  = ref_ctx(ref_first_ctx, count_reg + 6'd1);
+        eng_ctx    = ref_ctx(ref_first_ctx_reg, count_reg);
+        pair_ctx1  = ref_ctx(ref_first_ctx_reg, count_reg + 6'd1);
         pair_valid = {count_reg < {1'b0, ref_limit}, 1'b0};
       end
       I_PREFIX: begin
-        // A mvd beat about to be full waits for the beat buffer.
-        eng_valid = !(beat_full_reg && comp_reg && (pair_slot_reg == 2'd3 || !mvd_more));
-        eng_ctx = mvd_ctx(mvd_base, mvd_inc, prefix_reg);
+        eng_valid = !mvd_hold;
+        eng_ctx = (prefix_reg == 4'd0) ? first_ctx_reg : mvd_ctx(mvd_base, 2'd0, prefix_reg);
         pair_ctx0 = eng_ctx;
-        pair_ctx1 = mvd_ctx(mvd_base, mvd_inc, prefix_reg + 4'd1);
+        pair_ctx1 = mvd_ctx(mvd_base, 2'd0, prefix_reg + 4'd1);
         pair_valid = {1'b1, prefix_reg != 4'd0};
         pair_bypass = {prefix_reg == 4'd8, 1'b1};
       end
       I_TAIL: begin
-        eng_valid = !(beat_full_reg && comp_reg && (pair_slot_reg == 2'd3 || !mvd_more));
+        eng_valid = !mvd_hold;
         eng_kind = EZ_BAD_BYPASS;
         pair_valid = {2{!tail_last}};
         pair_bypass = 2'b11;
@@ -533,43 +557,44 @@ module ez_dec_inter (
   wire [4:0] entry_order = pair_bin ? EG_ORDER + 5'd1 : EG_ORDER;
   wire [4:0] entry_ones = pair_bin ? 5'd0 : EG_ORDER;
 
-  // COMPONENT RESULT
+  // COMPONENT END
   reg comp_done;
-  reg [16:0] comp_abs;
+  reg comp_long;
   reg comp_negative;
-  wire [16:0] long_abs = 17'd1 + (17'd1 << tail_taken[20:16]) + {1'b0, tail_taken[15:0]};
   always @(*) begin
     comp_done = 1'b0;
-    comp_abs = small_abs_reg;
+    comp_long = 1'b0;
     comp_negative = 1'b0;
     if (state_reg == I_PREFIX && fire) begin
       if (!eng_bin && prefix_reg == 4'd0) begin
         comp_done = 1'b1;
-        comp_abs  = 17'd0;
       end else if (!eng_bin && paired) begin
         comp_done = 1'b1;
-        comp_abs = {13'd0, prefix_reg};
         comp_negative = pair_bin;
       end
     end else if (state_reg == I_TAIL && fire && tail_taken[29]) begin
       comp_done = 1'b1;
       comp_negative = tail_taken[28];
-      comp_abs = (ones_order_reg == 5'd0 && tail_reg == TAIL_SIGN) ? small_abs_reg : long_abs;
+      comp_long = !(ones_order_reg == 5'd0 && tail_reg == TAIL_SIGN);
     end
   end
+  wire [3:0] comp_small = (state_reg == I_PREFIX) ? prefix_reg : small_abs_reg;
 
-  wire comp_range_bad = comp_done && (comp_abs > MVD_ABS_MAX ||
-      (comp_abs == MVD_ABS_MAX && !comp_negative));
-  wire [15:0] comp_value = comp_negative ? 16'd0 - comp_abs[15:0] : comp_abs[15:0];
+  // COMPONENT VALUE
+  wire [16:0] end_abs = end_long_reg ?
+      17'd1 + (17'd1 << end_ones_reg) + {1'b0, end_suffix_reg} : {13'd0, end_small_reg};
+  wire end_range_bad = end_valid_reg && (end_abs > MVD_ABS_MAX ||
+      (end_abs == MVD_ABS_MAX && !end_negative_reg));
+  wire [15:0] end_value = end_negative_reg ? 16'd0 - end_abs[15:0] : end_abs[15:0];
   wire ref_error = state_reg == I_REF && fire && eng_bin &&
       (count_reg >= {1'b0, ref_limit} || (paired && pair_bin && count_reg + 6'd1 >= {1'b0, ref_limit}));
-  assign error = ref_error || comp_range_bad || (state_reg == I_TAIL && fire && tail_ones_error);
+  assign error = ref_error || end_range_bad || (state_reg == I_TAIL && fire && tail_ones_error);
 
   wire beat_free = !beat_full_reg || beat_ready;
   wire pair_end = comp_done && comp_reg;
-  wire beat_flush = pair_end && (pair_slot_reg == 2'd3 || !mvd_more);
+  wire end_pair = end_valid_reg && end_comp_reg;
   wire [EZ_DATA_W-1:0] mvd_merged = mvd_data_reg |
-      ({{(EZ_DATA_W - 32) {1'b0}}, comp_value, mvd_x_reg} << {pair_slot_reg, 5'd0});
+      ({{(EZ_DATA_W - 32) {1'b0}}, end_value, mvd_x_reg} << {end_slot_reg, 5'd0});
 
   // INTER BEAT
   reg [EZ_DATA_W-1:0] inter_beat;
@@ -608,20 +633,29 @@ module ez_dec_inter (
         end
 
         I_PLAN: begin
-          state_reg <= (ref_plan != 8'd0) ? I_REF : I_BEAT;
+          state_reg <= (ref_plan != 8'd0) ? I_REF_CONTEXT : I_BEAT;
+        end
+
+        I_REF_CONTEXT: begin
+          state_reg <= I_REF;
         end
 
         I_REF: begin
-          if (fire && (!eng_bin || (paired && !pair_bin)) && !ref_more) state_reg <= I_BEAT;
+          if (fire && (!eng_bin || (paired && !pair_bin)))
+            state_reg <= ref_more ? I_REF_CONTEXT : I_BEAT;
         end
 
         I_BEAT: begin
-          if (beat_free) state_reg <= (mvd_mask_reg != 32'd0) ? I_PREFIX : I_END;
+          if (beat_free) state_reg <= (mvd_mask_reg != 32'd0) ? I_CONTEXT : I_END;
+        end
+
+        I_CONTEXT: begin
+          state_reg <= I_PREFIX;
         end
 
         I_PREFIX: begin
           if (comp_done) begin
-            if (pair_end && !mvd_more) state_reg <= I_END;
+            state_reg <= (pair_end && !mvd_more) ? I_END : I_CONTEXT;
           end else if (fire) begin
             if (!eng_bin) state_reg <= I_TAIL;
             else if (prefix_reg == 4'd8) state_reg <= I_TAIL;
@@ -631,11 +665,11 @@ module ez_dec_inter (
         end
 
         I_TAIL: begin
-          if (comp_done) state_reg <= (pair_end && !mvd_more) ? I_END : I_PREFIX;
+          if (comp_done) state_reg <= (pair_end && !mvd_more) ? I_END : I_CONTEXT;
         end
 
         default: begin
-          if (beat_free) state_reg <= I_IDLE;
+          if (!end_valid_reg && beat_free) state_reg <= I_IDLE;
         end
       endcase
     end
@@ -661,7 +695,20 @@ module ez_dec_inter (
       order_reg <= 5'd0;
       ones_order_reg <= 5'd0;
       suffix_reg <= 16'd0;
-      small_abs_reg <= 17'd0;
+      small_abs_reg <= 4'd0;
+      first_ctx_reg <= CTX_MVD_X;
+      ref_first_ctx_reg <= CTX_REF;
+      end_valid_reg <= 1'b0;
+      end_long_reg <= 1'b0;
+      end_negative_reg <= 1'b0;
+      end_small_reg <= 4'd0;
+      end_ones_reg <= 5'd0;
+      end_suffix_reg <= 16'd0;
+      end_mask_reg <= 16'd0;
+      end_list_reg <= 1'b0;
+      end_comp_reg <= 1'b0;
+      end_flush_reg <= 1'b0;
+      end_slot_reg <= 2'd0;
       mvd_x_reg <= 16'd0;
       pair_slot_reg <= 2'd0;
       mvd_data_reg <= {EZ_DATA_W{1'b0}};
@@ -723,7 +770,7 @@ module ez_dec_inter (
       // MVD PREFIX
       if (state_reg == I_PREFIX && fire && !comp_done) begin
         if (!eng_bin) begin
-          small_abs_reg <= {13'd0, prefix_reg};
+          small_abs_reg <= prefix_reg;
           tail_reg <= TAIL_SIGN;
           ones_order_reg <= 5'd0;
         end else if (prefix_reg == 4'd8) begin
@@ -732,7 +779,7 @@ module ez_dec_inter (
           ones_order_reg <= paired ? entry_ones : 5'd0;
           suffix_reg <= 16'd0;
         end else if (paired && !pair_bin) begin
-          small_abs_reg <= {13'd0, prefix_reg} + 17'd1;
+          small_abs_reg <= prefix_reg + 4'd1;
           tail_reg <= TAIL_SIGN;
           ones_order_reg <= 5'd0;
         end else if (paired && prefix_reg == 4'd7) begin
@@ -753,18 +800,38 @@ module ez_dec_inter (
         suffix_reg <= tail_taken[15:0];
       end
 
+      // CONTEXT OF THE NEXT REF_IDX
+      if (state_reg == I_REF_CONTEXT) ref_first_ctx_reg <= ref_first_ctx;
+
+      // MVD CONTEXT OF THE NEXT COMPONENT
+      if (state_reg == I_CONTEXT) first_ctx_reg <= mvd_ctx(mvd_base, mvd_inc, 4'd0);
+
       // MVD COMPONENT END
+      end_valid_reg <= comp_done && !kill;
       if (comp_done) begin
+        end_long_reg <= comp_long;
+        end_negative_reg <= comp_negative;
+        end_small_reg <= comp_small;
+        end_ones_reg <= tail_taken[20:16];
+        end_suffix_reg <= tail_taken[15:0];
+        end_mask_reg <= unit_mask;
+        end_list_reg <= mvd_list;
+        end_comp_reg <= comp_reg;
+        end_flush_reg <= comp_reg && (pair_slot_reg == 2'd3 || !mvd_more);
+        end_slot_reg <= pair_slot_reg;
         prefix_reg <= 4'd0;
-        comp_reg   <= !comp_reg;
-        if (!comp_reg) begin
-          mvd_x_reg <= comp_value;
-        end else begin
+        comp_reg <= !comp_reg;
+        if (comp_reg) begin
           mvd_mask_reg[mvd_unit_reg] <= 1'b0;
           mvd_unit_reg <= mvd_next;
           pair_slot_reg <= pair_slot_reg + 2'd1;
-          mvd_data_reg <= beat_flush ? {EZ_DATA_W{1'b0}} : mvd_merged;
         end
+      end
+
+      // MVD VALUE
+      if (end_valid_reg) begin
+        if (!end_comp_reg) mvd_x_reg <= end_value;
+        else mvd_data_reg <= end_flush_reg ? {EZ_DATA_W{1'b0}} : mvd_merged;
       end
     end
   end
@@ -779,7 +846,7 @@ module ez_dec_inter (
       if (state_reg == I_BEAT && beat_free) begin
         beat_full_reg <= 1'b1;
         beat_reg <= inter_beat;
-      end else if (beat_flush && !kill && !error) begin
+      end else if (end_pair && end_flush_reg && !kill && !end_range_bad) begin
         beat_full_reg <= 1'b1;
         beat_reg <= mvd_merged;
       end
@@ -803,7 +870,7 @@ module ez_dec_inter (
   end
 
   // ABSOLUTE MVD OF EVERY 4X4 BLOCK
-  wire [EZ_N_MVD_W-1:0] comp_saturated = (comp_abs > 17'd63) ? 6'd63 : comp_abs[EZ_N_MVD_W-1:0];
+  wire [EZ_N_MVD_W-1:0] end_saturated = (end_abs > 17'd63) ? 6'd63 : end_abs[EZ_N_MVD_W-1:0];
   integer blk;
   always @(posedge clk) begin
     for (blk = 0; blk < 16; blk = blk + 1) begin
@@ -812,8 +879,8 @@ module ez_dec_inter (
         mvd_abs_reg[16+blk] <= 6'd0;
         mvd_abs_reg[32+blk] <= 6'd0;
         mvd_abs_reg[48+blk] <= 6'd0;
-      end else if (comp_done && unit_mask[blk]) begin
-        mvd_abs_reg[{mvd_list, comp_reg, blk[3:0]}] <= comp_saturated;
+      end else if (end_valid_reg && end_mask_reg[blk]) begin
+        mvd_abs_reg[{end_list_reg, end_comp_reg, blk[3:0]}] <= end_saturated;
       end
     end
   end
