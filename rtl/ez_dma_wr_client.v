@@ -175,6 +175,7 @@ module ez_dma_wr_client #(
   reg [EZ_ADDR_W-1:0] addr_reg;
   reg [BEATS_W-1:0] built_reg;
   reg rem_valid_reg;
+  reg rem_learn_reg;  // rem_reg holds the end's beats, less built_reg next
   reg [BEATS_W-1:0] rem_reg;
   reg [AVAIL_W-1:0] avail_reg;
 
@@ -199,7 +200,7 @@ module ez_dma_wr_client #(
 
   wire cand_free = !cand_valid_reg || req_grant;
   wire start_cmd = !active_reg && cmd_out_valid;
-  wire learn_end = active_reg && !rem_valid_reg && end_out_valid;
+  wire learn_end = active_reg && !rem_valid_reg && !rem_learn_reg && end_out_valid;
   wire form_open = cand_free && active_reg && !rem_valid_reg && !end_out_valid && avail_open;
   wire form_end = cand_free && active_reg && rem_valid_reg && (rem_zero || avail_end);
   wire form = form_open || form_end;
@@ -209,12 +210,16 @@ module ez_dma_wr_client #(
   assign cmd_pop = start_cmd;
   assign end_pop = form_last;
 
-  wire [BEATS_W-1:0] learned_rem = end_out_beats - built_reg;
+  // The end's beats are taken into rem_reg one cycle before built_reg is
+  // subtracted, to keep the FIFO's read mux out of the subtraction. No burst
+  // forms in between, because end_out_valid holds form_open off.
+  wire [BEATS_W-1:0] learned_rem = rem_reg - built_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
       active_reg    <= 1'b0;
       rem_valid_reg <= 1'b0;
+      rem_learn_reg <= 1'b0;
       built_reg     <= {BEATS_W{1'b0}};
       rem_reg       <= {BEATS_W{1'b0}};
       avail_reg     <= {AVAIL_W{1'b0}};
@@ -225,7 +230,9 @@ module ez_dma_wr_client #(
         active_reg <= 1'b1;
         built_reg  <= {BEATS_W{1'b0}};
       end
-      if (learn_end) begin
+      rem_learn_reg <= learn_end;
+      if (learn_end) rem_reg <= end_out_beats;
+      if (rem_learn_reg) begin
         rem_valid_reg <= 1'b1;
         rem_reg <= learned_rem;
       end
