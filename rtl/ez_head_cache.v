@@ -51,6 +51,7 @@ module ez_head_cache (
   localparam [2:0] S_DESC_DATA = 3'd3;
   localparam [2:0] S_HDR_CMD = 3'd4;
   localparam [2:0] S_HDR_DATA = 3'd5;
+  localparam [2:0] S_ADDR_SUM = 3'd6;
 
   function [3:0] encode16;
     input [15:0] onehot;
@@ -69,6 +70,7 @@ module ez_head_cache (
   reg         error_reg        [0:FILLS-1];
   reg         desc_bad_reg     [0:FILLS-1];
   reg  [39:0] cmd_addr_reg     [0:FILLS-1];
+  reg  [15:0] head_reg         [0:FILLS-1];
   reg  [31:0] cmd_len_reg      [0:FILLS-1];
   reg  [12:0] hdr_bits_reg     [0:FILLS-1];
   reg  [39:0] hdr_addr_reg     [0:FILLS-1];
@@ -200,7 +202,7 @@ module ez_head_cache (
       wire mine = beat && (owner == f);
       wire [10:0] hdr_bytes = {1'b0, hdr_bits_reg[f][12:3]} + {10'd0, |hdr_bits_reg[f][2:0]};
       wire [7:0] hdr_cached_bytes = (hdr_bytes > 11'd128) ? 8'd128 : hdr_bytes[7:0];
-      wire [39:0] desc_addr = q_desc_base[40*queue_reg[f]+:40] + {18'd0, q_desc_head[16*queue_reg[f]+:16], 6'd0};
+      wire [39:0] desc_addr = cmd_addr_reg[f] + {18'd0, head_reg[f], 6'd0};
 
       always @(posedge clk) begin
         if (!aresetn) begin
@@ -211,6 +213,7 @@ module ez_head_cache (
           error_reg[f]    <= 1'b0;
           desc_bad_reg[f] <= 1'b0;
           cmd_addr_reg[f] <= 40'd0;
+          head_reg[f]     <= 16'd0;
           cmd_len_reg[f]  <= 32'd0;
           hdr_bits_reg[f] <= 13'd0;
           hdr_addr_reg[f] <= 40'd0;
@@ -230,7 +233,15 @@ module ez_head_cache (
               end
             end
 
+            // The ring base and head are selected in one cycle and added in
+            // the next, to keep the 16-way choice out of the adder.
             S_ADDR: begin
+              cmd_addr_reg[f] <= q_desc_base[40*queue_reg[f]+:40];
+              head_reg[f]     <= q_desc_head[16*queue_reg[f]+:16];
+              state_reg[f]    <= S_ADDR_SUM;
+            end
+
+            S_ADDR_SUM: begin
               cmd_addr_reg[f] <= desc_addr;
               state_reg[f]    <= S_DESC_CMD;
             end
