@@ -35,15 +35,6 @@ these.
        ``cavlc_perf`` fail on that status. The last two also read the list
        of CAVLC fixture slices (``manifest_cavlc.txt`` beside the CABAC
        list), which the test script does not yet prepare.
-   * - Rate query test and model estimate out of date
-     - The rate estimator is built. The test ``rate_query`` still expects
-       the snapshot to be tagged with the last MB coded and prices ctxIdx
-       above 459 from the bank, where the specification tags it with the
-       next MB and gives those lanes cost 0, so it fails. The reference
-       model still prices regular bins from the states at the start of each
-       MB, not from the state read for each bin, so the scoreboard compares
-       est_bits with the written slice data (within 2%) and not yet with
-       the model.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
