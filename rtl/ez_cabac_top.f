@@ -26,7 +26,10 @@ rtl/ez_cavlc_dec.v
 rtl/ez_cavlc_dec_bits.v
 rtl/ez_cavlc_dec_cbp.v
 rtl/ez_cavlc_dec_emit.v
+rtl/ez_cavlc_dec_golomb.v
+rtl/ez_cavlc_dec_nbr.v
 rtl/ez_cavlc_dec_resid.v
+rtl/ez_cavlc_dec_types.v
 rtl/ez_cavlc_dec_vlc.v
 rtl/ez_ctx_init.v
 rtl/ez_ctx_init_rom.v

@@ -79,8 +79,8 @@ module ez_cavlc_dec (
   output wire upd_valid;
   input wire upd_ready;
   output wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
-  output reg [EZ_NBR_W-1:0] upd_right;
-  output reg [EZ_NBR_W-1:0] upd_bottom;
+  output wire [EZ_NBR_W-1:0] upd_right;
+  output wire [EZ_NBR_W-1:0] upd_bottom;
   output wire beat_valid;
   input wire beat_ready;
   output wire [EZ_DATA_W-1:0] beat_data;
@@ -137,10 +137,8 @@ module ez_cavlc_dec (
 
   localparam [1:0] PRED_L0 = 2'd1;
   localparam [1:0] PRED_L1 = 2'd2;
-  localparam [1:0] PRED_BI = 2'd3;
 
   localparam [6:0] UE_FAIL_LEN = 7'd32;  // bits read before 32 leading zeros fail
-  localparam [4:0] PCM_TC = 5'd16;
 
   // SLICE STATE
   reg [4:0] state_reg;
@@ -257,69 +255,54 @@ module ez_cavlc_dec (
   wire one_at_error = one_valid && one_pos >= error_end_reg;
 
   // EXP-GOLOMB
-  reg [5:0] zeros;
-  integer i;
-  always @(*) begin
-    zeros = 6'd32;
-    for (i = 0; i < 32; i = i + 1) if (window[32+i]) zeros = 6'd31 - i[5:0];
-  end
+  wire ue_fail;
+  wire [6:0] ue_len;
+  wire [31:0] ue_value;
+  wire [15:0] se_value;
+  wire se_mvd_range;
+  wire se_qp_range;
 
-  wire ue_fail = zeros[5];
-  wire [6:0] ue_len = {zeros, 1'b1};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] ue_top = window >> (7'd63 - {zeros, 1'b0});
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] ue_value = ue_top[31:0] - 32'd1;
-  wire [31:0] se_mag = ue_value[0] ? (ue_value >> 1) + 32'd1 : ue_value >> 1;
-  wire se_neg = !ue_value[0];
-  wire [15:0] se_value = se_neg ? 16'd0 - se_mag[15:0] : se_mag[15:0];
-  wire se_mvd_range = se_neg ? se_mag <= 32'd32768 : se_mag <= 32'd32767;
-  wire se_qp_range = se_neg ? se_mag <= 32'd26 : se_mag <= 32'd25;
+  ez_cavlc_dec_golomb u_golomb (
+      .window      (window),
+      .ue_fail     (ue_fail),
+      .ue_len      (ue_len),
+      .ue_value    (ue_value),
+      .se_value    (se_value),
+      .se_mvd_range(se_mvd_range),
+      .se_qp_range (se_qp_range)
+  );
 
-  // MB TYPE
+  // MB AND SUB-MB TYPES
   wire [31:0] type_max = slice_i ? 32'd25 : slice_b ? 32'd48 : 32'd30;
   wire [5:0] type_value = ue_value[5:0];
-  wire [5:0] intra_base = slice_i ? 6'd0 : slice_b ? 6'd23 : 6'd5;
-  wire type_intra = type_value >= intra_base;
-  wire [5:0] itype = type_value - intra_base;
-  wire [3:0] i16_group = itype[5:2] - {3'd0, itype[1:0] == 2'd0};  // (itype - 1) / 4
-  wire [1:0] i16_chroma = i16_group >= 4'd3 ? i16_group[1:0] - 2'd3 : i16_group[1:0];
+  wire type_intra;
+  wire [5:0] itype;
+  wire [1:0] i16_chroma;
+  wire [1:0] b_pred0;
+  wire [1:0] b_pred1;
+  wire sub_direct;
+  wire [1:0] sub_pred;
+  wire [2:0] sub_parts;
+  wire subs_whole;
 
-  reg [1:0] b_pred0;
-  reg [1:0] b_pred1;
-  always @(*) begin
-    case (type_value[4:1] - 4'd2)  // (mb_type - 4) / 2
-      4'd0: {b_pred0, b_pred1} = {PRED_L0, PRED_L0};
-      4'd1: {b_pred0, b_pred1} = {PRED_L1, PRED_L1};
-      4'd2: {b_pred0, b_pred1} = {PRED_L0, PRED_L1};
-      4'd3: {b_pred0, b_pred1} = {PRED_L1, PRED_L0};
-      4'd4: {b_pred0, b_pred1} = {PRED_L0, PRED_BI};
-      4'd5: {b_pred0, b_pred1} = {PRED_L1, PRED_BI};
-      4'd6: {b_pred0, b_pred1} = {PRED_BI, PRED_L0};
-      4'd7: {b_pred0, b_pred1} = {PRED_BI, PRED_L1};
-      default: {b_pred0, b_pred1} = {PRED_BI, PRED_BI};
-    endcase
-  end
+  ez_cavlc_dec_types u_types (
+      .slice_type(slice_type_reg),
+      .direct8x8 (direct8x8_reg),
+      .mb_type   (type_value),
+      .sub_types (sub_type_reg),
+      .part      (part_reg),
+      .intra     (type_intra),
+      .itype     (itype),
+      .i16_chroma(i16_chroma),
+      .b_pred0   (b_pred0),
+      .b_pred1   (b_pred1),
+      .sub_direct(sub_direct),
+      .sub_pred  (sub_pred),
+      .sub_parts (sub_parts),
+      .subs_whole(subs_whole)
+  );
 
-  // SUB-MB PARTITIONS
-  wire [3:0] part_sub = sub_type_reg[4*part_reg+:4];
-  reg  [1:0] sub_pred;
-  reg  [2:0] sub_parts;
-  always @(*) begin
-    if (!slice_b) begin
-      sub_pred  = PRED_L0;
-      sub_parts = part_sub == 4'd0 ? 3'd1 : part_sub == 4'd3 ? 3'd4 : 3'd2;
-    end else begin
-      case (part_sub)
-        4'd0: sub_pred = 2'd0;
-        4'd1, 4'd4, 4'd5, 4'd10: sub_pred = PRED_L0;
-        4'd2, 4'd6, 4'd7, 4'd11: sub_pred = PRED_L1;
-        default: sub_pred = PRED_BI;
-      endcase
-      sub_parts = part_sub <= 4'd3 ? 3'd1 : part_sub <= 4'd9 ? 3'd2 : 3'd4;
-    end
-  end
-  wire part_direct = p8x8_reg && slice_b && part_sub == 4'd0;
+  wire part_direct = p8x8_reg && sub_direct;
   wire [1:0] part_pred = p8x8_reg ? sub_pred : part_reg == 2'd0 ? part_pred0_reg : part_pred1_reg;
   wire [2:0] part_count = p8x8_reg ? 3'd4 : parts_reg;
   wire part_last = {1'b0, part_reg} == part_count - 3'd1;
@@ -331,18 +314,6 @@ module ez_cavlc_dec (
   wire [6:0] ref_len = ref_by_bit ? 7'd1 : ue_len;
 
   // 8x8 TRANSFORM FLAG OF INTER MBS
-  reg subs_whole;
-  integer s;
-  always @(*) begin
-    subs_whole = 1'b1;
-    for (s = 0; s < 4; s = s + 1) begin
-      if (slice_b && sub_type_reg[4*s+:4] == 4'd0) begin
-        if (!direct8x8_reg) subs_whole = 1'b0;
-      end else if (slice_b ? sub_type_reg[4*s+:4] > 4'd3 : sub_type_reg[4*s+:4] != 4'd0) begin
-        subs_whole = 1'b0;
-      end
-    end
-  end
   wire t8x8_coded = !i_nxn_reg && t8x8_mode_reg && cbp_luma_reg != 4'd0 &&
       (direct16_reg ? direct8x8_reg : !p8x8_reg || subs_whole);
 
@@ -357,45 +328,51 @@ module ez_cavlc_dec (
   wire [31:0] cbp_limit = chroma_reg ? 32'd48 : 32'd16;
 
   // PCM
-  wire [2:0] pcm_bits = 3'd0 - (phase_reg + pos[2:0]);
-  wire [6:0] pcm_mask = ~(7'h7f >> pcm_bits);
+  wire [ 2:0] pcm_bits = 3'd0 - (phase_reg + pos[2:0]);
+  wire [ 6:0] pcm_mask = ~(7'h7f >> pcm_bits);
   wire [31:0] pcm_word = {window[39:32], window[47:40], window[55:48], window[63:56]};
-  wire [4:0] pcm_total = chroma_reg ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
+  wire [ 4:0] pcm_total = chroma_reg ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
 
   // RESIDUAL BLOCK SELECTION
-  wire [3:0] luma_raster = {block_reg[3], block_reg[1], block_reg[2], block_reg[0]};
-  wire [1:0] luma_x = luma_raster[1:0];
-  wire [1:0] luma_y = luma_raster[3:2];
-  wire chroma_x = block_reg[0];
-  wire chroma_y = block_reg[1];
-  wire chroma_c = block_reg[2];
+  wire [ 3:0] luma_raster = {block_reg[3], block_reg[1], block_reg[2], block_reg[0]};
 
-  reg [4:0] count_a;
-  reg [4:0] count_b;
-  reg avail_a;
-  reg avail_b;
-  always @(*) begin
-    if (stage_reg == B_CHROMA_AC) begin
-      avail_a = chroma_x || left_avail_reg;
-      avail_b = chroma_y || top_avail_reg;
-      count_a = chroma_x ? total_chroma_reg[{chroma_c, chroma_y, 1'b0}] :
-          left_reg[EZ_N_TOTAL_COEFF+20+10*chroma_c+5*chroma_y+:EZ_N_TC_W];
-      count_b = chroma_y ? total_chroma_reg[{chroma_c, 1'b0, chroma_x}] :
-          top_reg[EZ_N_TOTAL_COEFF+20+10*chroma_c+5*chroma_x+:EZ_N_TC_W];
-    end else begin
-      avail_a = luma_x != 2'd0 || left_avail_reg;
-      avail_b = luma_y != 2'd0 || top_avail_reg;
-      count_a = luma_x != 2'd0 ? total_luma_reg[{luma_y, luma_x - 2'd1}] :
-          left_reg[EZ_N_TOTAL_COEFF+5*luma_y+:EZ_N_TC_W];
-      count_b = luma_y != 2'd0 ? total_luma_reg[{luma_y - 2'd1, luma_x}] :
-          top_reg[EZ_N_TOTAL_COEFF+5*luma_x+:EZ_N_TC_W];
+  wire [ 4:0] block_nc;
+  wire [79:0] total_luma_flat;
+  wire [39:0] total_chroma_flat;
+  genvar g;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_total_luma
+      assign total_luma_flat[5*g+:5] = total_luma_reg[g];
     end
-  end
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] count_sum = {1'b0, count_a} + {1'b0, count_b} + 6'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] block_nc = avail_a && avail_b ? count_sum[5:1] : avail_a ? count_a :
-      avail_b ? count_b : 5'd0;
+    for (g = 0; g < 8; g = g + 1) begin : g_total_chroma
+      assign total_chroma_flat[5*g+:5] = total_chroma_reg[g];
+    end
+  endgenerate
+
+  ez_cavlc_dec_nbr u_nbr (
+      .chroma_ac   (stage_reg == B_CHROMA_AC),
+      .block       (block_reg),
+      .total_luma  (total_luma_flat),
+      .total_chroma(total_chroma_flat),
+      .left        (left_reg),
+      .top         (top_reg),
+      .left_avail  (left_avail_reg),
+      .top_avail   (top_avail_reg),
+      .skip        (state_reg == M_SKIP_UPD),
+      .slice_b     (slice_b),
+      .intra       (intra_reg),
+      .pcm         (pcm_reg),
+      .i_nxn       (i_nxn_reg),
+      .i16         (i16_reg),
+      .direct16    (direct16_reg),
+      .t8x8        (t8x8_reg),
+      .chroma_pred (chroma_pred_reg),
+      .cbp_luma    (cbp_luma_reg),
+      .cbp_chroma  (cbp_chroma_reg),
+      .nc          (block_nc),
+      .right_edge  (upd_right),
+      .bottom_edge (upd_bottom)
+  );
 
   wire luma_coded = cbp_luma_reg[block_reg[3:2]];
   wire chroma_coded = chroma_reg && cbp_chroma_reg != 2'd0;
@@ -499,40 +476,6 @@ module ez_cavlc_dec (
     end
   end
   assign mb_take = take;
-
-  // NEIGHBOR EDGES
-  integer e;
-  always @(*) begin
-    upd_right = {EZ_NBR_W{1'b0}};
-    if (state_reg == M_SKIP_UPD) begin
-      upd_right[EZ_N_SKIP] = 1'b1;
-      upd_right[EZ_N_B_SKIP_DIRECT] = slice_b;
-      upd_bottom = upd_right;
-    end else begin
-      upd_right[EZ_N_INTRA] = intra_reg;
-      upd_right[EZ_N_PCM] = pcm_reg;
-      upd_right[EZ_N_I_NXN] = i_nxn_reg;
-      upd_right[EZ_N_I16X16] = i16_reg;
-      upd_right[EZ_N_B_SKIP_DIRECT] = direct16_reg;
-      upd_right[EZ_N_T8X8] = t8x8_reg;
-      upd_right[EZ_N_CHROMA_PRED_NZ] = intra_reg && !pcm_reg && chroma_pred_reg != 2'd0;
-      upd_right[EZ_N_CBP_LUMA+:4] = pcm_reg ? 4'hf : cbp_luma_reg;
-      upd_right[EZ_N_CBP_CHROMA+:2] = pcm_reg ? 2'd2 : cbp_chroma_reg;
-      upd_bottom = upd_right;
-      for (e = 0; e < 4; e = e + 1) begin
-        upd_right[EZ_N_TOTAL_COEFF+EZ_N_TC_W*e+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_luma_reg[4*e+3];
-        upd_bottom[EZ_N_TOTAL_COEFF+EZ_N_TC_W*e+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_luma_reg[12+e];
-      end
-      upd_right[EZ_N_TOTAL_COEFF+20+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[1];
-      upd_right[EZ_N_TOTAL_COEFF+25+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[3];
-      upd_right[EZ_N_TOTAL_COEFF+30+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[5];
-      upd_right[EZ_N_TOTAL_COEFF+35+:EZ_N_TC_W]  = pcm_reg ? PCM_TC : total_chroma_reg[7];
-      upd_bottom[EZ_N_TOTAL_COEFF+20+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[2];
-      upd_bottom[EZ_N_TOTAL_COEFF+25+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[3];
-      upd_bottom[EZ_N_TOTAL_COEFF+30+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[6];
-      upd_bottom[EZ_N_TOTAL_COEFF+35+:EZ_N_TC_W] = pcm_reg ? PCM_TC : total_chroma_reg[7];
-    end
-  end
 
   assign req_valid = state_reg == M_SKIP_REQ && mb_addr_reg < pic_size_reg ||
       state_reg == M_MB_REQ && mb_addr_reg < pic_size_reg;
