@@ -30,6 +30,13 @@ Checks
 - Every test runs from random initial state, resets in mid-traffic are in
   ``reset_mid`` and port use in the first cycle after reset in
   ``reg_access``.
+- A test fails when it completes no job, or fewer jobs than it posted. Jobs
+  cut by a reset need no completion.
+- The est_bits of every CABAC encode completion equals the model's estimate,
+  and lies within 2% of the slice data of the NAL unit written, counted by
+  the scoreboard from the first bit after the slice header through the
+  rbsp_stop_one_bit once emulation prevention is removed. A slice under
+  1,024 bits only reports its error.
 
 Context agreement
 -----------------
@@ -82,12 +89,82 @@ beside damaged decode slices. A test prints the lowest figure of any slice
 and fails below 2.0 bins per cycle (encode), 1.4 (decode) or above 100
 cycles of gap.
 
+Estimates
+---------
+
+``make test`` reports three figures of the estimate, each the largest of all
+tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slices
+   * - ``est_error_pct_max_ip_qp22``
+     - I and P slices at QP 22 and below, of 1,024 bits or more, random
+       slices and re-encoded libx264 slices alike. The slice is printed
+   * - ``est_error_pct_max``
+     - Every slice of 1,024 bits or more
+   * - ``est_error_pct_max_small_slices``
+     - Slices under 1,024 bits. The slice is printed
+
+Jobs that the model does not generate (the plain I_16x16 slices of
+``selfloop``) are priced by running the model on their records when they
+complete.
+
+Rate queries
+------------
+
+``rate_query`` drives a query on all 16 lanes in every cycle, with ctxIdx
+drawn from 0 to 511 so that 276 and 460 to 511 appear in nearly every query,
+and checks every response against the model. It starts with idle cycles
+between queries to check the reset contents and the three-cycle response
+in every cycle, then runs ten encode slices of I, P and B type on two queues
+(one failing with ENC_RECORD, one with ENC_OVERFLOW) beside decode jobs.
+A response tagged (queue ``q``, MB ``m``) is priced from the model's states
+of that slice before MB ``m``, and the tags must walk the reset tag, then
+every MB of every slice in order, the jobs of each queue in posting order.
+Each slice of a queue starts at a new MB, so that consecutive snapshots
+always differ in their tag. ctxIdx 11 to 59 of I slices are not compared,
+since the standard gives them no initial values for I slices.
+
+Scheduling
+----------
+
+The scheduling tests time each job at the ports, by the first AR of its
+input (the pick) or the first AW of its output (the start on the engine),
+and run on both engines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``qos_weights_enc``, ``qos_weights_dec``
+     - Three always-ready batch queues of weights 1, 2 and 4 get turns of
+       exactly their weight in ascending queue order over six rounds. Weight
+       1 is then written as 4, and every turn that starts after the write
+       lasts the new weight
+   * - ``qos_live_enc``, ``qos_live_dec``
+     - A live job posted just after a batch slice starts, with the next batch
+       job held as the lookahead, starts before any other batch slice, five
+       times. The scoreboard checks that the replaced pick writes no
+       completion
+   * - ``qos_rr_enc``, ``qos_rr_dec``
+     - Three always-ready live queues of different weights take one slice
+       each in turn
+
 Cover points
 ------------
 
 The cover points below are ``cover property`` statements in
 ``rtl/chk/ez_cabac_top_cover.sv``. ``make coverage`` reports how many the
-test lists reach, beside line and branch coverage.
+test lists reach, beside line and branch coverage. Three of them have a
+top-level test of their own. ``long_outstanding`` codes slices of dense 8x8
+blocks whose level signs and suffixes the model steers, drawing seeds until
+the model holds a run of more than 64 outstanding bits. ``cut_running``
+disables a stream queue while its running job reads a slow packet.
+``dec_alignment`` clears a cabac_alignment_one_bit of decode slices.
 
 .. list-table::
    :header-rows: 1
