@@ -51,9 +51,3 @@ these.
        test of the list runs this case yet. Hiding the latency needs the
        input of a replaced job to be read early and flushed, which the
        interface does not allow.
-   * - Three cover points of the test plan not reached
-     - ``make coverage`` reaches 16 of 19. No top-level test makes an
-       outstanding-bit run of more than 64 bits (the arithmetic encoder's
-       own testbench makes runs of 11,200 bits), shows a cut packet's end
-       marker to the encode engine, or ends a decode job with DEC_SYNTAX
-       (the decoder's own testbench does).
