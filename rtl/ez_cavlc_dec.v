@@ -128,7 +128,7 @@ module ez_cavlc_dec (
   localparam [4:0] M_ERROR_WAIT = 5'd30;
   localparam [4:0] M_HALT = 5'd31;
 
-  // residual stages
+  // RESIDUAL STAGES
   localparam [2:0] B_LUMA_DC = 3'd0;
   localparam [2:0] B_LUMA = 3'd1;
   localparam [2:0] B_CHROMA_DC = 3'd2;
