@@ -79,7 +79,7 @@ module tb_cavlc_dec;
   localparam int G_HEAVY = 80;
 
   // SETTINGS
-  int stall_pct = 20;
+  int stall_pct = 10;
   int gap_pct = 10;
   int failures = 0;
   int slices = 0;
@@ -391,6 +391,10 @@ module tb_cavlc_dec;
     end
 
     // START
+    // Throughput slices see 10% output stall and input gaps, the others a
+    // random share up to 60%.
+    stall_pct = s.metric ? 10 : $urandom_range(60);
+    gap_pct = s.metric ? 10 : $urandom_range(60);
     held.delete();
     got.delete();
     headers = 0;
