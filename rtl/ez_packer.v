@@ -73,6 +73,7 @@ module ez_packer (
   localparam [LEN_W-1:0] LEN_BYTE = 6'd8;
   localparam [LEN_W-1:0] LEN_START = 6'd24;
   localparam [EZ_LEN_W-1:0] RUN_WORD = 32'd32;
+  localparam [EZ_LEN_W-1:0] RUN_TWO_WORDS = 32'd64;
 
   // NAL UNIT TYPES
   localparam [4:0] NAL_IDR = 5'd5;
@@ -101,6 +102,8 @@ module ez_packer (
   reg run_active_next;
   reg [EZ_LEN_W-1:0] run_left_reg;
   reg [EZ_LEN_W-1:0] run_left_next;
+  reg run_left_final_reg;  // run_left_reg is at most one word
+  reg run_left_final_next;
   reg [ACC_W-1:0] acc_reg;
   reg [ACC_W-1:0] acc_next;
   reg [FILL_W-1:0] fill_reg;
@@ -131,7 +134,9 @@ module ez_packer (
   wire [LEN_W-1:0] tok_len = tok[EZ_T_LEN+:LEN_W];
   wire tok_run_bit = tok[EZ_T_RUN_BIT];
   wire [EZ_LEN_W-1:0] run_count = run_active_reg ? run_left_reg : tok[EZ_LEN_W-1:0];
-  wire run_final = (run_count <= RUN_WORD);
+  // The compare on the remaining run is made a cycle early, which keeps it
+  // off the path into the accumulator.
+  wire run_final = run_active_reg ? run_left_final_reg : (tok[EZ_LEN_W-1:0] <= RUN_WORD);
 
   // CHUNK OF THE CURRENT ITEM
   reg chunk_valid;
@@ -225,6 +230,7 @@ module ez_packer (
     raw_chunk_next = raw_chunk_reg;
     run_active_next = run_active_reg;
     run_left_next = run_left_reg;
+    run_left_final_next = run_left_final_reg;
     hdr_ready = 1'b0;
     tok_ready = 1'b0;
     acc_next = append ? (acc_kept | chunk_placed) : acc_kept;
@@ -271,6 +277,7 @@ module ez_packer (
               tok_ready = run_final;
               run_active_next = !run_final;
               run_left_next = run_count - RUN_WORD;
+              run_left_final_next = (run_count <= RUN_TWO_WORDS);
             end
             EZ_TOK_RAW: begin
               tok_ready = (raw_chunk_reg == LAST_CHUNK);
@@ -306,6 +313,7 @@ module ez_packer (
       raw_chunk_reg <= {CHUNK_SEL_W{1'b0}};
       run_active_reg <= 1'b0;
       run_left_reg <= {EZ_LEN_W{1'b0}};
+      run_left_final_reg <= 1'b0;
       acc_reg <= {ACC_W{1'b0}};
       fill_reg <= {FILL_W{1'b0}};
     end else begin
@@ -315,6 +323,7 @@ module ez_packer (
       raw_chunk_reg <= raw_chunk_next;
       run_active_reg <= run_active_next;
       run_left_reg <= run_left_next;
+      run_left_final_reg <= run_left_final_next;
       acc_reg <= acc_next;
       fill_reg <= fill_next;
     end
