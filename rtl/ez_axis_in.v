@@ -103,9 +103,12 @@ module ez_axis_in (
 
   // BUFFER
   wire buf_write = write_beat || write_marker;
-  wire [ENTRY_W-1:0] buf_entry = write_marker ?
-      {128'd0, beat_tid, 1'b1, 1'b1, 1'b0} :
-      {s_axis_tdata, beat_tid, 1'b0, s_axis_tlast, first_beat};
+  // A cut marker keeps the port's data in its entry and is cleared at the
+  // output, which keeps the marker decision off the RAM's 128 data inputs. A
+  // marker is never a first beat.
+  wire [ENTRY_W-1:0] buf_entry = {
+    s_axis_tdata, beat_tid, write_marker, s_axis_tlast || write_marker, first_beat
+  };
   wire [ENTRY_W-1:0] ram_rd_data;
 
   wire out_in_ready;
@@ -186,7 +189,7 @@ module ez_axis_in (
   wire deliver = head_valid && !discarding;
 
   assign sx_valid = deliver;
-  assign sx_data  = head_data;
+  assign sx_data  = head_cut ? 128'd0 : head_data;
   assign sx_last  = head_last;
   assign sx_cut   = head_cut;
 
