@@ -9,8 +9,13 @@ module ez_dec_mb_type (
     top_edge,
     bin_index,
     code,
-    bank_bin,
+    from_window,
+    fire,
+    paired,
+    eng_bin,
     pair_bin,
+    new_state_a,
+    new_state_b,
     dec_state,
     wr_en,
     wr_addr0,
@@ -21,7 +26,14 @@ module ez_dec_mb_type (
     skip_state,
     first_ctx,
     prefix_ctx,
+    pair_valid,
+    pair_ctx0,
+    pair_ctx1,
+    state_a,
+    state_b0,
+    state_b1,
     prefix_step,
+    pair_step,
     skip_step
 );
 
@@ -42,8 +54,13 @@ module ez_dec_mb_type (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [2:0] bin_index;  // prefix bin being decoded
   input wire [3:0] code;  // earlier prefix bins, the last in bit 0
-  input wire bank_bin;
+  input wire from_window;  // a prefix bin after the first, served from the window
+  input wire fire;
+  input wire paired;
+  input wire eng_bin;
   input wire pair_bin;
+  input wire [EZ_CTX_STATE_W-1:0] new_state_a;
+  input wire [EZ_CTX_STATE_W-1:0] new_state_b;
   input wire [EZ_CTX_BANK_W-1:0] dec_state;
   input wire [1:0] wr_en;  // context writes not yet in the bank
   input wire [EZ_CTX_IDX_W-1:0] wr_addr0;
@@ -54,7 +71,14 @@ module ez_dec_mb_type (
   output wire [EZ_CTX_STATE_W-1:0] skip_state;
   output wire [EZ_CTX_IDX_W-1:0] first_ctx;  // first mb_type bin
   output reg [EZ_CTX_IDX_W-1:0] prefix_ctx;
+  output wire [1:0] pair_valid;
+  output wire [EZ_CTX_IDX_W-1:0] pair_ctx0;
+  output wire [EZ_CTX_IDX_W-1:0] pair_ctx1;
+  output wire [EZ_CTX_STATE_W-1:0] state_a;
+  output wire [EZ_CTX_STATE_W-1:0] state_b0;
+  output wire [EZ_CTX_STATE_W-1:0] state_b1;
   output wire [7:0] prefix_step;  // {string ended, intra escape, mb_type}
+  output wire [7:0] pair_step;  // the same after a second bin of the pair
   output wire [7:0] skip_step;  // the same for a first bin paired with the skip flag
 
   localparam [8:0] CTX_SKIP_P = 9'd11;
@@ -109,21 +133,24 @@ module ez_dec_mb_type (
   wire direct_b = top_avail && !top_edge[EZ_N_B_SKIP_DIRECT];
   assign first_ctx = slice_b ? CTX_TYPE_B + {8'd0, direct_a} + {8'd0, direct_b} : CTX_TYPE_P;
 
-  always @(*) begin
-    if (!slice_b) begin
-      case (bin_index)
-        3'd0: prefix_ctx = CTX_TYPE_P;
-        3'd1: prefix_ctx = CTX_TYPE_P + 9'd1;
-        default: prefix_ctx = code[0] ? CTX_TYPE_P + 9'd3 : CTX_TYPE_P + 9'd2;
-      endcase
-    end else begin
-      case (bin_index)
-        3'd0: prefix_ctx = first_ctx;
-        3'd1: prefix_ctx = CTX_TYPE_B + 9'd3;
-        3'd2: prefix_ctx = code[0] ? CTX_TYPE_B + 9'd4 : CTX_TYPE_B + 9'd5;
-        default: prefix_ctx = CTX_TYPE_B + 9'd5;
-      endcase
+  // Context of prefix bin index after the earlier bins, bins after the first only.
+  function [8:0] later_ctx;
+    input is_b;
+    input [2:0] index;
+    input last_bin;
+    begin
+      if (!is_b)
+        later_ctx = (index == 3'd1) ? CTX_TYPE_P + 9'd1 :
+          last_bin ? CTX_TYPE_P + 9'd3 : CTX_TYPE_P + 9'd2;
+      else if (index == 3'd1) later_ctx = CTX_TYPE_B + 9'd3;
+      else if (index == 3'd2) later_ctx = last_bin ? CTX_TYPE_B + 9'd4 : CTX_TYPE_B + 9'd5;
+      else later_ctx = CTX_TYPE_B + 9'd5;
     end
+  endfunction
+
+  always @(*) begin
+    if (bin_index == 3'd0) prefix_ctx = first_ctx;
+    else prefix_ctx = later_ctx(slice_b, bin_index, code[0]);
   end
 
   // PREFIX BIN STRINGS
@@ -163,7 +190,65 @@ module ez_dec_mb_type (
     end
   endfunction
 
-  assign prefix_step = type_step(slice_b, bin_index, code, bank_bin);
+  assign prefix_step = type_step(slice_b, bin_index, code, eng_bin);
+  assign pair_step   = type_step(slice_b, bin_index + 3'd1, {code[2:0], eng_bin}, pair_bin);
   assign skip_step   = type_step(slice_b, 3'd0, 4'd0, pair_bin);
+
+  // PAIRED PREFIX BINS
+  // The three contexts of the later prefix bins (15 to 17 in P slices, 30 to
+  // 32 in B slices) are read with the skip states and updated here, so a
+  // later bin pairs with the one after it.
+  wire [8:0] later_base = slice_b ? CTX_TYPE_B + 9'd3 : CTX_TYPE_P + 9'd1;
+  reg [EZ_CTX_STATE_W-1:0] later_state_reg[0:2];
+
+  function [1:0] later_slot;
+    input [8:0] ctx;
+    input [8:0] base;
+    begin
+      later_slot = (ctx == base) ? 2'd0 : (ctx == base + 9'd1) ? 2'd1 : 2'd2;
+    end
+  endfunction
+
+  function [EZ_CTX_STATE_W-1:0] later_read;
+    input [1:0] slot;
+    input [EZ_CTX_STATE_W-1:0] state0;
+    input [EZ_CTX_STATE_W-1:0] state1;
+    input [EZ_CTX_STATE_W-1:0] state2;
+    begin
+      later_read = slot[1] ? state2 : slot[0] ? state1 : state0;
+    end
+  endfunction
+
+  wire [1:0] slot_a = later_slot(prefix_ctx, later_base);
+  wire [1:0] slot_b0 = later_slot(pair_ctx0, later_base);
+  wire [1:0] slot_b1 = later_slot(pair_ctx1, later_base);
+  assign pair_ctx0 = later_ctx(slice_b, bin_index + 3'd1, 1'b0);
+  assign pair_ctx1 = later_ctx(slice_b, bin_index + 3'd1, 1'b1);
+  // Only the end flags of the two outcomes of the first bin are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] step_after0 = type_step(slice_b, bin_index, code, 1'b0);
+  wire [7:0] step_after1 = type_step(slice_b, bin_index, code, 1'b1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign pair_valid = {from_window && !step_after1[7], from_window && !step_after0[7]};
+  assign state_a = later_read(slot_a, later_state_reg[0], later_state_reg[1], later_state_reg[2]);
+  assign state_b0 = later_read(slot_b0, later_state_reg[0], later_state_reg[1], later_state_reg[2]);
+  assign state_b1 = later_read(slot_b1, later_state_reg[0], later_state_reg[1], later_state_reg[2]);
+
+  // The second bin follows the first, so its update is applied last.
+  integer later_index;
+  always @(posedge clk) begin
+    if (load) begin
+      for (later_index = 0; later_index < 3; later_index = later_index + 1)
+      later_state_reg[later_index] <= bank_state(
+          dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, later_base + later_index[8:0]
+      );
+    end else if (from_window && fire) begin
+      for (later_index = 0; later_index < 3; later_index = later_index + 1) begin
+        if (slot_a == later_index[1:0]) later_state_reg[later_index] <= new_state_a;
+        if (paired && (eng_bin ? slot_b1 : slot_b0) == later_index[1:0])
+          later_state_reg[later_index] <= new_state_b;
+      end
+    end
+  end
 
 endmodule

@@ -387,8 +387,18 @@ module ez_dec_parse (
   wire [EZ_CTX_STATE_W-1:0] skip_state;
   wire [EZ_CTX_IDX_W-1:0] type_first_ctx;
   wire [EZ_CTX_IDX_W-1:0] prefix_ctx;
+  wire [1:0] type_pair_valid;
+  wire [EZ_CTX_IDX_W-1:0] type_pair_ctx0;
+  wire [EZ_CTX_IDX_W-1:0] type_pair_ctx1;
+  wire [EZ_CTX_STATE_W-1:0] type_state_a;
+  wire [EZ_CTX_STATE_W-1:0] type_state_b0;
+  wire [EZ_CTX_STATE_W-1:0] type_state_b1;
   wire [7:0] prefix_step;
+  wire [7:0] pair_step;
   wire [7:0] skip_step;
+  wire type_local = state_reg == P_TYPE_PREFIX && bin_index_reg != 7'd0;
+  wire type_fire;
+  wire type_paired;
 
   ez_dec_mb_type u_mb_type (
       .clk        (clk),
@@ -400,8 +410,13 @@ module ez_dec_parse (
       .top_edge   (top_reg),
       .bin_index  (bin_index_reg[2:0]),
       .code       (type_code_reg),
-      .bank_bin   (eng_bank_bin),
+      .from_window(type_local),
+      .fire       (type_fire),
+      .paired     (type_paired),
+      .eng_bin    (eng_bin),
       .pair_bin   (pair_bin),
+      .new_state_a(new_state_a),
+      .new_state_b(new_state_b),
       .dec_state  (dec_state),
       .wr_en      (wr_en),
       .wr_addr0   (wr_addr0),
@@ -412,7 +427,14 @@ module ez_dec_parse (
       .skip_state (skip_state),
       .first_ctx  (type_first_ctx),
       .prefix_ctx (prefix_ctx),
+      .pair_valid (type_pair_valid),
+      .pair_ctx0  (type_pair_ctx0),
+      .pair_ctx1  (type_pair_ctx1),
+      .state_a    (type_state_a),
+      .state_b0   (type_state_b0),
+      .state_b1   (type_state_b1),
       .prefix_step(prefix_step),
+      .pair_step  (pair_step),
       .skip_step  (skip_step)
   );
 
@@ -431,6 +453,13 @@ module ez_dec_parse (
       P_SKIP: begin
         local_a = 1'b1;
         local_state_a = skip_state;
+      end
+      P_TYPE_PREFIX: begin
+        local_a = type_local;
+        local_b = type_local;
+        local_state_a = type_state_a;
+        local_state_b0 = type_state_b0;
+        local_state_b1 = type_state_b1;
       end
       P_INTER: begin
         local_a = 1'b1;
@@ -466,7 +495,7 @@ module ez_dec_parse (
 
   // MB_TYPE SUFFIX OF INTRA TYPES IN P AND B SLICES
   wire [8:0] suffix_base = slice_b ? 9'd32 : 9'd17;
-  wire [3:0] type_code = {type_code_reg[2:0], eng_bank_bin};
+  wire [3:0] type_code = {type_code_reg[2:0], eng_bin};
 
 
 
@@ -506,8 +535,12 @@ module ez_dec_parse (
         pair_ctx1  = type_first_ctx;
       end
       P_TYPE_PREFIX: begin
-        eng_valid = 1'b1;
-        eng_ctx   = prefix_ctx;
+        eng_valid   = 1'b1;
+        eng_ctx     = prefix_ctx;
+        pair_valid  = type_pair_valid;
+        pair_bypass = 2'b00;
+        pair_ctx0   = type_pair_ctx0;
+        pair_ctx1   = type_pair_ctx1;
       end
       P_INTER: begin
         eng_valid = inter_eng_valid;
@@ -581,9 +614,13 @@ module ez_dec_parse (
   wire inter_t8x8 = !mb_intra_reg && t8x8_mode_reg && (is_direct16 ? direct8x8_reg : inter_no_small);
 
   // An inter MB with prediction syntax starts the inter unit as its mb_type ends.
-  assign type_done = (state_reg == P_SKIP) ? skip_step : prefix_step;
+  // A paired prefix bin ends the string only where the first did not.
+  wire [7:0] prefix_final = (paired && !prefix_step[7]) ? pair_step : prefix_step;
+  assign type_fire   = fire;
+  assign type_paired = paired;
+  assign type_done   = (state_reg == P_SKIP) ? skip_step : prefix_final;
   wire skip_direct = slice_b && !skip_step[6] && skip_step[5:0] == MB_B_DIRECT;
-  wire prefix_direct = slice_b && !prefix_step[6] && prefix_step[5:0] == MB_B_DIRECT;
+  wire prefix_direct = slice_b && !prefix_final[6] && prefix_final[5:0] == MB_B_DIRECT;
   wire done_direct = (state_reg == P_SKIP) ? skip_direct : prefix_direct;
   assign inter_start = fire && ((state_reg == P_SKIP && !eng_bin && paired) ||
       state_reg == P_TYPE_PREFIX) && type_done[7] && !type_done[6] && !done_direct;
@@ -801,12 +838,12 @@ module ez_dec_parse (
 
           P_TYPE_PREFIX: begin
             if (fire) begin
-              type_code_reg <= type_code;
-              bin_index_reg <= bin_index_reg + 7'd1;
-              if (prefix_step[7]) begin
+              type_code_reg <= paired ? {type_code[2:0], pair_bin} : type_code;
+              bin_index_reg <= bin_index_reg + (paired ? 7'd2 : 7'd1);
+              if (prefix_final[7]) begin
                 bin_index_reg <= 7'd0;
-                mb_type_reg <= prefix_step[5:0];
-                mb_intra_reg <= prefix_step[6];
+                mb_type_reg <= prefix_final[5:0];
+                mb_intra_reg <= prefix_final[6];
                 state_reg <= prefix_step[6] ? P_MB_TYPE : (prefix_direct ? P_CBP_LUMA : P_INTER);
               end
             end
