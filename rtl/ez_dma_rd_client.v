@@ -162,8 +162,6 @@ module ez_dma_rd_client #(
   // takes the last beat marks a slot that is freed in the same cycle, so it
   // does nothing.
   wire flush_slot = cons_flushed ? ~cons_slot : cons_slot;
-  wire flush_own = (flush_slot == cons_slot);
-  wire [BEATS_W-1:0] flush_left = slot_cons_left_reg[flush_slot];
   wire flush_hit = rd_flush && slot_valid_reg[flush_slot] && !slot_flushed_reg[flush_slot];
 
   // ISSUE SIDE
@@ -188,9 +186,22 @@ module ez_dma_rd_client #(
   assign req_addr  = cand_addr_reg;
   assign req_beats = cand_beats_reg;
 
-  // Beats of the flushed command that will never be requested.
-  wire [BEATS_W-1:0] unissued = slot_issue_left_reg[flush_slot] +
-      (cand_flushed ? {{(BEATS_W - 5) {1'b0}}, cand_beats_reg} : {BEATS_W{1'b0}});
+  // Beats that a flush leaves to drain: those requested and not yet taken,
+  // less a candidate that goes unrequested and a beat taken in the same cycle.
+  // Both slots are worked out and the flushed one is chosen after the
+  // subtraction, which keeps the slot choice's fan-out off the carry chain.
+  wire [BEATS_W-1:0] flush_keep[0:1];
+
+  genvar k;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_flush
+      wire cand_here = cand_valid_reg && (cand_slot_reg == k) && !req_grant;
+      wire pop_here = buf_pop && (cons_slot == k);
+      assign flush_keep[k] = slot_cons_left_reg[k] - slot_issue_left_reg[k] -
+          (cand_here ? {{(BEATS_W - 5) {1'b0}}, cand_beats_reg} : {BEATS_W{1'b0}}) -
+          {{(BEATS_W - 1) {1'b0}}, pop_here};
+    end
+  endgenerate
 
   // COMMAND ACCEPT
   assign cmd_ready = !slot_valid_reg[accept_ptr_reg];
@@ -250,8 +261,7 @@ module ez_dma_rd_client #(
       if (flush_hit) begin
         slot_flushed_reg[flush_slot] <= 1'b1;
         slot_issue_left_reg[flush_slot] <= {BEATS_W{1'b0}};
-        slot_cons_left_reg[flush_slot] <= flush_left - unissued -
-            {{(BEATS_W - 1) {1'b0}}, buf_pop && flush_own};
+        slot_cons_left_reg[flush_slot] <= flush_keep[flush_slot];
       end
 
       if (cons_done) begin
