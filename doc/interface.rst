@@ -847,6 +847,12 @@ cycles.
      - the first output beat of the next slice on the same path, when the
        two slices belong to different queues
 
+The lookahead reads a slice's input while the slice before it is still
+being coded, so a slice's count starts at the later of its first input beat
+and the cycle after the last output beat of the slice before it on the same
+path. Every cycle of a run of back-to-back slices is then counted exactly
+once, and a run's cycles are the sum of its slices' cycles.
+
 The bins of a slice are those of the CABAC syntax of its slice data, regular,
 bypass and terminate, as the reference model counts them. The targets hold
 with 10% random stall on the output port (``m_axis`` ready, or W ready for
