@@ -166,6 +166,44 @@ module ez_cavlc_dec_resid (
   wire [4:0] zeros_room = max_reg - total_reg;
   wire [15:0] fill_mask = (16'd2 << place_reg[3:0]) - 16'd1;
 
+  // SECOND RUN_BEFORE
+  // A second run_before behind the first is decoded in the same cycle when
+  // it is valid. One that is not is left to the next cycle, which reports it.
+  wire [4:0] zeros_after = zeros_left_reg - {1'b0, run_value};
+  wire [4:0] place_after = place_reg - 5'd1 - {1'b0, run_value};
+  wire [10:0] run_bits2 = window[7'd63-{3'd0, run_len}-:11];
+  wire [2:0] run_table2 = zeros_after > 5'd6 ? 3'd6 : zeros_after[2:0] - 3'd1;
+  wire run_hit2;
+  wire [3:0] run_len2;
+  wire [3:0] run_value2;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ez_cavlc_dec_vlc u_vlc2 (
+      .token_class(3'd0),
+      .token_bits (16'd0),
+      .token_hit  (),
+      .token_len  (),
+      .token_total(),
+      .token_ones (),
+      .zeros_index(4'd0),
+      .zeros_dc   (1'b0),
+      .zeros_bits (9'd0),
+      .zeros_hit  (),
+      .zeros_len  (),
+      .zeros_value(),
+      .run_table  (run_table2),
+      .run_bits   (run_bits2),
+      .run_hit    (run_hit2),
+      .run_len    (run_len2),
+      .run_value  (run_value2)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire run_first = count_reg != last_level && zeros_left_reg != 5'd0 && run_hit &&
+      {1'b0, run_value} <= zeros_left_reg;
+  wire run_second = run_first && count_reg + 5'd1 != last_level && zeros_after != 5'd0 &&
+      run_hit2 && {1'b0, run_value2} <= zeros_after;
+
   // ELEMENT LENGTHS
   always @(*) begin
     take_len = 7'd0;
@@ -178,9 +216,7 @@ module ez_cavlc_dec_resid (
         end
         R_ZEROS: if (zeros_hit && {1'b0, zeros_value} <= zeros_room) take_len = {3'd0, zeros_len};
         R_PLACE: begin
-          if (count_reg != last_level && zeros_left_reg != 5'd0 && run_hit &&
-              {1'b0, run_value} <= zeros_left_reg)
-            take_len = {3'd0, run_len};
+          if (run_first) take_len = {3'd0, run_len} + (run_second ? {3'd0, run_len2} : 7'd0);
         end
         default: ;
       endcase
@@ -386,10 +422,17 @@ module ez_cavlc_dec_resid (
                 error_len <= {3'd0, run_len};
                 state_reg <= R_IDLE;
               end else begin
-                mask_reg[sub_reg][place_reg[3:0]] <= 1'b1;
-                place_reg <= place_reg - 5'd1 - {1'b0, run_value};
-                zeros_left_reg <= zeros_left_reg - {1'b0, run_value};
-                count_reg <= count_reg + 5'd1;
+                mask_reg[sub_reg] <= mask_reg[sub_reg] | (16'd1 << place_reg[3:0]) |
+                    (run_second ? 16'd1 << place_after[3:0] : 16'd0);
+                if (run_second) begin
+                  place_reg <= place_after - 5'd1 - {1'b0, run_value2};
+                  zeros_left_reg <= zeros_after - {1'b0, run_value2};
+                  count_reg <= count_reg + 5'd2;
+                end else begin
+                  place_reg <= place_after;
+                  zeros_left_reg <= zeros_after;
+                  count_reg <= count_reg + 5'd1;
+                end
               end
             end
           end
