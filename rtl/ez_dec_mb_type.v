@@ -133,7 +133,7 @@ module ez_dec_mb_type (
   wire direct_b = top_avail && !top_edge[EZ_N_B_SKIP_DIRECT];
   assign first_ctx = slice_b ? CTX_TYPE_B + {8'd0, direct_a} + {8'd0, direct_b} : CTX_TYPE_P;
 
-  // Context of prefix bin index after the earlier bins, bins after the first only.
+  // Context of a prefix bin after the first
   function [8:0] later_ctx;
     input is_b;
     input [2:0] index;
