@@ -66,6 +66,7 @@ typedef struct {
 static uint32_t rng;
 static int g_width, g_pic_size, g_first, g_chroma, g_t8x8, g_nmb, g_queue, g_index;
 static int g_inject_kind, g_inject_mb;
+static int g_bad_mvd, g_bad_mb;
 static int g_pcm_pct = 5, g_i16_pct = 30, g_level_max = 40, g_limit_pct = 2, g_heavy = 0;
 static mb_t mbs[MAX_MBS];
 static uint8_t ctx_init[CTX_COUNT];
@@ -533,6 +534,10 @@ int dec_gen(int seed, int width, int pic_size, int first_mb, int nmb, int chroma
     list_blocks(m);
     if (g_inject_kind == 2) m->blk[0].coeff[0] = 40000;
   }
+  /* A P slice of skipped MBs up to one whose mvd is out of range: +32768
+   * (kind 3) or a suffix with twelve prefix ones (kind 4). */
+  g_bad_mvd = (g_inject_kind == 3 || g_inject_kind == 4) && g_inject_mb < g_nmb ? g_inject_kind : 0;
+  g_bad_mb = g_inject_mb;
   g_inject_kind = 0;
   return g_nmb;
 }
@@ -553,6 +558,32 @@ void dec_inject(int kind, int mb_index) {
   g_inject_mb = mb_index;
 }
 
+/* P slice with an out-of-range mvd: mb_skip_flag and P_L0_16x16 bins, the
+ * mvd_l0 x prefix and its UEG3 suffix, then filler bins and the flush. */
+static void enc_bad_mvd(void) {
+  int i, k, ones = g_bad_mvd == 3 ? 11 : 12, bits = g_bad_mvd == 3 ? 14 : 15;
+  for (i = 0; i < g_bad_mb; i++) {
+    uint32_t *h = new_beat();
+    enc_bin(11, 1);
+    enc_terminate(0);
+    set_bits(h, 0, 18, (uint32_t)(g_first + i));
+    set_bits(h, 24, 1, 1);
+    set_bits(h, 124, 4, 1);
+  }
+  enc_bin(11, 0);
+  enc_bin(14, 0);
+  enc_bin(15, 0);
+  enc_bin(16, 0);
+  for (k = 0; k < 9; k++) enc_bin(k == 0 ? 40 : 40 + (k + 2 < 6 ? k + 2 : 6), 1);
+  for (k = 0; k < ones; k++) enc_bypass(1);
+  enc_bypass(0);
+  for (k = 0; k < bits; k++) enc_bypass(1);
+  enc_bypass(0);
+  enc_bin(47, 0);
+  for (k = 0; k < 4; k++) enc_bin(73, 0);
+  enc_terminate(1);
+}
+
 /* Encodes the slice and builds the expected records; returns the RBSP bits. */
 int dec_encode(void) {
   int i;
@@ -563,6 +594,11 @@ int dec_encode(void) {
   prev_qpd_nz = 0;
   memcpy(ctx, ctx_init, sizeof(ctx));
   enc_init();
+  if (g_bad_mvd) {
+    enc_bad_mvd();
+    while (out_bits & 7) put_raw(0);
+    return out_bits;
+  }
   for (i = 0; i < g_nmb; i++) {
     enc_mb(&mbs[i], i == g_nmb - 1);
     record_mb(&mbs[i]);

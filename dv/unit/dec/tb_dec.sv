@@ -1170,6 +1170,18 @@ module tb_dec;
     j.expect_mb_count = 5;
     run_job(j);
 
+    // An mvd of +32768 ends the slice at its sign, and a UEG3 suffix with
+    // twelve prefix ones at the twelfth.
+    for (int kind = 3; kind <= 4; kind++) begin
+      j = ok_job($sformatf("bad_mvd_%0d", kind), base_seed * 4000 + 20 + kind, 4, 2, 8, 1, 0, kind == 3);
+      j.slice_type = 0;
+      dec_inject(kind, 3);
+      j.expect_status = EZ_ST_DEC_SYNTAX;
+      j.expect_err_mb = 5;
+      j.expect_mb_count = 3;
+      run_job(j);
+    end
+
     j = ok_job("abort_running", base_seed * 4000 + 7, 4, 0, 8, 1, 1, 1);
     j.abort_at = 900;
     j.expect_status = EZ_ST_ABORTED;
