@@ -326,7 +326,7 @@ of TotalCoeff 0.
 CAVLC decoder (``ez_cavlc_dec``)::
 
   kill, start, slice_type[1:0], first_mb[17:0], pic_size[17:0], chroma,
-  t8x8_mode, direct8x8, nref0[4:0], nref1[4:0]
+  t8x8_mode, direct8x8, nref0[4:0], nref1[4:0], bit_phase[2:0]
   rbsp_valid, rbsp_ready, rbsp_data[31:0], rbsp_last, rbsp_bits[5:0]
   req_*, rsp_*, upd_*                        (the neighbor store, see above)
   beat_valid, beat_ready, beat_data[127:0], beat_kind[1:0]
@@ -335,7 +335,10 @@ CAVLC decoder (``ez_cavlc_dec``)::
 The decode engine starts the CAVLC decoder instead of the CABAC parser for a
 job with the entropy bit set, and for that job connects the front end's RBSP
 words and the decode neighbor store to it. The job parameters are held from
-``start`` to the end of the job. ``start`` is a one-cycle pulse with the RBSP
+``start`` to the end of the job. ``bit_phase`` is header_bits modulo 8, the
+position of the first slice_data() bit within its byte, which the decoder
+needs to find the pcm alignment bits because the front end hands over CAVLC
+words already aligned to slice_data(). ``start`` is a one-cycle pulse with the RBSP
 at the first bit of slice_data(). ``slice_end`` pulses once when the slice
 ends without error, after the last MB's header beat has been taken.
 ``syntax_error``, ``overrun`` and ``trunc`` are held from the failing MB until

@@ -407,9 +407,36 @@ module ez_cabac_top (
   wire cv_done_valid;
   wire [31:0] cv_done_bits;
   wire [31:0] cv_done_cycles;
+  wire bin_rb_ready;
+  wire cv_rb_ready;
+  wire bae_tok_valid;
+  wire [EZ_TOK_W-1:0] bae_tok;
+  wire cv_tok_valid;
+  wire [EZ_TOK_W-1:0] cv_tok;
+  wire cv_nbr_req_valid;
+  wire cv_nbr_req_ready;
+  wire [EZ_MB_ADDR_W-1:0] cv_nbr_req_mb_addr;
+  wire cv_nbr_rsp_valid;
+  wire cv_nbr_rsp_ready;
+  wire cv_nbr_rsp_left_avail;
+  wire cv_nbr_rsp_top_avail;
+  wire [EZ_NBR_W-1:0] cv_nbr_rsp_left;
+  wire [EZ_NBR_W-1:0] cv_nbr_rsp_top;
+  wire cv_nbr_upd_valid;
+  wire cv_nbr_upd_ready;
+  wire [EZ_MB_ADDR_W-1:0] cv_nbr_upd_mb_addr;
+  wire [EZ_NBR_W-1:0] cv_nbr_upd_right;
+  wire [EZ_NBR_W-1:0] cv_nbr_upd_bottom;
 
-  // The arithmetic encoder and the estimate see only CABAC jobs.
-  wire cabac_start = ej_start && !ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+  // The arithmetic encoder and the estimate see only CABAC jobs, the CAVLC
+  // encoder only CAVLC jobs. ej_job is held for the length of the job.
+  wire job_cavlc = ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+  wire cabac_start = ej_start && !job_cavlc;
+  wire cavlc_start = ej_start && job_cavlc;
+
+  assign rb_ready = job_cavlc ? cv_rb_ready : bin_rb_ready;
+  assign tok_valid = job_cavlc ? cv_tok_valid : bae_tok_valid;
+  assign tok = job_cavlc ? cv_tok : bae_tok;
 
   // ENCODE JOB CONTROL AND RECORD READER
   ez_enc_rec u_enc_rec (
@@ -468,19 +495,33 @@ module ez_cabac_top (
 
   // BINARIZER AND CONTEXT SELECTOR
   ez_enc_bin u_enc_bin (
-      .clk          (clk),
-      .aresetn      (aresetn),
-      .ej_start     (ej_start),
-      .ej_job       (ej_job),
-      .rb_valid     (rb_valid),
-      .rb_ready     (rb_ready),
-      .rb_data      (rb_data),
-      .rb_kind      (rb_kind),
-      .rb_mb_last   (rb_mb_last),
-      .rb_slice_last(rb_slice_last),
-      .bnd_valid    (bnd_valid),
-      .bnd_ready    (bnd_ready),
-      .bnd          (bnd)
+      .clk                  (clk),
+      .aresetn              (aresetn),
+      .ej_start             (ej_start),
+      .ej_job               (ej_job),
+      .rb_valid             (rb_valid && !job_cavlc),
+      .rb_ready             (bin_rb_ready),
+      .rb_data              (rb_data),
+      .rb_kind              (rb_kind),
+      .rb_mb_last           (rb_mb_last),
+      .rb_slice_last        (rb_slice_last),
+      .bnd_valid            (bnd_valid),
+      .bnd_ready            (bnd_ready),
+      .bnd                  (bnd),
+      .cv_nbr_req_valid     (cv_nbr_req_valid),
+      .cv_nbr_req_ready     (cv_nbr_req_ready),
+      .cv_nbr_req_mb_addr   (cv_nbr_req_mb_addr),
+      .cv_nbr_rsp_valid     (cv_nbr_rsp_valid),
+      .cv_nbr_rsp_ready     (cv_nbr_rsp_ready),
+      .cv_nbr_rsp_left_avail(cv_nbr_rsp_left_avail),
+      .cv_nbr_rsp_top_avail (cv_nbr_rsp_top_avail),
+      .cv_nbr_rsp_left      (cv_nbr_rsp_left),
+      .cv_nbr_rsp_top       (cv_nbr_rsp_top),
+      .cv_nbr_upd_valid     (cv_nbr_upd_valid),
+      .cv_nbr_upd_ready     (cv_nbr_upd_ready),
+      .cv_nbr_upd_mb_addr   (cv_nbr_upd_mb_addr),
+      .cv_nbr_upd_right     (cv_nbr_upd_right),
+      .cv_nbr_upd_bottom    (cv_nbr_upd_bottom)
   );
 
   // ARITHMETIC ENCODER
@@ -492,9 +533,9 @@ module ez_cabac_top (
       .bnd_valid      (bnd_valid),
       .bnd_ready      (bnd_ready),
       .bnd            (bnd),
-      .tok_valid      (tok_valid),
-      .tok_ready      (tok_ready),
-      .tok            (tok),
+      .tok_valid      (bae_tok_valid),
+      .tok_ready      (tok_ready && !job_cavlc),
+      .tok            (bae_tok),
       .enc_state      (enc_state),
       .enc_wr_en      (enc_wr_en),
       .enc_wr_addr0   (enc_wr_addr0),
@@ -895,9 +936,38 @@ module ez_cabac_top (
   );
 
   // CAVLC ENCODER
-  assign cv_done_valid  = 1'b0;
-  assign cv_done_bits   = 32'd0;
-  assign cv_done_cycles = 32'd0;
+  ez_cavlc_enc u_cavlc_enc (
+      .clk               (clk),
+      .aresetn           (aresetn),
+      .ej_start          (cavlc_start),
+      .ej_job            (ej_job),
+      .rb_valid          (rb_valid && job_cavlc),
+      .rb_ready          (cv_rb_ready),
+      .rb_data           (rb_data),
+      .rb_kind           (rb_kind),
+      .rb_mb_last        (rb_mb_last),
+      .rb_slice_last     (rb_slice_last),
+      .nbr_req_valid     (cv_nbr_req_valid),
+      .nbr_req_ready     (cv_nbr_req_ready),
+      .nbr_req_mb_addr   (cv_nbr_req_mb_addr),
+      .nbr_rsp_valid     (cv_nbr_rsp_valid),
+      .nbr_rsp_ready     (cv_nbr_rsp_ready),
+      .nbr_rsp_left_avail(cv_nbr_rsp_left_avail),
+      .nbr_rsp_top_avail (cv_nbr_rsp_top_avail),
+      .nbr_rsp_left      (cv_nbr_rsp_left),
+      .nbr_rsp_top       (cv_nbr_rsp_top),
+      .nbr_upd_valid     (cv_nbr_upd_valid),
+      .nbr_upd_ready     (cv_nbr_upd_ready),
+      .nbr_upd_mb_addr   (cv_nbr_upd_mb_addr),
+      .nbr_upd_right     (cv_nbr_upd_right),
+      .nbr_upd_bottom    (cv_nbr_upd_bottom),
+      .tok_valid         (cv_tok_valid),
+      .tok_ready         (tok_ready && job_cavlc),
+      .tok               (cv_tok),
+      .done_valid        (cv_done_valid),
+      .done_bits         (cv_done_bits),
+      .done_cycles       (cv_done_cycles)
+  );
 
   // RATE ESTIMATOR
   ez_rate_est u_rate_est (

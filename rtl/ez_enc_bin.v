@@ -12,7 +12,21 @@ module ez_enc_bin (
     rb_slice_last,
     bnd_valid,
     bnd_ready,
-    bnd
+    bnd,
+    cv_nbr_req_valid,
+    cv_nbr_req_ready,
+    cv_nbr_req_mb_addr,
+    cv_nbr_rsp_valid,
+    cv_nbr_rsp_ready,
+    cv_nbr_rsp_left_avail,
+    cv_nbr_rsp_top_avail,
+    cv_nbr_rsp_left,
+    cv_nbr_rsp_top,
+    cv_nbr_upd_valid,
+    cv_nbr_upd_ready,
+    cv_nbr_upd_mb_addr,
+    cv_nbr_upd_right,
+    cv_nbr_upd_bottom
 );
 
   // The shared include defines more names than one unit uses.
@@ -34,6 +48,20 @@ module ez_enc_bin (
   output wire bnd_valid;
   input wire bnd_ready;
   output wire [EZ_BND_W-1:0] bnd;
+  input wire cv_nbr_req_valid;
+  output wire cv_nbr_req_ready;
+  input wire [EZ_MB_ADDR_W-1:0] cv_nbr_req_mb_addr;
+  output wire cv_nbr_rsp_valid;
+  input wire cv_nbr_rsp_ready;
+  output wire cv_nbr_rsp_left_avail;
+  output wire cv_nbr_rsp_top_avail;
+  output wire [EZ_NBR_W-1:0] cv_nbr_rsp_left;
+  output wire [EZ_NBR_W-1:0] cv_nbr_rsp_top;
+  input wire cv_nbr_upd_valid;
+  output wire cv_nbr_upd_ready;
+  input wire [EZ_MB_ADDR_W-1:0] cv_nbr_upd_mb_addr;
+  input wire [EZ_NBR_W-1:0] cv_nbr_upd_right;
+  input wire [EZ_NBR_W-1:0] cv_nbr_upd_bottom;
 
   // JOB FIELDS
   wire [EZ_MB_ADDR_W-1:0] first_mb = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
@@ -46,6 +74,24 @@ module ez_enc_bin (
   wire ref1_coded = (ej_job[EZ_J_DESC+EZ_D_NREF1+:5] != 5'd0);
 
   // NEIGHBOR STORE
+  // The CAVLC encoder owns the store for the length of a CAVLC job.
+  reg cavlc_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) cavlc_reg <= 1'b0;
+    else if (ej_start) cavlc_reg <= ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+  end
+
+  wire store_req_valid;
+  wire store_req_ready;
+  wire [EZ_MB_ADDR_W-1:0] store_req_mb_addr;
+  wire store_rsp_valid;
+  wire store_rsp_ready;
+  wire store_upd_valid;
+  wire store_upd_ready;
+  wire [EZ_MB_ADDR_W-1:0] store_upd_mb_addr;
+  wire [EZ_NBR_W-1:0] store_upd_right;
+  wire [EZ_NBR_W-1:0] store_upd_bottom;
   wire req_valid;
   wire req_ready;
   wire [EZ_MB_ADDR_W-1:0] req_mb_addr;
@@ -67,21 +113,39 @@ module ez_enc_bin (
       .slice_start    (ej_start),
       .slice_first_mb (first_mb),
       .slice_width_mbs(width_mbs),
-      .req_valid      (req_valid),
-      .req_ready      (req_ready),
-      .req_mb_addr    (req_mb_addr),
-      .rsp_valid      (rsp_valid),
-      .rsp_ready      (rsp_ready),
+      .req_valid      (store_req_valid),
+      .req_ready      (store_req_ready),
+      .req_mb_addr    (store_req_mb_addr),
+      .rsp_valid      (store_rsp_valid),
+      .rsp_ready      (store_rsp_ready),
       .rsp_left_avail (rsp_left_avail),
       .rsp_top_avail  (rsp_top_avail),
       .rsp_left       (rsp_left),
       .rsp_top        (rsp_top),
-      .upd_valid      (upd_valid),
-      .upd_ready      (upd_ready),
-      .upd_mb_addr    (upd_mb_addr),
-      .upd_right      (upd_right),
-      .upd_bottom     (upd_bottom)
+      .upd_valid      (store_upd_valid),
+      .upd_ready      (store_upd_ready),
+      .upd_mb_addr    (store_upd_mb_addr),
+      .upd_right      (store_upd_right),
+      .upd_bottom     (store_upd_bottom)
   );
+
+  assign store_req_valid = cavlc_reg ? cv_nbr_req_valid : req_valid;
+  assign store_req_mb_addr = cavlc_reg ? cv_nbr_req_mb_addr : req_mb_addr;
+  assign store_rsp_ready = cavlc_reg ? cv_nbr_rsp_ready : rsp_ready;
+  assign store_upd_valid = cavlc_reg ? cv_nbr_upd_valid : upd_valid;
+  assign store_upd_mb_addr = cavlc_reg ? cv_nbr_upd_mb_addr : upd_mb_addr;
+  assign store_upd_right = cavlc_reg ? cv_nbr_upd_right : upd_right;
+  assign store_upd_bottom = cavlc_reg ? cv_nbr_upd_bottom : upd_bottom;
+  assign req_ready = store_req_ready && !cavlc_reg;
+  assign rsp_valid = store_rsp_valid && !cavlc_reg;
+  assign upd_ready = store_upd_ready && !cavlc_reg;
+  assign cv_nbr_req_ready = store_req_ready && cavlc_reg;
+  assign cv_nbr_rsp_valid = store_rsp_valid && cavlc_reg;
+  assign cv_nbr_rsp_left_avail = rsp_left_avail;
+  assign cv_nbr_rsp_top_avail = rsp_top_avail;
+  assign cv_nbr_rsp_left = rsp_left;
+  assign cv_nbr_rsp_top = rsp_top;
+  assign cv_nbr_upd_ready = store_upd_ready && cavlc_reg;
 
   // SEQUENCER
   wire rs_flush;

@@ -422,10 +422,11 @@ module ez_enc_rec (
     endcase
   end
 
-  // An 8x8 block whose CBP bit is set always holds a coefficient.
+  // A CABAC 8x8 block whose CBP bit is set always holds a coefficient. CAVLC
+  // codes it as four 4x4 blocks, which may all be zero.
   wire header_t8x8 = (parse_reg == P_HDR) ? h_t8x8 && !h_bad : t8x8_reg;
   wire [3:0] header_cbp = (parse_reg == P_HDR) ? hold_data_reg[EZ_R_CBP+:4] : cbp_reg[3:0];
-  wire missing_8x8 = beat_ends && header_t8x8 && ((header_cbp & ~seen_after) != 4'd0);
+  wire missing_8x8 = beat_ends && header_t8x8 && !cavlc && ((header_cbp & ~seen_after) != 4'd0);
 
   // The input ends inside a record, on a cut, short or with a bus error.
   wire end_error = hold_last_reg && (!beat_ends || hold_cut_reg || hold_short_reg || hold_err_reg);
