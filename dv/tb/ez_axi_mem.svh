@@ -65,6 +65,8 @@ class ez_axi_mem;
   // Time of the first R beat and of the W beat of each data line of IDs 1 and 2.
   realtime read_taken[bit [35:0]];
   realtime write_taken[bit [35:0]];
+  realtime aw_taken[bit [35:0]];  // AW of IDs 1 and 2, by its first line
+  int aw_beats[bit [35:0]];
 
   // PREVIOUS CYCLE, FOR STABILITY CHECKS
   bit prev_aw_wait;
@@ -281,6 +283,10 @@ class ez_axi_mem;
       error_bursts++;
     end
     aw_queue.push_back(burst);
+    if (burst.id == 4'd1 || burst.id == 4'd2) begin
+      aw_taken[burst.addr[39:4]] = $realtime;
+      aw_beats[burst.addr[39:4]] = burst.beats;
+    end
     if (burst.id == 4'd0)
       for (int i = 0; i < burst.beats; i++) id0_write_cycle[burst.addr+16*i] = cycle;
     write_bursts[burst.id]++;
@@ -424,6 +430,15 @@ class ez_axi_mem;
 
   function realtime line_written(bit [39:0] addr);
     return write_taken.exists(addr[39:4]) ? write_taken[addr[39:4]] : -1.0;
+  endfunction
+
+  // Time and length of the write burst that starts at a line, or -1 and 0.
+  function realtime burst_taken(bit [39:0] addr);
+    return aw_taken.exists(addr[39:4]) ? aw_taken[addr[39:4]] : -1.0;
+  endfunction
+
+  function int burst_beats(bit [39:0] addr);
+    return aw_beats.exists(addr[39:4]) ? aw_beats[addr[39:4]] : 0;
   endfunction
 
   function void drive_ready();

@@ -376,6 +376,8 @@ class ez_env;
   bit [31:0] next_tag;
   int jobs_made;
   ez_packet packet_of[ez_job];
+  ez_job posted[$];
+  int first_mb_bins[ez_job];
   realtime period;
 
   function new(virtual ez_ctl_if ctl, virtual ez_axi_if axi, virtual ez_axil_if axil,
@@ -502,6 +504,7 @@ class ez_env;
     job.est_bits = ez_model_get(EZ_RES_EST_BITS);
     job.bin_count = ez_model_get(EZ_RES_BINS);
     job.data_bits = ez_model_get(EZ_RES_DATA_BITS);
+    first_mb_bins[job] = ez_model_mb_bins(job.decode ? EZ_PATH_DEC : EZ_PATH_ENC, 0);
   endfunction
 
   function ez_job new_job(string kind, ez_slice slice, bit decode, bit stream);
@@ -909,6 +912,7 @@ class ez_env;
 
   task post(int q, ez_job job, bit write_tail = 1);
     host.post(q, job, write_tail);
+    posted.push_back(job);
     if (!job.decode && job.stream) begin
       packet_of[job] = record_packet(job);
       source.send(packet_of[job]);
@@ -975,12 +979,49 @@ class ez_env;
     return mem.line_written(job.out_addr() + job.expect_bytes.size() - 1);
   endfunction
 
-  // Cycles from the job's first input beat to its last output beat, both counted, or -1.
-  function real port_cycles(ez_job job);
+  // Last output beat of the latest slice on the same path to end before this one, or -1.
+  function realtime previous_end(ez_job job);
+    realtime stop = output_last(job);
+    realtime latest = -1.0;
+    foreach (posted[i]) begin
+      realtime other;
+      if (posted[i] == job || posted[i].decode != job.decode) continue;
+      other = output_last(posted[i]);
+      if (other >= 0 && other < stop && other > latest) latest = other;
+    end
+    return latest;
+  endfunction
+
+  // The lookahead reads a slice's input while the slice before it is still being coded, so the
+  // window opens at the later of the first input beat and the cycle after that slice's last
+  // output beat.
+  function realtime window_start(ez_job job);
     realtime start = input_start(job);
+    realtime previous = previous_end(job);
+    if (start >= 0 && previous >= 0 && previous + period > start) start = previous + period;
+    return start;
+  endfunction
+
+  function real to_cycles(realtime span);
+    return $floor(span / period + 0.5);
+  endfunction
+
+  // Cycles of the job's window up to its last output beat, both counted, or -1.
+  function real port_cycles(ez_job job);
+    realtime start = window_start(job);
     realtime stop = output_last(job);
     if (start < 0 || stop < start || period <= 0) return -1.0;
-    return (stop - start) / period + 1.0;
+    return to_cycles(stop - start) + 1.0;
+  endfunction
+
+  // Jobs that completed OK with both ends of their output seen, in output order.
+  function void output_order(ez_job jobs[$], ref ez_job done[$]);
+    done.delete();
+    foreach (jobs[i])
+      if (jobs[i].done && jobs[i].completion[7:0] == EZ_ST_OK && output_first(jobs[i]) >= 0 &&
+          output_last(jobs[i]) >= 0)
+        done.push_back(jobs[i]);
+    done.sort(job) with (output_first(job));
   endfunction
 
   // Cycles from each slice's last output beat to the next slice's first on the same path, for
@@ -988,14 +1029,42 @@ class ez_env;
   function void slice_gaps(ez_job jobs[$], ref real gaps[$]);
     ez_job done[$];
     gaps.delete();
-    foreach (jobs[i])
-      if (jobs[i].done && jobs[i].completion[7:0] == EZ_ST_OK && output_first(jobs[i]) >= 0 &&
-          output_last(jobs[i]) >= 0)
-        done.push_back(jobs[i]);
-    done.sort(job) with (output_first(job));
+    output_order(jobs, done);
     for (int i = 1; i < done.size(); i++)
       if (done[i].queue != done[i-1].queue)
         gaps.push_back((output_first(done[i]) - output_last(done[i-1])) / period);
+  endfunction
+
+  // PORT TRACE OF A GAP
+  // Cycles after the last output beat of the slice before, at which the next slice's beats
+  // cross the ports.
+  function real after(realtime moment, realtime origin);
+    return moment < 0 ? -1.0 : to_cycles(moment - origin);
+  endfunction
+
+  function void trace_gaps(string label, ez_job jobs[$]);
+    ez_job done[$];
+    output_order(jobs, done);
+    for (int i = 1; i < done.size(); i++) begin
+      ez_job job = done[i];
+      realtime origin = output_last(done[i-1]);
+      int size = job.decode ? 16 * job.expect_records.size() : job.expect_bytes.size();
+      string line;
+      if (job.queue == done[i-1].queue) continue;
+      line = $sformatf("GAP %s %s q%0d->q%0d: gap %0.0f, first input beat %0.0f", label, job.name,
+                       done[i-1].queue, job.queue, after(output_first(job), origin),
+                       after(input_start(job), origin));
+      if (!(job.decode && job.stream))
+        line = {line, $sformatf(", first AW %0.0f of %0d beats",
+                                after(mem.burst_taken(job.out_addr()), origin),
+                                mem.burst_beats(job.out_addr()))};
+      line = {line, $sformatf(", last output beat %0.0f, %0d output bytes, %0d MBs, %0d bins",
+                              after(output_last(job), origin), size, job.mb_count,
+                              job.bin_count)};
+      line = {line, $sformatf(", %0d in MB 0",
+                              first_mb_bins.exists(job) ? first_mb_bins[job] : -1)};
+      $display("%s", line);
+    end
   endfunction
 
   // Slices of a libx264 stream split by the fixture step, by slice type.

@@ -222,6 +222,10 @@ class ez_test_perf extends ez_test;
   function void measure(string source, ez_job jobs[$]);
     real gaps[$];
     real low = 1.0e9;
+    real window_sum = 0.0;
+    real bins_sum = 0.0;
+    realtime first_in = -1.0;
+    realtime last_out = -1.0;
     foreach (jobs[i]) begin
       real cycles = env.port_cycles(jobs[i]);
       real rate;
@@ -238,12 +242,30 @@ class ez_test_perf extends ez_test;
       rate_sum += rate;
       rate_count++;
       if (rate < low) low = rate;
+      window_sum += cycles;
+      bins_sum += jobs[i].bin_count;
+      if (first_in < 0 || env.input_start(jobs[i]) < first_in) first_in = env.input_start(jobs[i]);
+      if (env.output_last(jobs[i]) > last_out) last_out = env.output_last(jobs[i]);
     end
     if (low < rate_min) rate_min = low;
     if (low < 1.0e9) $display("METRIC %s_%s_bins_per_cycle_min %0.3f", path, source, low);
     else ez_log::error($sformatf("%s: no %s slice was measured", path, source));
+
+    // run total
+    if (window_sum > 0) begin
+      real span = env.to_cycles(last_out - first_in) + 1.0;
+      $display("%s %s run: %0.0f cycles from its first input beat to its last output beat",
+               path, source, span);
+      $display("%s %s run: %0.0f cycles in the slices' windows", path, source, window_sum);
+      $display("METRIC %s_%s_bins_per_cycle_run %0.3f", path, source, bins_sum / span);
+      if (window_sum != span)
+        ez_log::error($sformatf("%s %s run: the slices' windows add up to %0.0f cycles, not %0.0f",
+                                path, source, window_sum, span));
+    end
+
     env.slice_gaps(jobs, gaps);
     foreach (gaps[i]) if (gaps[i] > gap_max) gap_max = gaps[i];
+    env.trace_gaps({path, "_", source}, jobs);
   endfunction
 
   function ez_job random_job();
@@ -501,6 +523,7 @@ class ez_test_gap extends ez_test;
     end
     $display("METRIC %s_gap_cycles_max %0.1f", path, gap_max);
     $display("METRIC %s_gap_cycles_mean %0.1f", path, gap_sum / gaps.size());
+    env.trace_gaps(path, jobs);
     if (gap_max > 100.0)
       ez_log::error($sformatf("%s: gap between slices of %0.1f cycles, above 100", path, gap_max));
   endtask
@@ -508,13 +531,14 @@ class ez_test_gap extends ez_test;
   virtual task body();
     ez_job encodes[$];
     ez_job decodes[$];
+    bit records_to_memory = $test$plusargs("DEC_MEMORY");
     env.mem.read_latency_min = 40;
     env.mem.read_latency_max = 60;
     env.mem.write_latency_min = 10;
     env.mem.write_latency_max = 10;
     for (int q = 0; q < 4; q++) begin
       env.host.setup_queue(q, 0, 0, 0, 1, 4, 4);
-      env.host.setup_queue(8 + q, 1, 1, 0, 1, 4, 4);
+      env.host.setup_queue(8 + q, 1, !records_to_memory, 0, 1, 4, 4);
     end
     for (int i = 0; i < 3; i++)
       for (int q = 0; q < 4; q++) begin
@@ -526,7 +550,7 @@ class ez_test_gap extends ez_test;
         encodes.push_back(env.encode_job(slice, 0));
         env.post(q, encodes[$], 0);
         slice.gen_seed++;
-        decodes.push_back(env.decode_job(slice, 1));
+        decodes.push_back(env.decode_job(slice, !records_to_memory));
         env.post(8 + q, decodes[$], 0);
       end
     for (int q = 0; q < 4; q++) begin
