@@ -85,9 +85,20 @@ streams ``cabac_i_heavy_qp18`` and ``cabac_i_heavy_qp22``, and
 ``cabac_p_heavy_qp18``. The encode tests code the records that the RTL
 decoded from those slices, and use the model's records for a slice that the
 RTL does not decode. ``dec_inter`` with ``+ERRORS`` measures the encoder
-beside damaged decode slices. A test prints the lowest figure of any slice
-and fails below 2.0 bins per cycle (encode), 1.4 (decode) or above 100
-cycles of gap.
+beside damaged decode slices.
+
+A test prints the lowest figure of any slice and the figure of each
+back-to-back run, and fails below 2.0 bins per cycle (encode), 1.4
+(decode) or above 100 cycles of gap. It also fails when the windows of a
+run do not add up to the run's cycles from its first input beat to its last
+output beat, so that no cycle is counted twice or dropped.
+
+``gap`` runs 6-MB slices on four queues per path with reads of 40 to 60
+cycles. The decoded records go to ``m_axis``, or to memory with
+``+DEC_MEMORY``. The gap and throughput tests print a ``GAP`` line for
+every gap. It gives the cycles from the last output beat of the slice before
+to the next slice's first input beat, first AW, first and last output beat,
+with the slice's output bytes and the bins of its first MB.
 
 Estimates
 ---------
