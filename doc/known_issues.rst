@@ -13,19 +13,19 @@ these.
 
    * - Issue
      - Reason and figure
-   * - Throughput and slice gap counted at the ports miss their targets
-     - Counted at the ports as the interface specification defines them,
-       decode reaches 1.22 bins per cycle on random heavy I slices and 1.28
-       on the libx264 heavy I slices, 1.16 and 1.07 on P slices, and encode
-       reaches 1.98 on the libx264 heavy P slices. Only the first slice of a
-       run meets the target (decode 1.64, encode 2.73). A later slice counts
-       from the lookahead read of its input, which starts while the slice
-       before it is still being coded. The gap between slices of different
-       queues is 1,088 cycles (encode) and 583 (decode) on 6-MB slices, and
-       up to 1,353 and 2,093 on heavy slices, because the first W beat of a
-       slice waits for a burst of bitstream and its first record beat waits
-       for the whole first MB. ``perf_enc``, ``perf_dec``, ``perf_enc_p``,
-       ``perf_dec_p`` and ``gap`` fail.
+   * - Slice gap counted at the ports above 100 cycles
+     - Throughput meets its targets (lowest slice 2.12 bins per cycle on
+       encode, 1.63 on decode), but the gap between slices of different
+       queues does not. The lookahead reads the next slice's input long
+       before the gap, so the gap is the time to code that slice's first
+       output. On encode, the first AW and W wait until a 16-beat burst of
+       bitstream is in the write client's buffer, which takes up to 1,088
+       cycles on 6-MB slices and 1,353 on heavy slices. On decode, the first
+       record waits for the whole first MB, about 0.6 cycles per bin of that
+       MB, which gives up to 584 cycles on 6-MB slices, 981 when the records
+       go to memory (where the first burst also waits for 16 records) and
+       2,093 on heavy slices. ``gap``, ``perf_enc``, ``perf_enc_p``,
+       ``perf_dec`` and ``perf_dec_p`` fail on the gap alone.
    * - CAVLC encode and decode not built
      - The CAVLC units are later work. Until they land, the scheduler
        completes a descriptor with the entropy bit set as DESC_ERR without
