@@ -67,6 +67,8 @@ module ez_dma_rd_client #(
   localparam integer TAG_COUNT_W = $clog2(TAG_DEPTH) + 1;
   localparam [CREDIT_W-1:0] CREDIT_FULL = BUF_DEPTH[CREDIT_W-1:0];
   localparam [4:0] BURST_BEATS = EZ_BURST_MAX[4:0];
+  localparam [BEATS_W-1:0] ONE = 1;
+  localparam [BEATS_W-1:0] TWO = 2;
 
   // COMMAND SLOTS
   reg [1:0] slot_valid_reg;
@@ -76,6 +78,8 @@ module ez_dma_rd_client #(
   reg [EZ_ADDR_W-1:0] slot_addr_reg[0:1];
   reg [BEATS_W-1:0] slot_issue_left_reg[0:1];
   reg [BEATS_W-1:0] slot_cons_left_reg[0:1];
+  reg [1:0] slot_one_reg;  // slot_cons_left_reg is 1
+  reg [1:0] slot_zero_reg;  // slot_cons_left_reg is 0
   reg accept_ptr_reg;
   reg issue_ptr_reg;
   reg cons_ptr_reg;
@@ -143,7 +147,10 @@ module ez_dma_rd_client #(
   wire cons_valid = slot_valid_reg[cons_slot];
   wire cons_flushed = slot_flushed_reg[cons_slot];
   wire [BEATS_W-1:0] cons_left = slot_cons_left_reg[cons_slot];
-  wire cons_is_last = (cons_left == {{(BEATS_W - 1) {1'b0}}, 1'b1});
+  // The counts of 1 and 0 are kept as flags, because the consumer's last,
+  // valid and pop all hang on them.
+  wire cons_is_last = slot_one_reg[cons_slot];
+  wire cons_empty = slot_zero_reg[cons_slot];
 
   assign rd_valid = buf_out_valid && cons_valid && !cons_flushed;
   assign rd_data  = buf_out_data;
@@ -152,11 +159,10 @@ module ez_dma_rd_client #(
   assign rd_err   = cons_is_last && slot_err_reg[cons_slot];
 
   wire rd_take = rd_valid && rd_ready;
-  wire drain = buf_out_valid && cons_valid && cons_flushed && (cons_left != {BEATS_W{1'b0}});
+  wire drain = buf_out_valid && cons_valid && cons_flushed && !cons_empty;
   assign buf_pop = rd_take || drain;
 
-  wire cons_done = (rd_take && cons_is_last) ||
-      (cons_valid && cons_flushed && (cons_left == {BEATS_W{1'b0}}));
+  wire cons_done = (rd_take && cons_is_last) || (cons_valid && cons_flushed && cons_empty);
 
   // A flush goes to the oldest command not yet flushed. One in the cycle that
   // takes the last beat marks a slot that is freed in the same cycle, so it
@@ -186,20 +192,33 @@ module ez_dma_rd_client #(
   assign req_addr  = cand_addr_reg;
   assign req_beats = cand_beats_reg;
 
-  // Beats that a flush leaves to drain: those requested and not yet taken,
-  // less a candidate that goes unrequested and a beat taken in the same cycle.
-  // Both slots are worked out and the flushed one is chosen after the
-  // subtraction, which keeps the slot choice's fan-out off the carry chain.
+  // Beats that a flush leaves to drain: those requested and not yet taken
+  // (owed), less a candidate that goes unrequested and a beat taken in the
+  // same cycle. Every case is worked out from registers for both slots, and
+  // the grant, the pop and the slot choice only select among them, because
+  // they arrive late from the arbiter and the consumer.
   wire [BEATS_W-1:0] flush_keep[0:1];
+  wire [1:0] flush_one;
+  wire [1:0] flush_zero;
+  wire [1:0] cons_two;
 
   genvar k;
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_flush
       wire cand_here = cand_valid_reg && (cand_slot_reg == k) && !req_grant;
       wire pop_here = buf_pop && (cons_slot == k);
-      assign flush_keep[k] = slot_cons_left_reg[k] - slot_issue_left_reg[k] -
-          (cand_here ? {{(BEATS_W - 5) {1'b0}}, cand_beats_reg} : {BEATS_W{1'b0}}) -
-          {{(BEATS_W - 1) {1'b0}}, pop_here};
+      wire [BEATS_W-1:0] owed = slot_cons_left_reg[k] - slot_issue_left_reg[k];
+      wire [BEATS_W-1:0] owed_cand = owed - {{(BEATS_W - 5) {1'b0}}, cand_beats_reg};
+      wire [BEATS_W-1:0] owed_less = owed - 1'b1;
+      wire [BEATS_W-1:0] owed_cand_less = owed_cand - 1'b1;
+      wire [BEATS_W-1:0] owed_pick = cand_here ? owed_cand : owed;
+      wire owed_pick_one = cand_here ? (owed_cand == ONE) : (owed == ONE);
+      wire owed_pick_two = cand_here ? (owed_cand == TWO) : (owed == TWO);
+      wire owed_pick_zero = cand_here ? (owed_cand == {BEATS_W{1'b0}}) : (owed == {BEATS_W{1'b0}});
+      assign flush_keep[k] = pop_here ? (cand_here ? owed_cand_less : owed_less) : owed_pick;
+      assign flush_one[k]  = pop_here ? owed_pick_two : owed_pick_one;
+      assign flush_zero[k] = pop_here ? owed_pick_one : owed_pick_zero;
+      assign cons_two[k]   = (slot_cons_left_reg[k] == TWO);
     end
   endgenerate
 
@@ -226,6 +245,8 @@ module ez_dma_rd_client #(
         slot_issue_left_reg[s] <= {BEATS_W{1'b0}};
         slot_cons_left_reg[s]  <= {BEATS_W{1'b0}};
       end
+      slot_one_reg  <= 2'b00;
+      slot_zero_reg <= 2'b11;
     end else begin
 
       // accept
@@ -237,6 +258,8 @@ module ez_dma_rd_client #(
         slot_addr_reg[accept_ptr_reg]       <= cmd_addr;
         slot_issue_left_reg[accept_ptr_reg] <= cmd_beats;
         slot_cons_left_reg[accept_ptr_reg]  <= cmd_beats;
+        slot_one_reg[accept_ptr_reg]        <= (cmd_beats == ONE);
+        slot_zero_reg[accept_ptr_reg]       <= (cmd_beats == {BEATS_W{1'b0}});
         accept_ptr_reg                      <= ~accept_ptr_reg;
       end
 
@@ -257,11 +280,17 @@ module ez_dma_rd_client #(
       if (beat_valid && beat_err && tag_out_valid) slot_err_reg[tag_out_slot] <= 1'b1;
 
       // consume, flush
-      if (buf_pop) slot_cons_left_reg[cons_slot] <= cons_left - {{(BEATS_W - 1) {1'b0}}, 1'b1};
+      if (buf_pop) begin
+        slot_cons_left_reg[cons_slot] <= cons_left - {{(BEATS_W - 1) {1'b0}}, 1'b1};
+        slot_one_reg[cons_slot] <= cons_two[cons_slot];
+        slot_zero_reg[cons_slot] <= cons_is_last;
+      end
       if (flush_hit) begin
         slot_flushed_reg[flush_slot] <= 1'b1;
         slot_issue_left_reg[flush_slot] <= {BEATS_W{1'b0}};
         slot_cons_left_reg[flush_slot] <= flush_keep[flush_slot];
+        slot_one_reg[flush_slot] <= flush_one[flush_slot];
+        slot_zero_reg[flush_slot] <= flush_zero[flush_slot];
       end
 
       if (cons_done) begin

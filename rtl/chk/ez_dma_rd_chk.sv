@@ -17,7 +17,11 @@ module ez_dma_rd_chk #(
     input wire       rd_last,
     input wire [4:0] rd_bytes,
     input wire       rd_err,
-    input wire       rd_flush
+    input wire       rd_flush,
+    input wire [1:0] slot_one,
+    input wire [1:0] slot_zero,
+    input wire [28:0] slot0_left,
+    input wire [28:0] slot1_left
 );
 
   // BUFFER SPACE
@@ -53,6 +57,14 @@ module ez_dma_rd_chk #(
       aresetn && rd_valid && !rd_ready && !rd_flush |=> rd_valid)
   else $error("client beat dropped before it was taken");
 
+  // SLOT COUNT FLAGS
+  slot_flags :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      slot_one == {slot1_left == 29'd1, slot0_left == 29'd1} &&
+      slot_zero == {slot1_left == 29'd0, slot0_left == 29'd0})
+  else $error("slot flags one %b zero %b disagree with counts %0d %0d", slot_one, slot_zero,
+              slot0_left, slot1_left);
+
 endmodule
 
 bind ez_dma_rd_client ez_dma_rd_chk #(
@@ -73,5 +85,9 @@ bind ez_dma_rd_client ez_dma_rd_chk #(
     .rd_last      (rd_last),
     .rd_bytes     (rd_bytes),
     .rd_err       (rd_err),
-    .rd_flush     (rd_flush)
+    .rd_flush     (rd_flush),
+    .slot_one     (slot_one_reg),
+    .slot_zero    (slot_zero_reg),
+    .slot0_left   (slot_cons_left_reg[0]),
+    .slot1_left   (slot_cons_left_reg[1])
 );
