@@ -210,13 +210,15 @@ module ez_dec_cabac (
   wire                      in_end;
   wire                      trunc_bin;
   wire                      flush = state_reg == C_START;
+  wire                      bad_rbsp_valid;
+  wire                      bad_rbsp_ready;
 
   ez_dec_bad u_bad (
       .clk           (clk),
       .aresetn       (aresetn),
       .flush         (flush),
-      .rbsp_valid    (rbsp_valid),
-      .rbsp_ready    (rbsp_ready),
+      .rbsp_valid    (bad_rbsp_valid),
+      .rbsp_ready    (bad_rbsp_ready),
       .rbsp_data     (rbsp_data),
       .rbsp_last     (rbsp_last),
       .rbsp_bits     (rbsp_bits),
@@ -256,15 +258,23 @@ module ez_dec_cabac (
 
   // PARSER
   wire                    parse_kill = state_reg == C_KILL;
-  wire                    parse_start = state_reg == C_INIT && init_seen_reg && !dec_init_busy;
+  wire                    slice_go = state_reg == C_INIT && init_seen_reg && !dec_init_busy;
+  wire                    parse_start = slice_go && !job_cavlc;
   wire                    parse_beat_valid;
   wire [   EZ_DATA_W-1:0] parse_beat_data;
   wire [             1:0] parse_beat_kind;
   wire [EZ_MB_ADDR_W-1:0] parse_mb_addr;
   wire                    parse_idle;
-  wire                    slice_end;
-  wire                    syntax_error;
-  wire                    overrun;
+  wire                    parse_slice_end;
+  wire                    parse_syntax_error;
+  wire                    parse_overrun;
+  wire                    parse_req_valid;
+  wire [EZ_MB_ADDR_W-1:0] parse_req_mb_addr;
+  wire                    parse_rsp_ready;
+  wire                    parse_upd_valid;
+  wire [EZ_MB_ADDR_W-1:0] parse_upd_mb_addr;
+  wire [    EZ_NBR_W-1:0] parse_upd_right;
+  wire [    EZ_NBR_W-1:0] parse_upd_bottom;
 
   ez_dec_parse u_parse (
       .clk           (clk),
@@ -307,30 +317,123 @@ module ez_dec_cabac (
       .eng_bank_bin  (eng_bank_bin),
       .eng_raw       (eng_raw),
       .bit_phase     (bit_phase),
-      .req_valid     (nbr_req_valid),
-      .req_ready     (nbr_req_ready),
-      .req_mb_addr   (nbr_req_mb_addr),
-      .rsp_valid     (nbr_rsp_valid),
-      .rsp_ready     (nbr_rsp_ready),
+      .req_valid     (parse_req_valid),
+      .req_ready     (nbr_req_ready && !job_cavlc),
+      .req_mb_addr   (parse_req_mb_addr),
+      .rsp_valid     (nbr_rsp_valid && !job_cavlc),
+      .rsp_ready     (parse_rsp_ready),
       .rsp_left_avail(nbr_rsp_left_avail),
       .rsp_top_avail (nbr_rsp_top_avail),
       .rsp_left      (nbr_rsp_left),
       .rsp_top       (nbr_rsp_top),
-      .upd_valid     (nbr_upd_valid),
-      .upd_ready     (nbr_upd_ready),
-      .upd_mb_addr   (nbr_upd_mb_addr),
-      .upd_right     (nbr_upd_right),
-      .upd_bottom    (nbr_upd_bottom),
+      .upd_valid     (parse_upd_valid),
+      .upd_ready     (nbr_upd_ready && !job_cavlc),
+      .upd_mb_addr   (parse_upd_mb_addr),
+      .upd_right     (parse_upd_right),
+      .upd_bottom    (parse_upd_bottom),
       .beat_valid    (parse_beat_valid),
-      .beat_ready    (rec_ready),
+      .beat_ready    (rec_ready && !job_cavlc),
       .beat_data     (parse_beat_data),
       .beat_kind     (parse_beat_kind),
       .mb_addr       (parse_mb_addr),
       .idle          (parse_idle),
-      .slice_end     (slice_end),
-      .syntax_error  (syntax_error),
-      .overrun       (overrun)
+      .slice_end     (parse_slice_end),
+      .syntax_error  (parse_syntax_error),
+      .overrun       (parse_overrun)
   );
+
+  // CAVLC PARSER
+  // The CAVLC parser takes the RBSP words and the neighbor store for the
+  // length of a CAVLC job and leaves the arithmetic decoder idle.
+  wire                    cv_start = slice_go && job_cavlc;
+  wire                    cv_req_valid;
+  wire [EZ_MB_ADDR_W-1:0] cv_req_mb_addr;
+  wire                    cv_rsp_ready;
+  wire                    cv_upd_valid;
+  wire [EZ_MB_ADDR_W-1:0] cv_upd_mb_addr;
+  wire [    EZ_NBR_W-1:0] cv_upd_right;
+  wire [    EZ_NBR_W-1:0] cv_upd_bottom;
+  wire                    cv_rbsp_ready;
+  wire                    cv_beat_valid;
+  wire [   EZ_DATA_W-1:0] cv_beat_data;
+  wire [             1:0] cv_beat_kind;
+  wire [EZ_MB_ADDR_W-1:0] cv_mb_addr;
+  wire                    cv_idle;
+  wire                    cv_slice_end;
+  wire                    cv_syntax_error;
+  wire                    cv_overrun;
+  wire                    cv_trunc;
+  reg                     cv_in_end_reg;
+
+  ez_cavlc_dec u_cavlc (
+      .clk           (clk),
+      .aresetn       (aresetn),
+      .kill          (parse_kill),
+      .start         (cv_start),
+      .slice_type    (slice_type),
+      .first_mb      (first_mb),
+      .pic_size      (job_reg[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W]),
+      .chroma        (job_reg[EZ_J_DESC+EZ_D_CHROMA]),
+      .t8x8_mode     (job_reg[EZ_J_DESC+EZ_D_T8X8]),
+      .direct8x8     (job_reg[EZ_J_DESC+EZ_D_DIRECT8X8]),
+      .nref0         (job_reg[EZ_J_DESC+EZ_D_NREF0+:5]),
+      .nref1         (job_reg[EZ_J_DESC+EZ_D_NREF1+:5]),
+      .bit_phase     (job_reg[EZ_J_DESC+EZ_D_HDR_BITS+:3]),
+      .rbsp_valid    (rbsp_valid && job_cavlc),
+      .rbsp_ready    (cv_rbsp_ready),
+      .rbsp_data     (rbsp_data),
+      .rbsp_last     (rbsp_last),
+      .rbsp_bits     (rbsp_bits),
+      .req_valid     (cv_req_valid),
+      .req_ready     (nbr_req_ready && job_cavlc),
+      .req_mb_addr   (cv_req_mb_addr),
+      .rsp_valid     (nbr_rsp_valid && job_cavlc),
+      .rsp_ready     (cv_rsp_ready),
+      .rsp_left_avail(nbr_rsp_left_avail),
+      .rsp_top_avail (nbr_rsp_top_avail),
+      .rsp_left      (nbr_rsp_left),
+      .rsp_top       (nbr_rsp_top),
+      .upd_valid     (cv_upd_valid),
+      .upd_ready     (nbr_upd_ready && job_cavlc),
+      .upd_mb_addr   (cv_upd_mb_addr),
+      .upd_right     (cv_upd_right),
+      .upd_bottom    (cv_upd_bottom),
+      .beat_valid    (cv_beat_valid),
+      .beat_ready    (rec_ready && job_cavlc),
+      .beat_data     (cv_beat_data),
+      .beat_kind     (cv_beat_kind),
+      .mb_addr       (cv_mb_addr),
+      .idle          (cv_idle),
+      .slice_end     (cv_slice_end),
+      .syntax_error  (cv_syntax_error),
+      .overrun       (cv_overrun),
+      .trunc         (cv_trunc)
+  );
+
+  // The CAVLC parser reads the last RBSP word itself, so a drain after it
+  // would eat the next job's input.
+  always @(posedge clk) begin
+    if (!aresetn || state_reg == C_START) cv_in_end_reg <= 1'b0;
+    else if (rbsp_valid && cv_rbsp_ready && job_cavlc && rbsp_last) cv_in_end_reg <= 1'b1;
+  end
+
+  // PARSER SELECT
+  assign bad_rbsp_valid = rbsp_valid && !job_cavlc;
+  assign rbsp_ready = job_cavlc ? cv_rbsp_ready : bad_rbsp_ready;
+  assign nbr_req_valid = job_cavlc ? cv_req_valid : parse_req_valid;
+  assign nbr_req_mb_addr = job_cavlc ? cv_req_mb_addr : parse_req_mb_addr;
+  assign nbr_rsp_ready = job_cavlc ? cv_rsp_ready : parse_rsp_ready;
+  assign nbr_upd_valid = job_cavlc ? cv_upd_valid : parse_upd_valid;
+  assign nbr_upd_mb_addr = job_cavlc ? cv_upd_mb_addr : parse_upd_mb_addr;
+  assign nbr_upd_right = job_cavlc ? cv_upd_right : parse_upd_right;
+  assign nbr_upd_bottom = job_cavlc ? cv_upd_bottom : parse_upd_bottom;
+  wire slice_idle = job_cavlc ? cv_idle : parse_idle;
+  wire slice_end = job_cavlc ? cv_slice_end : parse_slice_end;
+  wire syntax_error = job_cavlc ? cv_syntax_error : parse_syntax_error;
+  wire overrun = job_cavlc ? cv_overrun : parse_overrun;
+  wire slice_trunc = job_cavlc ? cv_trunc : trunc;
+  wire slice_offset_bad = offset_bad && !job_cavlc;
+  wire input_end = job_cavlc ? cv_in_end_reg : in_end;
 
   // RECORD OUTPUT
   always @(*) begin
@@ -339,9 +442,9 @@ module ez_dec_cabac (
     rec_data  = {EZ_DATA_W{1'b0}};
     case (state_reg)
       C_RUN, C_KILL: begin
-        rec_valid = parse_beat_valid;
-        rec_kind  = parse_beat_kind;
-        rec_data  = parse_beat_data;
+        rec_valid = job_cavlc ? cv_beat_valid : parse_beat_valid;
+        rec_kind  = job_cavlc ? cv_beat_kind : parse_beat_kind;
+        rec_data  = job_cavlc ? cv_beat_data : parse_beat_data;
       end
       C_DRAIN: begin
         rec_valid = !drop_sent_reg;
@@ -371,8 +474,8 @@ module ez_dec_cabac (
     else if (rec_overflow) begin
       fail_status = EZ_ST_DEC_OUT_OVERFLOW;
       fail_at_overflow = 1'b1;
-    end else if (trunc) fail_status = EZ_ST_DEC_TRUNC;
-    else if (offset_bad) fail_status = EZ_ST_DEC_SYNTAX;
+    end else if (slice_trunc) fail_status = EZ_ST_DEC_TRUNC;
+    else if (slice_offset_bad) fail_status = EZ_ST_DEC_SYNTAX;
     else if (overrun) fail_status = EZ_ST_DEC_OVERRUN;
     else if (syntax_error) fail_status = EZ_ST_DEC_SYNTAX;
     else fail = 1'b0;
@@ -382,7 +485,7 @@ module ez_dec_cabac (
   assign job_ready = state_reg == C_IDLE && !dec_init_busy;
   assign fe_job_start = state_reg == C_START;
   assign fe_job = job_reg;
-  assign fe_drain = state_reg == C_DRAIN && !drain_sent_reg && !in_end;
+  assign fe_drain = state_reg == C_DRAIN && !drain_sent_reg && !input_end;
   assign dec_init_start = state_reg == C_START && !job_abort && !abort && !job_cavlc;
   assign dec_init_islice = slice_type == EZ_SLICE_I;
   assign dec_init_idc = job_reg[EZ_J_DESC+EZ_D_INIT_IDC+:2];
@@ -396,7 +499,8 @@ module ez_dec_cabac (
   assign rec_queue = job_reg[EZ_J_QUEUE+:EZ_QUEUE_W];
 
   wire bin_fire = parse_eng_valid && eng_ready && parse_eng_kind < EZ_BAD_INIT;
-  wire [EZ_MB_ADDR_W-1:0] current_mb = running_reg ? parse_mb_addr : first_mb;
+  wire [EZ_MB_ADDR_W-1:0] current_mb =
+      !running_reg ? first_mb : job_cavlc ? cv_mb_addr : parse_mb_addr;
 
   // JOB SEQUENCE
   always @(posedge clk) begin
@@ -459,10 +563,6 @@ module ez_dec_cabac (
             status_reg <= EZ_ST_ABORTED;
             err_mb_reg <= first_mb;
             state_reg  <= C_DRAIN;
-          end else if (job_cavlc) begin
-            status_reg <= EZ_ST_DEC_SYNTAX;
-            err_mb_reg <= first_mb;
-            state_reg  <= C_DRAIN;
           end else begin
             state_reg <= C_INIT;
           end
@@ -470,7 +570,7 @@ module ez_dec_cabac (
 
         C_INIT, C_RUN: begin
           init_seen_reg <= 1'b1;
-          if (parse_start) begin
+          if (slice_go) begin
             running_reg <= 1'b1;
             state_reg   <= C_RUN;
           end
@@ -485,7 +585,7 @@ module ez_dec_cabac (
         end
 
         C_KILL: begin
-          if (parse_idle) state_reg <= C_DRAIN;
+          if (slice_idle) state_reg <= C_DRAIN;
         end
 
         C_DRAIN: begin

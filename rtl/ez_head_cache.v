@@ -178,9 +178,6 @@ module ez_head_cache (
         if (rd0_data[EZ_D_WIDTH+:10] == 10'd0 || rd0_data[EZ_D_WIDTH+:10] > 10'd512)
           beat_bad = 1'b1;
         if (rd0_data[EZ_D_FIRST_MB+:18] >= rd0_data[EZ_D_PIC_SIZE+:18]) beat_bad = 1'b1;
-        // The CAVLC decoder is not yet in the decode engine, so CAVLC decode
-        // jobs end here instead of reaching the CABAC parser.
-        if (rd0_data[EZ_D_ENTROPY] && beat_decode) beat_bad = 1'b1;
       end
       2'd1: begin
         if (!beat_decode && rd0_data[EZ_D_HDR_BITS-128+:13] == 13'd0) beat_bad = 1'b1;
