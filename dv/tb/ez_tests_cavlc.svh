@@ -369,26 +369,32 @@ class ez_test_cavlc_fixtures extends ez_cavlc_test;
     super.new(env);
   endfunction
 
-  // Bytes must match the fixture's up to the stop bit of the RTL's slice.
+  // Bytes must match the fixture's from the start code to the stop bit of the RTL's slice. The
+  // descriptor's zero_byte need not be the fixture's, so leading zero bytes are skipped.
   function void compare_fixture(ez_job job);
     byte unsigned seen[$];
     int count = job.completion[EZ_C_OUT_BYTES+:32];
+    int first = 0;
+    int shift = 0;
     bit [7:0] mask = 8'hff;
     env.mem.read_bytes(job.out_addr(), count, seen);
-    if (count == 0 || count > job.nal.size()) begin
+    while (first < count && seen[first] == 0) first++;
+    while (shift < job.nal.size() && job.nal[shift] == 0) shift++;
+    shift -= first;
+    if (count == 0 || first < 2 || count + shift > job.nal.size()) begin
       ez_log::error($sformatf("%s: %0d bytes for a fixture of %0d", job.name, count, job.nal.size()));
       return;
     end
-    for (int i = 0; i < count - 1; i++)
-      if (seen[i] != job.nal[i]) begin
+    for (int i = first; i < count - 1; i++)
+      if (seen[i] != job.nal[i+shift]) begin
         ez_log::error($sformatf("%s: byte %0d is %02h, the fixture has %02h", job.name, i, seen[i],
-                                job.nal[i]));
+                                job.nal[i+shift]));
         return;
       end
     for (int b = 0; b < 8 && !seen[count-1][b]; b++) mask[b] = 1'b0;
-    if (((seen[count-1] ^ job.nal[count-1]) & mask) != 0)
+    if (((seen[count-1] ^ job.nal[count-1+shift]) & mask) != 0)
       ez_log::error($sformatf("%s: last byte %02h, the fixture has %02h", job.name, seen[count-1],
-                              job.nal[count-1]));
+                              job.nal[count-1+shift]));
   endfunction
 
   virtual task body();
