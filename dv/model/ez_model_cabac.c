@@ -101,7 +101,6 @@ void ez_cabac_init_states(ez_cabac *c, int slice_type, int init_idc, int qp)
 {
     for (int i = 0; i < EZ_MODEL_CTX_COUNT; i++)
         c->state[i] = (uint8_t)ez_cabac_init_value(slice_type, init_idc, qp, i);
-    memcpy(c->snap, c->state, sizeof c->snap);
 }
 
 /* RATE */
