@@ -435,11 +435,16 @@ class ez_test_qos_weights extends ez_test_qos;
       for (int i = 0; i < posts[w]; i++) post_job(queue_of_weight[w], 4, 0);
     foreach (queue_of_weight[w]) env.host.write_tail(queue_of_weight[w]);
 
-    // weight 1 becomes 4 once the first window of picks is over
+    // Weight 1 becomes 4 while queue 8 holds its turn, after the first window of picks.
     while (1) begin
       int count = 0;
-      foreach (jobs[i]) if (started(jobs[i]) >= 0) count++;
-      if (count >= first_window) break;
+      ez_job last = null;
+      foreach (jobs[i])
+        if (started(jobs[i]) >= 0) begin
+          count++;
+          if (last == null || started(jobs[i]) > started(last)) last = jobs[i];
+        end
+      if (count >= first_window && last.queue == queue_of_weight[1]) break;
       env.wait_cycles(20);
     end
     env.host.queues[queue_of_weight[1]].weight = 4;
@@ -452,9 +457,15 @@ class ez_test_qos_weights extends ez_test_qos;
       ez_log::error($sformatf("%0d of %0d jobs read their input", order.size(), jobs.size()));
     check_turns(order, 0, first_window, weight_of, "weights_1_2_4");
 
-    // From the first turn that starts after the write, up to the pick where a queue runs dry.
+    // The turn held at the write keeps the old weight.
     after_change = 0;
     while (after_change < order.size() && started(order[after_change]) < change_cycle) after_change++;
+    if (after_change == 0 || order[after_change-1].queue != queue_of_weight[1] ||
+        (after_change < order.size() && order[after_change].queue == queue_of_weight[1]))
+      ez_log::error($sformatf("the turn of queue %0d held at the weight write in cycle %0d took the new weight (picks%s)",
+                              queue_of_weight[1], change_cycle, order_text(order, 0, order.size())));
+
+    // From the first turn that starts after the write, up to the pick where a queue runs dry.
     while (after_change > 0 && after_change < order.size() &&
            order[after_change].queue == order[after_change-1].queue)
       after_change++;
