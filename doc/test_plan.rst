@@ -154,8 +154,8 @@ and run on both engines.
    * - ``qos_weights_enc``, ``qos_weights_dec``
      - Three always-ready batch queues of weights 1, 2 and 4 get turns of
        exactly their weight in ascending queue order over six rounds. Weight
-       1 is then written as 4, and every turn that starts after the write
-       lasts the new weight
+       1 is then written as 4 while its queue holds a turn. That turn keeps
+       one slice and every later turn of the queue lasts four
    * - ``qos_live_enc``, ``qos_live_dec``
      - A live job posted just after a batch slice starts, with the next batch
        job held as the lookahead, starts before any other batch slice, five
