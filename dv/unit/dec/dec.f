@@ -12,6 +12,15 @@ rtl/ez_dec_parse.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_emit.v
 rtl/ez_dec_rec.v
+rtl/ez_cavlc_dec.v
+rtl/ez_cavlc_dec_bits.v
+rtl/ez_cavlc_dec_cbp.v
+rtl/ez_cavlc_dec_emit.v
+rtl/ez_cavlc_dec_golomb.v
+rtl/ez_cavlc_dec_nbr.v
+rtl/ez_cavlc_dec_resid.v
+rtl/ez_cavlc_dec_types.v
+rtl/ez_cavlc_dec_vlc.v
 rtl/ez_nbr_store.v
 rtl/ez_fifo.v
 rtl/ez_ram_1r1w.v
@@ -25,4 +34,5 @@ dv/macros/fakeram7_256x256.v
 rtl/chk/ez_hs_chk.sv
 rtl/chk/ez_dec_cabac_chk.sv
 rtl/chk/ez_dec_rec_chk.sv
+rtl/chk/ez_cavlc_dec_chk.sv
 dv/unit/dec/tb_dec.sv
