@@ -132,7 +132,10 @@ cycle. A lane costs ``-256 * log2(p)`` rounded to the nearest integer, where
 state: ``p = 1 - q`` for the MPS and ``q`` for the LPS, with
 ``q = 0.5 * (0.01875 / 0.5) ^ (pStateIdx / 63)``. The costs run from 7 (MPS
 of state 63) to 1,469 (LPS of state 63). A lane whose ctxIdx is 276 or above
-459 costs 0.
+459 costs 0. While the snapshot comes from an I slice, ctxIdx 11 to 59, which
+I slices never use and ITU-T Rec. H.264 gives no initial value for there,
+hold states that this specification does not fix, so the cost of a lane
+that reads them is not fixed either.
 
 The snapshot bank holds one whole set of encode context states and changes
 only as a whole, in one cycle, in two cases:

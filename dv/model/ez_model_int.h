@@ -138,7 +138,6 @@ typedef struct {
 typedef struct {
     int decode;
     uint8_t state[EZ_MODEL_CTX_COUNT];
-    uint8_t snap[EZ_MODEL_CTX_COUNT];
 
     /* encoder */
     uint32_t low;

@@ -1132,7 +1132,6 @@ static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int
         memset(&nbr[x.cur], 0, sizeof nbr[x.cur]);
         nbr[x.cur].avail = 1;
         memset(nbr[x.cur].ipred, -1, sizeof nbr[x.cur].ipred);
-        memcpy(c->snap, c->state, sizeof c->snap);
         c->mb_bins = 0;
 
         if (s->slice_type != EZ_SLICE_I) {
