@@ -58,10 +58,15 @@ prepare_fixtures() {
   : >"$dir/manifest.txt"
   gcc -O2 -Idv/model -o $out/ez_model_cli $model_c dv/model/ez_model_cli.c -lm || return 1
   : >"$dir/manifest_inter.txt"
-  for stream in dv/tests/fixtures/cabac_*.264; do
+  : >"$dir/manifest_cavlc.txt"
+  for stream in dv/tests/fixtures/cabac_*.264 dv/tests/fixtures/cavlc_*.264; do
     local name list=manifest.txt
     name=$(basename "$stream" .264)
-    case $name in cabac_i_*) ;; *) list=manifest_inter.txt ;; esac
+    case $name in
+      cabac_i_*) ;;
+      cavlc_*) list=manifest_cavlc.txt ;;
+      *) list=manifest_inter.txt ;;
+    esac
     mkdir -p "$dir/$name"
     $out/ez_model_cli decode "$stream" --out "$dir/$name" --quiet >"$dir/$name.log" 2>&1
     ls "$dir/$name"/*.params 2>/dev/null | sort | awk 'NR <= 3 || NR % 16 == 0' |
