@@ -30,12 +30,6 @@ these.
      - The CAVLC units are later work. Until they land, the scheduler
        completes a descriptor with the entropy bit set as DESC_ERR without
        running it, so no CAVLC job reaches the CABAC path.
-   * - CAVLC fixture slices not prepared for the top-level tests
-     - The tests ``cavlc_fixtures`` and ``cavlc_perf`` read the list of
-       CAVLC fixture slices (``manifest_cavlc.txt`` beside the CABAC list),
-       which the test runner does not yet prepare, so they fail on the
-       missing list. Both pass when the list is given with
-       ``+CAVLC_FIXTURES``.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
