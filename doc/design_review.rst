@@ -55,7 +55,10 @@ does not exist in the repository, with the reason.
      - High
      - Bits that are not bins count 256 each. Context init writes the
        snapshot bank
-     - Not yet: the rate estimator is not built
+     - The scoreboard compares every CABAC encode completion's est_bits
+       with the model and with the slice data written (tests ``enc_dram``,
+       ``enc_inter``, ``selfloop`` with I_PCM MBs, ``perf_enc``), and
+       ``rate_query`` checks the snapshot after each context init
    * - 7. One chained two-bin decode loop with window select and state
        lookup takes about 3.0 ns against 2.083 ns
      - High
@@ -70,7 +73,9 @@ does not exist in the repository, with the reason.
      - High
      - A regular bin pairs with a bypass bin in either order, and the window
        holds every context of the block category
-     - Decode throughput metric of test ``perf_dec``
+     - Decode throughput metrics of tests ``perf_dec`` (I slices) and
+       ``perf_dec_p`` (P slices), and of the decoder's own tests
+       ``dec_pb_1`` and ``dec_pb_2``
    * - 9. libx264 sets the last bit of a slice and the pcm alignment bits
        from a constant. A strict check rejects 17 of 32 frames and re-encode
        of I_PCM is not exact
@@ -110,7 +115,9 @@ does not exist in the repository, with the reason.
      - High
      - The slice total is priced from the state that the arithmetic encoder
        reads for each bin. The snapshot bank serves the query port only
-     - Not yet: the rate estimator is not built
+     - The exact est_bits compare with the model on every CABAC encode
+       completion, and the 2% check against the slice data written, with
+       the largest error reported by ``make test``
    * - 15. A P slice with 16 references and explicit weights has a header of
        about 1,500 bits, more than the 1,024 the head cache holds
      - Medium

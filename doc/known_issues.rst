@@ -26,10 +26,6 @@ these.
        go to memory (where the first burst also waits for 16 records) and
        2,093 on heavy slices. ``gap``, ``perf_enc``, ``perf_enc_p``,
        ``perf_dec`` and ``perf_dec_p`` fail on the gap alone.
-   * - CAVLC encode and decode not built
-     - The CAVLC units are later work. Until they land, the scheduler
-       completes a descriptor with the entropy bit set as DESC_ERR without
-       running it, so no CAVLC job reaches the CABAC path.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
