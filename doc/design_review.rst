@@ -56,9 +56,10 @@ does not exist in the repository, with the reason.
      - Bits that are not bins count 256 each. Context init writes the
        snapshot bank
      - The scoreboard compares every CABAC encode completion's est_bits
-       with the model and with the slice data written (tests ``enc_dram``,
-       ``enc_inter``, ``selfloop`` with I_PCM MBs, ``perf_enc``), and
-       ``rate_query`` checks the snapshot after each context init
+       with the model and with the slice data written (tests ``enc_dram``
+       and ``enc_inter``, whose random intra MBs are I_PCM at 5%, and
+       ``perf_enc``), and ``rate_query`` checks the snapshot after each
+       context init
    * - 7. One chained two-bin decode loop with window select and state
        lookup takes about 3.0 ns against 2.083 ns
      - High
