@@ -226,44 +226,163 @@ module ez_enc_rec (
 
   wire [3:0] tag = hold_data_reg[EZ_R_TAG+:4];
 
+  // BEAT PREDECODE
+  // Checks that need only the beat and the job fields are worked out as the
+  // beat enters the hold register, which keeps them off the pass decision.
+  wire [EZ_DATA_W-1:0] next_data = skid_data[EZ_DATA_W-1:0];
+  wire [3:0] next_tag = next_data[EZ_R_TAG+:4];
+
   // header beat fields
   wire [EZ_MB_ADDR_W-1:0] h_addr = hold_data_reg[EZ_R_MB_ADDR+:EZ_MB_ADDR_W];
-  wire [5:0] h_type = hold_data_reg[EZ_R_MB_TYPE+:6];
-  wire h_skip = hold_data_reg[EZ_R_SKIP];
   wire h_t8x8 = hold_data_reg[EZ_R_T8X8];
-  wire [6:0] h_qp = hold_data_reg[EZ_R_QP_DELTA+:7];
   wire [5:0] h_blocks = hold_data_reg[EZ_R_BLOCKS+:6];
   reg [EZ_MB_ADDR_W-1:0] expect_addr;  // first_mb_in_slice plus the MBs passed
+
+  wire [EZ_MB_ADDR_W-1:0] n_addr = next_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W];
+  wire [5:0] n_type = next_data[EZ_R_MB_TYPE+:6];
+  wire n_skip = next_data[EZ_R_SKIP];
+  wire n_t8x8 = next_data[EZ_R_T8X8];
+  wire [6:0] n_qp = next_data[EZ_R_QP_DELTA+:7];
+  wire [5:0] n_blocks = next_data[EZ_R_BLOCKS+:6];
   // intra types of P and B slices follow the inter types
   wire [5:0] intra_base = slice_p ? 6'd5 : slice_b ? 6'd23 : 6'd0;
   wire [5:0] type_limit = slice_p ? 6'd30 : slice_b ? 6'd48 : 6'd25;
-  wire h_intra = (h_type >= intra_base) && !h_skip;
-  wire [5:0] h_itype = h_type - intra_base;
-  wire h_nxn = h_intra && (h_itype == 6'd0);
-  wire h_pcm = h_intra && (h_itype == 6'd25);
-  wire h_inter = !h_intra && !h_skip;
-  wire h_direct16 = h_inter && slice_b && (h_type == 6'd0);
-  wire h_8x8 = h_inter && (slice_p ? (h_type == 6'd3 || h_type == 6'd4) : (h_type == 6'd22));
-  wire [3:0] h_cbp_luma = hold_data_reg[EZ_R_CBP+:4];
+  wire n_intra = (n_type >= intra_base) && !n_skip;
+  wire [5:0] n_itype = n_type - intra_base;
+  wire n_nxn = n_intra && (n_itype == 6'd0);
+  wire n_pcm = n_intra && (n_itype == 6'd25);
+  wire n_inter = !n_intra && !n_skip;
+  wire n_direct16 = n_inter && slice_b && (n_type == 6'd0);
+  wire n_8x8 = n_inter && (slice_p ? (n_type == 6'd3 || n_type == 6'd4) : (n_type == 6'd22));
+  wire [3:0] n_cbp_luma = next_data[EZ_R_CBP+:4];
 
   // MVD pairs of the inter types without sub-macroblocks
-  reg [3:0] h_pairs;
+  reg [3:0] n_pairs;
   always @(*) begin
-    if (slice_p) h_pairs = (h_type == 6'd0) ? 4'd1 : 4'd2;
-    else if (h_type <= 6'd2) h_pairs = 4'd1;
-    else if (h_type <= 6'd11) h_pairs = 4'd2;
-    else if (h_type <= 6'd19) h_pairs = 4'd3;
-    else h_pairs = 4'd4;
+    if (slice_p) n_pairs = (n_type == 6'd0) ? 4'd1 : 4'd2;
+    else if (n_type <= 6'd2) n_pairs = 4'd1;
+    else if (n_type <= 6'd11) n_pairs = 4'd2;
+    else if (n_type <= 6'd19) n_pairs = 4'd3;
+    else n_pairs = 4'd4;
   end
 
-  wire h_bad_type = (h_type > type_limit) || (h_skip && (slice_type == EZ_SLICE_I)) ||
-      (slice_p && h_type == 6'd4 && !cavlc) || (h_skip && h_blocks != 6'd0);
-  wire h_bad_qp = h_qp[6] ? (h_qp < 7'h66) : (h_qp > 7'd25);
-  wire h_inter_t8x8 = h_inter && t8x8_mode && (h_cbp_luma != 4'd0) && (!h_direct16 || direct_8x8);
-  wire h_bad_t8x8 = h_t8x8 && !((h_nxn && t8x8_mode) || h_inter_t8x8);
-  wire h_bad = (tag != EZ_TAG_MB) || (h_addr != expect_addr) || (h_addr >= pic_size) ||
-      h_bad_type || h_bad_qp || h_bad_t8x8 || (h_pcm && h_blocks != 6'd0);
-  wire h_ends = !h_nxn && !h_pcm && (!h_inter || h_direct16) && (h_blocks == 6'd0);
+  wire n_bad_type = (n_type > type_limit) || (n_skip && (slice_type == EZ_SLICE_I)) ||
+      (slice_p && n_type == 6'd4 && !cavlc) || (n_skip && n_blocks != 6'd0);
+  wire n_bad_qp = n_qp[6] ? (n_qp < 7'h66) : (n_qp > 7'd25);
+  wire n_inter_t8x8 = n_inter && t8x8_mode && (n_cbp_luma != 4'd0) && (!n_direct16 || direct_8x8);
+  wire n_bad_t8x8 = n_t8x8 && !((n_nxn && t8x8_mode) || n_inter_t8x8);
+  wire n_h_bad = (next_tag != EZ_TAG_MB) || (n_addr >= pic_size) || n_bad_type || n_bad_qp ||
+      n_bad_t8x8 || (n_pcm && n_blocks != 6'd0);
+  wire n_h_ends = !n_nxn && !n_pcm && (!n_inter || n_direct16) && (n_blocks == 6'd0);
+
+  // block beat: coefficient count and the positions its category allows
+  wire [63:0] n_sig = next_data[EZ_R_SIGMAP+:64];
+  wire [3:0] n_cat = next_data[EZ_R_CAT+:4];
+  reg [63:0] n_range;
+
+  always @(*) begin
+    case (n_cat)
+      EZ_CAT_LUMA_AC: n_range = 64'h0000_0000_0000_7fff;
+      EZ_CAT_CHROMA_DC: n_range = 64'h0000_0000_0000_000f;
+      EZ_CAT_CHROMA_AC: n_range = 64'h0000_0000_0000_7fff;
+      EZ_CAT_LUMA_8X8: n_range = 64'hffff_ffff_ffff_ffff;
+      default: n_range = 64'h0000_0000_0000_ffff;
+    endcase
+  end
+
+  reg [6:0] n_levels;
+  integer bit_index;
+  always @(*) begin
+    n_levels = 7'd0;
+    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+      n_levels = n_levels + {6'd0, n_sig[bit_index]};
+    end
+  end
+
+  wire [3:0] n_level_beats = n_levels[6:3] + {3'd0, n_levels[2:0] != 3'd0};
+  wire n_b_bad = (next_tag != EZ_TAG_BLOCK) || (n_sig == 64'd0) || ((n_sig & ~n_range) != 64'd0);
+
+  // level beat: zero lanes
+  reg [EZ_R_LEVELS_PER_BEAT-1:0] n_zero;
+  integer zero_lane;
+  always @(*) begin
+    for (zero_lane = 0; zero_lane < EZ_R_LEVELS_PER_BEAT; zero_lane = zero_lane + 1) begin
+      n_zero[zero_lane] = next_data[16*zero_lane+:16] == 16'd0;
+    end
+  end
+
+  // inter beat: MVD pairs of the sub-macroblock types and their checks
+  reg [5:0] n_sub_pairs;
+  reg n_sub_bad;
+  reg n_sub_t8x8_bad;  // a sub-macroblock type that the 8x8 transform rules out
+  reg [3:0] n_sub;
+  integer part;
+  always @(*) begin
+    n_sub_pairs = 6'd0;
+    n_sub_bad = 1'b0;
+    n_sub_t8x8_bad = 1'b0;
+    for (part = 0; part < 4; part = part + 1) begin
+      n_sub = next_data[EZ_R_SUB_TYPE+4*part+:4];
+      if (slice_p) begin
+        n_sub_pairs = n_sub_pairs + ((n_sub == 4'd0) ? 6'd1 : (n_sub == 4'd3) ? 6'd4 : 6'd2);
+        if (n_sub > 4'd3) n_sub_bad = 1'b1;
+        if (n_sub != 4'd0) n_sub_t8x8_bad = 1'b1;
+      end else begin
+        if (n_sub == 4'd0) n_sub_pairs = n_sub_pairs;
+        else if (n_sub <= 4'd2) n_sub_pairs = n_sub_pairs + 6'd1;
+        else if (n_sub <= 4'd7) n_sub_pairs = n_sub_pairs + 6'd2;
+        else if (n_sub <= 4'd11) n_sub_pairs = n_sub_pairs + 6'd4;
+        else n_sub_pairs = n_sub_pairs + 6'd8;
+        if (n_sub > 4'd12) n_sub_bad = 1'b1;
+        if (n_sub > 4'd3 || (n_sub == 4'd0 && !direct_8x8)) n_sub_t8x8_bad = 1'b1;
+      end
+    end
+  end
+
+  // PREDECODED FIELDS
+  reg h_intra_reg;
+  reg [5:0] h_mb_type_reg;
+  reg h_nxn_reg;
+  reg h_pcm_reg;
+  reg h_inter_reg;
+  reg h_direct16_reg;
+  reg h_8x8_reg;
+  reg [3:0] h_pairs_reg;
+  reg h_bad_reg;  // every header check but the address order
+  reg h_ends_reg;
+  reg [6:0] b_levels_reg;
+  reg [3:0] b_level_beats_reg;
+  reg b_empty_reg;
+  reg b_bad_reg;  // tag, empty map and positions outside the category
+  reg [EZ_R_LEVELS_PER_BEAT-1:0] l_zero_reg;
+  reg [5:0] i_pairs_reg;
+  reg i_sub_bad_reg;
+  reg i_sub_t8x8_bad_reg;
+
+  always @(posedge clk) begin
+    if (skid_take) begin
+      h_intra_reg        <= n_intra;
+      h_mb_type_reg      <= n_intra ? n_itype : n_type;
+      h_nxn_reg          <= n_nxn;
+      h_pcm_reg          <= n_pcm;
+      h_inter_reg        <= n_inter;
+      h_direct16_reg     <= n_direct16;
+      h_8x8_reg          <= n_8x8;
+      h_pairs_reg        <= n_pairs;
+      h_bad_reg          <= n_h_bad;
+      h_ends_reg         <= n_h_ends;
+      b_levels_reg       <= n_levels;
+      b_level_beats_reg  <= n_level_beats;
+      b_empty_reg        <= n_levels == 7'd0;
+      b_bad_reg          <= n_b_bad;
+      l_zero_reg         <= n_zero;
+      i_pairs_reg        <= n_sub_pairs;
+      i_sub_bad_reg      <= n_sub_bad;
+      i_sub_t8x8_bad_reg <= n_sub_t8x8_bad;
+    end
+  end
+
+  wire h_bad = h_bad_reg || (h_addr != expect_addr);
 
   // MB type of the current record
   wire m_nxn = !m_intra_reg || (mb_type_reg == 6'd0);  // 4x4 or 8x8 luma blocks
@@ -275,17 +394,14 @@ module ez_enc_rec (
   wire [1:0] cbp_chroma = !chroma ? 2'd0 : m_i16 ? i16_chroma : cbp_reg[5:4];
 
   // block beat fields and the rules of the record format
-  wire [63:0] b_sig = hold_data_reg[EZ_R_SIGMAP+:64];
   wire [3:0] b_cat = hold_data_reg[EZ_R_CAT+:4];
   wire [3:0] b_idx = hold_data_reg[EZ_R_BLK_IDX+:4];
   reg [4:0] b_order;
   reg b_allowed;
-  reg [63:0] b_range;
 
   always @(*) begin
     b_order   = 5'd0;
     b_allowed = 1'b0;
-    b_range   = 64'h0000_0000_0000_ffff;
     case (b_cat)
       EZ_CAT_LUMA_DC: begin
         b_order   = 5'd0;
@@ -294,7 +410,6 @@ module ez_enc_rec (
       EZ_CAT_LUMA_AC: begin
         b_order   = 5'd1 + {1'b0, b_idx};
         b_allowed = m_i16 && i16_luma;
-        b_range   = 64'h0000_0000_0000_7fff;
       end
       EZ_CAT_LUMA_4X4: begin
         b_order   = 5'd1 + {1'b0, b_idx};
@@ -303,36 +418,22 @@ module ez_enc_rec (
       EZ_CAT_CHROMA_DC: begin
         b_order   = 5'd17 + {1'b0, b_idx};
         b_allowed = (cbp_chroma != 2'd0) && (b_idx < 4'd2);
-        b_range   = 64'h0000_0000_0000_000f;
       end
       EZ_CAT_CHROMA_AC: begin
         b_order   = 5'd19 + {1'b0, b_idx};
         b_allowed = (cbp_chroma == 2'd2) && (b_idx < 4'd8);
-        b_range   = 64'h0000_0000_0000_7fff;
       end
       EZ_CAT_LUMA_8X8: begin
         b_order   = 5'd1 + {1'b0, b_idx[1:0], 2'b00};
         b_allowed = m_nxn && t8x8_reg && (b_idx < 4'd4) && cbp_luma[b_idx[1:0]];
-        b_range   = 64'hffff_ffff_ffff_ffff;
       end
       default: b_allowed = 1'b0;
     endcase
   end
 
-  reg [6:0] b_levels;
-  integer bit_index;
-  always @(*) begin
-    b_levels = 7'd0;
-    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-      b_levels = b_levels + {6'd0, b_sig[bit_index]};
-    end
-  end
-
-  wire [3:0] b_level_beats = b_levels[6:3] + {3'd0, b_levels[2:0] != 3'd0};
   wire [3:0] b_seen_8x8 = seen_8x8_reg | ((b_cat == EZ_CAT_LUMA_8X8) ? 4'd1 << b_idx[1:0] : 4'd0);
-  wire b_bad = (tag != EZ_TAG_BLOCK) || !b_allowed || (b_order < order_reg) ||
-      (b_sig == 64'd0) || ((b_sig & ~b_range) != 64'd0);
-  wire b_ends = (blocks_left_reg == 6'd1) && (b_levels == 7'd0);
+  wire b_bad = b_bad_reg || !b_allowed || (b_order < order_reg);
+  wire b_ends = (blocks_left_reg == 6'd1) && b_empty_reg;
 
   // level beat: lanes below the remaining count must be nonzero
   reg l_bad;
@@ -340,36 +441,15 @@ module ez_enc_rec (
   always @(*) begin
     l_bad = 1'b0;
     for (lane = 0; lane < EZ_R_LEVELS_PER_BEAT; lane = lane + 1) begin
-      if (lane < level_count_reg && hold_data_reg[16*lane+:16] == 16'd0) l_bad = 1'b1;
+      if (lane < level_count_reg && l_zero_reg[lane]) l_bad = 1'b1;
     end
   end
   wire l_ends = (levels_left_reg == 4'd1) && (blocks_left_reg == 6'd1);
 
   // inter beat: sub-macroblock types and their MVD pairs
-  reg [5:0] i_pairs;
-  reg i_bad;
-  reg [3:0] i_sub;
-  integer part;
-  always @(*) begin
-    i_pairs = 6'd0;
-    i_bad   = (tag != EZ_TAG_INTER);
-    for (part = 0; part < 4; part = part + 1) begin
-      i_sub = hold_data_reg[EZ_R_SUB_TYPE+4*part+:4];
-      if (slice_p) begin
-        i_pairs = i_pairs + ((i_sub == 4'd0) ? 6'd1 : (i_sub == 4'd3) ? 6'd4 : 6'd2);
-        if (i_sub > 4'd3 || (t8x8_reg && i_sub != 4'd0)) i_bad = i_bad || m_8x8_reg;
-      end else begin
-        if (i_sub == 4'd0) i_pairs = i_pairs;
-        else if (i_sub <= 4'd2) i_pairs = i_pairs + 6'd1;
-        else if (i_sub <= 4'd7) i_pairs = i_pairs + 6'd2;
-        else if (i_sub <= 4'd11) i_pairs = i_pairs + 6'd4;
-        else i_pairs = i_pairs + 6'd8;
-        if (i_sub > 4'd12 || (t8x8_reg && (i_sub > 4'd3 || (i_sub == 4'd0 && !direct_8x8))))
-          i_bad = i_bad || m_8x8_reg;
-      end
-    end
-    if (!m_8x8_reg) i_pairs = {2'd0, mvd_left_reg};
-  end
+  wire i_bad = (tag != EZ_TAG_INTER) ||
+      (m_8x8_reg && (i_sub_bad_reg || (t8x8_reg && i_sub_t8x8_bad_reg)));
+  wire [5:0] i_pairs = m_8x8_reg ? i_pairs_reg : {2'd0, mvd_left_reg};
   wire [3:0] i_mvd_beats = i_pairs[5:2] + {3'd0, i_pairs[1:0] != 2'd0};
 
   // CURRENT BEAT
@@ -386,7 +466,7 @@ module ez_enc_rec (
     case (parse_reg)
       P_HDR: begin
         beat_bad   = h_bad;
-        beat_ends  = h_ends;
+        beat_ends  = h_ends_reg;
         beat_kind  = EZ_RB_HDR;
         seen_after = 4'd0;
       end
@@ -496,18 +576,18 @@ module ez_enc_rec (
       seen_8x8_reg <= seen_after;
       case (parse_reg)
         P_HDR: begin
-          mb_type_reg <= h_intra ? h_itype : h_type;
-          m_intra_reg <= h_intra;
-          m_8x8_reg <= h_8x8;
-          mvd_left_reg <= h_pairs;  // pairs until the inter beat, then beats
+          mb_type_reg <= h_mb_type_reg;
+          m_intra_reg <= h_intra_reg;
+          m_8x8_reg <= h_8x8_reg;
+          mvd_left_reg <= h_pairs_reg;  // pairs until the inter beat, then beats
           cbp_reg <= hold_data_reg[EZ_R_CBP+:6];
           t8x8_reg <= h_t8x8;
           blocks_left_reg <= h_blocks;
           pcm_left_reg <= chroma ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
           order_reg <= 5'd0;
-          if (h_nxn) parse_reg <= P_INTRA;
-          else if (h_pcm) parse_reg <= P_PCM;
-          else if (h_inter && !h_direct16) parse_reg <= P_INTER;
+          if (h_nxn_reg) parse_reg <= P_INTRA;
+          else if (h_pcm_reg) parse_reg <= P_PCM;
+          else if (h_inter_reg && !h_direct16_reg) parse_reg <= P_INTER;
           else if (h_blocks != 6'd0) parse_reg <= P_BLOCK;
         end
         P_INTRA:
@@ -528,8 +608,8 @@ module ez_enc_rec (
         end
         P_BLOCK: begin
           order_reg <= b_order + 1'b1;
-          levels_left_reg <= b_level_beats;
-          level_count_reg <= b_levels;
+          levels_left_reg <= b_level_beats_reg;
+          level_count_reg <= b_levels_reg;
           parse_reg <= P_LEVEL;
         end
         default: begin
