@@ -73,6 +73,33 @@ module ez_enc_bin (
   wire ref0_coded = (ej_job[EZ_J_DESC+EZ_D_NREF0+:5] != 5'd0);
   wire ref1_coded = (ej_job[EZ_J_DESC+EZ_D_NREF1+:5] != 5'd0);
 
+  // RECORD BEAT INPUT
+  // A skid buffer takes the beats, so the ready that the MB, residual and inter
+  // units work out late in the cycle does not reach the record reader.
+  localparam integer BEAT_W = EZ_DATA_W + 5;
+
+  wire beat_valid;
+  wire beat_ready;
+  wire [BEAT_W-1:0] beat_word;
+
+  ez_skid #(
+      .WIDTH(BEAT_W)
+  ) u_beat_skid (
+      .clk      (clk),
+      .aresetn  (aresetn),
+      .in_valid (rb_valid),
+      .in_ready (rb_ready),
+      .in_data  ({rb_slice_last, rb_mb_last, rb_kind, rb_data}),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat_word)
+  );
+
+  wire [EZ_DATA_W-1:0] beat_data = beat_word[EZ_DATA_W-1:0];
+  wire [2:0] beat_kind = beat_word[EZ_DATA_W+:3];
+  wire beat_mb_last = beat_word[EZ_DATA_W+3];
+  wire beat_slice_last = beat_word[EZ_DATA_W+4];
+
   // NEIGHBOR STORE
   // The CAVLC encoder owns the store for the length of a CAVLC job.
   reg cavlc_reg;
@@ -191,12 +218,12 @@ module ez_enc_bin (
       .job_t8x8_mode (t8x8_mode),
       .job_slice_type(slice_type),
       .job_direct_8x8(direct_8x8),
-      .rb_valid      (rb_valid),
-      .rb_ready      (rb_ready),
-      .rb_data       (rb_data),
-      .rb_kind       (rb_kind),
-      .rb_mb_last    (rb_mb_last),
-      .rb_slice_last (rb_slice_last),
+      .rb_valid      (beat_valid),
+      .rb_ready      (beat_ready),
+      .rb_data       (beat_data),
+      .rb_kind       (beat_kind),
+      .rb_mb_last    (beat_mb_last),
+      .rb_slice_last (beat_slice_last),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
       .req_mb_addr   (req_mb_addr),
@@ -255,9 +282,9 @@ module ez_enc_bin (
       .start_cbf_ctx(rs_cbf_ctx),
       .busy         (rs_busy),
       .closing      (rs_closing),
-      .lv_valid     (rb_valid && (rb_kind == EZ_RB_LEVEL)),
+      .lv_valid     (beat_valid && (beat_kind == EZ_RB_LEVEL)),
       .lv_ready     (rs_lv_ready),
-      .lv_data      (rb_data),
+      .lv_data      (beat_data),
       .room         (wr_room),
       .out_count    (rs_count),
       .out_entries  (rs_entries)
@@ -276,10 +303,10 @@ module ez_enc_bin (
       .mb_type    (mb_type),
       .busy       (in_busy),
       .no_small   (in_no_small),
-      .rb_valid   (rb_valid),
+      .rb_valid   (beat_valid),
       .rb_ready   (in_rb_ready),
-      .rb_kind    (rb_kind),
-      .rb_data    (rb_data),
+      .rb_kind    (beat_kind),
+      .rb_data    (beat_data),
       .left_avail (nb_left_avail),
       .top_avail  (nb_top_avail),
       .left_ref   (nb_left_ref),
