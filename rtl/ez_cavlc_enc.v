@@ -75,13 +75,25 @@ module ez_cavlc_enc (
   output wire [31:0] done_cycles;
 
   // JOB FIELDS
-  wire [1:0] slice_type = ej_job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2];
-  wire chroma = (ej_job[EZ_J_DESC+EZ_D_CHROMA+:2] == 2'd1);
-  wire t8x8_mode = ej_job[EZ_J_DESC+EZ_D_T8X8];
-  wire direct_8x8 = ej_job[EZ_J_DESC+EZ_D_DIRECT8X8];
-  wire [4:0] nref0 = ej_job[EZ_J_DESC+EZ_D_NREF0+:5];
-  wire [4:0] nref1 = ej_job[EZ_J_DESC+EZ_D_NREF1+:5];
+  // The MB layer reads its fields from a copy registered one cycle after the
+  // job register, which takes that register's wide fan-out off the MB step.
+  // The first record beat arrives at least two cycles after the job starts.
+  reg [1:0] slice_type_reg;
+  reg chroma_reg;
+  reg t8x8_mode_reg;
+  reg direct_8x8_reg;
+  reg [4:0] nref0_reg;
+  reg [4:0] nref1_reg;
   wire [2:0] header_phase = ej_job[EZ_J_DESC+EZ_D_HDR_BITS+:3];
+
+  always @(posedge clk) begin
+    slice_type_reg <= ej_job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2];
+    chroma_reg     <= (ej_job[EZ_J_DESC+EZ_D_CHROMA+:2] == 2'd1);
+    t8x8_mode_reg  <= ej_job[EZ_J_DESC+EZ_D_T8X8];
+    direct_8x8_reg <= ej_job[EZ_J_DESC+EZ_D_DIRECT8X8];
+    nref0_reg      <= ej_job[EZ_J_DESC+EZ_D_NREF0+:5];
+    nref1_reg      <= ej_job[EZ_J_DESC+EZ_D_NREF1+:5];
+  end
 
   // MB LAYER TO WALKER
   wire first_beat;
@@ -131,12 +143,12 @@ module ez_cavlc_enc (
       .clk               (clk),
       .aresetn           (aresetn),
       .job_start         (ej_start),
-      .job_slice_type    (slice_type),
-      .job_chroma        (chroma),
-      .job_t8x8_mode     (t8x8_mode),
-      .job_direct_8x8    (direct_8x8),
-      .job_nref0         (nref0),
-      .job_nref1         (nref1),
+      .job_slice_type    (slice_type_reg),
+      .job_chroma        (chroma_reg),
+      .job_t8x8_mode     (t8x8_mode_reg),
+      .job_direct_8x8    (direct_8x8_reg),
+      .job_nref0         (nref0_reg),
+      .job_nref1         (nref1_reg),
       .rb_valid          (rb_valid),
       .rb_ready          (rb_ready),
       .rb_data           (rb_data),

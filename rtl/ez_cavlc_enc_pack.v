@@ -44,42 +44,61 @@ module ez_cavlc_enc_pack (
   input wire [LEN_W-1:0] cd_length;
   output wire tok_valid;
   input wire tok_ready;
-  output reg [EZ_TOK_W-1:0] tok;
+  output wire [EZ_TOK_W-1:0] tok;
   output reg done_valid;
   output reg [31:0] done_bits;
   output reg [31:0] done_cycles;
 
-  reg  [  ACC_W-1:0] acc_reg;  // first bit in the MSB
-  reg  [COUNT_W-1:0] count_reg;
-  reg  [       31:0] total_reg;
-  reg                ending_reg;
-  reg                stop_reg;
-  reg                running_reg;
-  reg  [       31:0] cycles_reg;
+  reg  [   ACC_W-1:0] acc_reg;  // first bit in the MSB
+  reg  [ COUNT_W-1:0] count_reg;
+  reg  [        31:0] total_reg;
+  reg                 ending_reg;
+  reg                 stop_reg;
+  reg                 running_reg;
+  reg  [        31:0] cycles_reg;
 
   // TOKEN OUT
-  wire               full_token = (count_reg >= 8'd32);
-  wire               last_token = ending_reg && !full_token && (count_reg != 8'd0);
-  wire               end_token = ending_reg && (count_reg == 8'd0);
-  wire [       31:0] head = acc_reg[ACC_W-1-:TOKEN_BITS];
-  wire [        5:0] last_length = count_reg[5:0];
-  wire [        5:0] last_shift = 6'd32 - last_length;
+  // Tokens leave through a skid buffer, so the packer's ready never reaches the
+  // accumulator's shift.
+  wire                out_ready;
+  wire                out_valid;
+  reg  [EZ_TOK_W-1:0] out_tok;
+  wire                full_token = (count_reg >= 8'd32);
+  wire                last_token = ending_reg && !full_token && (count_reg != 8'd0);
+  wire                end_token = ending_reg && (count_reg == 8'd0);
+  wire [        31:0] head = acc_reg[ACC_W-1-:TOKEN_BITS];
+  wire [         5:0] last_length = count_reg[5:0];
+  wire [         5:0] last_shift = 6'd32 - last_length;
 
-  assign tok_valid = full_token || last_token || end_token;
+  assign out_valid = full_token || last_token || end_token;
 
   always @(*) begin
-    tok = {EZ_TOK_W{1'b0}};
+    out_tok = {EZ_TOK_W{1'b0}};
     if (end_token) begin
-      tok[EZ_TOK_KIND+:3] = EZ_TOK_END;
-      tok[0] = stop_reg;
+      out_tok[EZ_TOK_KIND+:3] = EZ_TOK_END;
+      out_tok[0] = stop_reg;
     end else begin
-      tok[EZ_TOK_KIND+:3] = EZ_TOK_BITS;
-      tok[EZ_T_LEN+:6] = full_token ? 6'd32 : last_length;
-      tok[31:0] = full_token ? head : head >> last_shift;
+      out_tok[EZ_TOK_KIND+:3] = EZ_TOK_BITS;
+      out_tok[EZ_T_LEN+:6] = full_token ? 6'd32 : last_length;
+      out_tok[31:0] = full_token ? head : head >> last_shift;
     end
   end
 
-  wire               bits_out = tok_valid && tok_ready && !end_token;
+  ez_skid #(
+      .WIDTH(EZ_TOK_W)
+  ) u_out_skid (
+      .clk      (clk),
+      .aresetn  (aresetn),
+      .in_valid (out_valid),
+      .in_ready (out_ready),
+      .in_data  (out_tok),
+      .out_valid(tok_valid),
+      .out_ready(tok_ready),
+      .out_data (tok)
+  );
+
+  wire               out_take = out_valid && out_ready;
+  wire               bits_out = out_take && !end_token;
   wire [  ACC_W-1:0] acc_after = bits_out ? acc_reg << TOKEN_BITS : acc_reg;
   wire [COUNT_W-1:0] count_after = !bits_out ? count_reg : full_token ? count_reg - 8'd32 : 8'd0;
 
@@ -95,8 +114,10 @@ module ez_cavlc_enc_pack (
   assign cd_ready = !ending_reg && (count_after <= 8'd32);
   wire                    take = cd_valid && cd_ready;
   // The low bits of the shifted code fall past the accumulator and are zero.
+  // A code is taken only with at most 32 bits held, so six bits of the count
+  // place it.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W+CODE_W-1:0] placed = {code_value, {ACC_W{1'b0}}} >> count_after;
+  wire [ACC_W+CODE_W-1:0] placed = {code_value, {ACC_W{1'b0}}} >> count_after[5:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -119,11 +140,13 @@ module ez_cavlc_enc_pack (
           total_reg <= total_reg + {25'd0, code_length};
         end
       end
-      if (tok_valid && tok_ready && end_token) ending_reg <= 1'b0;
+      if (out_take && end_token) ending_reg <= 1'b0;
     end
   end
 
   // DONE
+  wire end_sent = tok_valid && tok_ready && tok[EZ_TOK_KIND+:3] == EZ_TOK_END;
+
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
       running_reg <= 1'b0;
@@ -139,7 +162,7 @@ module ez_cavlc_enc_pack (
       end else if (running_reg) begin
         cycles_reg <= cycles_reg + 32'd1;
       end
-      if (tok_valid && tok_ready && end_token) begin
+      if (end_sent) begin
         running_reg <= 1'b0;
         done_valid  <= 1'b1;
         done_bits   <= total_reg + {31'd0, stop_reg};
