@@ -254,22 +254,27 @@ module ez_rate_est (
   end
 
   // ESTIMATE STAGE 4, SATURATING SUM
-  reg [EST_W-1:0] est_reg;
-  reg [EST_W-1:0] est_next;
+  // The sum wraps and a sticky overflow flag reads it as the top value, which
+  // gives the saturating sum without a compare in the adder's loop.
+  reg [EST_W-1:0] sum_reg;
+  reg over_reg;
 
   wire [2:0] header_align = 3'd0 - job_header_phase;
-  wire [EST_W:0] sum = {1'b0, est_reg} + {{(EST_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
+  wire [EST_W:0] sum = {1'b0, sum_reg} + {{(EST_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
+  wire [EST_W-1:0] estimate = over_reg ? {EST_W{1'b1}} : sum_reg;
 
   // The sum starts from the cabac_alignment_one_bits after the slice header.
-  always @(*) begin
-    est_next = est_reg;
-    if (job_start) est_next = {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
-    else if (e3_valid_reg) est_next = sum[EST_W] ? {EST_W{1'b1}} : sum[EST_W-1:0];
-  end
-
   always @(posedge clk) begin
-    if (!aresetn) est_reg <= {EST_W{1'b0}};
-    else est_reg <= est_next;
+    if (!aresetn) begin
+      sum_reg  <= {EST_W{1'b0}};
+      over_reg <= 1'b0;
+    end else if (job_start) begin
+      sum_reg  <= {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
+      over_reg <= 1'b0;
+    end else if (e3_valid_reg) begin
+      sum_reg  <= sum[EST_W-1:0];
+      over_reg <= over_reg || sum[EST_W];
+    end
   end
 
   // The encoder's done follows its end token, which leaves the encoder at
@@ -281,7 +286,7 @@ module ez_rate_est (
       done_est   <= {EST_W{1'b0}};
     end else begin
       done_valid <= tap_end;
-      if (tap_end) done_est <= est_next;
+      if (tap_end) done_est <= estimate;
     end
   end
 

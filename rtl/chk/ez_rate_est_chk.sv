@@ -9,7 +9,7 @@ module ez_rate_est_chk (
     input wire        e1_align_valid,
     input wire        e2_valid,
     input wire        e3_valid,
-    input wire [31:0] est_reg,
+    input wire [31:0] estimate,
     input wire        tap_end,
     input wire        done_valid
 );
@@ -31,14 +31,14 @@ module ez_rate_est_chk (
 
   // SLICE ESTIMATE
   estimate_monotonic :
-  assert property (@(posedge clk) disable iff (!aresetn) aresetn && !job_start |=> est_reg >= $past(
-      est_reg
+  assert property (@(posedge clk) disable iff (!aresetn) aresetn && !job_start |=> estimate >= $past(
+      estimate
   ))
   else $error("slice estimate fell within a job");
 
   estimate_still :
   assert property (@(posedge clk) disable iff (!aresetn) aresetn && !job_start && !e3_valid |=> $stable(
-      est_reg
+      estimate
   ))
   else $error("slice estimate changed with no increment");
 
@@ -63,7 +63,7 @@ bind ez_rate_est ez_rate_est_chk u_ez_rate_est_chk (
     .e1_align_valid(e1_align_valid_reg),
     .e2_valid      (e2_valid_reg),
     .e3_valid      (e3_valid_reg),
-    .est_reg       (est_reg),
+    .estimate      (estimate),
     .tap_end       (tap_end),
     .done_valid    (done_valid)
 );
