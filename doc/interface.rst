@@ -607,6 +607,10 @@ mb_count counts every MB coded and err_mb is the address of the slice's last
 MB. Any other failing job stops at the failing MB. Records of the MBs before it have been
 output, the failing MB's records never are. The rest of the job's input is
 discarded and the engine starts its next job. The other engine never waits.
+A decode job whose slice goes on past MB pic_size_in_mbs - 1 (a skip run, or
+an end_of_slice_flag of 0 at the last MB) outputs the records of the MBs up
+to pic_size_in_mbs - 1 and ends with DEC_OVERRUN and err_mb equal to
+pic_size_in_mbs.
 The queue's ERR register takes the status and err_mb, and IRQ_STATUS bit
 ``16+q`` is set with the completion.
 
@@ -634,7 +638,12 @@ is invalid (ENC_RECORD) if:
 * its MB address is out of sequence,
 * mb_type is out of range for the slice type, or mb_skip_flag is set in an I
   slice,
+* mb_type is 4 (P_8x8ref0) in a CABAC P slice, which CABAC cannot code,
 * transform_size_8x8_flag is set where the syntax cannot code it,
+* in a CABAC slice, an MB with transform_size_8x8_flag set has a luma CBP bit
+  set but no category 5 block for that 8x8 block, because a CABAC 8x8 block
+  carries no coded_block_flag (CAVLC codes such a block as four empty 4x4
+  blocks),
 * a block beat names a category or index that the MB type and CBP do not
   allow, repeats or goes back in syntax order, or has a zero significance
   map or bits at or above the category's coefficient count,
@@ -854,7 +863,10 @@ The lookahead reads a slice's input while the slice before it is still
 being coded, so a slice's count starts at the later of its first input beat
 and the cycle after the last output beat of the slice before it on the same
 path. Every cycle of a run of back-to-back slices is then counted exactly
-once, and a run's cycles are the sum of its slices' cycles.
+once, and a run's cycles are the sum of its slices' cycles. The figures are
+defined for runs whose slices use one output port (all to memory, or all
+to ``m_axis``), and a count never starts before the DESC_TAIL write that
+posted the job.
 
 The bins of a slice are those of the CABAC syntax of its slice data, regular,
 bypass and terminate, as the reference model counts them. The targets hold
