@@ -26,6 +26,11 @@ these.
        go to memory (where the first burst also waits for 16 records) and
        2,093 on heavy slices. ``gap``, ``perf_enc``, ``perf_enc_p``,
        ``perf_dec`` and ``perf_dec_p`` fail on the gap alone.
+   * - est_bits saturates at about 2 MB of slice data
+     - est_bits is 32 bits in 1/256 bit, so it saturates at 16,777,215 bits.
+       A single-slice picture 8,192 by 4,320 at QP 22 and below can pass
+       that, and its estimate then reads low. Widening the field needs
+       reserved completion bits and has not been done.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
