@@ -611,6 +611,23 @@ module ez_dec_cabac (
   end
 
   // BIN AND CYCLE COUNTS
+  // The counts take each bin one cycle late, which keeps the bin decode off
+  // their carry chains. The trailer is never sent in the cycle after a bin.
+  reg bin_fire_reg;
+  reg pair_done_reg;
+  reg trunc_bin_reg;
+  always @(posedge clk) begin
+    if (!aresetn || flush) begin
+      bin_fire_reg  <= 1'b0;
+      pair_done_reg <= 1'b0;
+      trunc_bin_reg <= 1'b0;
+    end else begin
+      bin_fire_reg  <= bin_fire;
+      pair_done_reg <= pair_done;
+      trunc_bin_reg <= trunc_bin;
+    end
+  end
+
   always @(posedge clk) begin
     if (!aresetn || flush) begin
       bins_reg <= 32'd0;
@@ -618,11 +635,11 @@ module ez_dec_cabac (
       clock_reg <= 32'd0;
       first_bin_reg <= 1'b0;
     end else begin
-      if (first_bin_reg || bin_fire) clock_reg <= clock_reg + 32'd1;
-      if (trunc_bin) bins_reg <= bins_reg + 32'd1;
-      if (bin_fire) begin
+      if (first_bin_reg || bin_fire_reg) clock_reg <= clock_reg + 32'd1;
+      if (trunc_bin_reg) bins_reg <= bins_reg + 32'd1;
+      if (bin_fire_reg) begin
         first_bin_reg <= 1'b1;
-        bins_reg <= bins_reg + (pair_done ? 32'd2 : 32'd1);
+        bins_reg <= bins_reg + (pair_done_reg ? 32'd2 : 32'd1);
         cycles_reg <= clock_reg + 32'd1;
       end
     end
