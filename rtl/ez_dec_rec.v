@@ -36,7 +36,10 @@ module ez_dec_rec (
   input wire aresetn;
   input wire start;
   input wire stream;
+  // Records leave in whole beats, so the capacity counts in beats.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EZ_LEN_W-1:0] out_cap;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [EZ_QUEUE_W-1:0] job_queue;
   input wire rec_valid;
   output reg rec_ready;
@@ -77,12 +80,11 @@ module ez_dec_rec (
   // A job can start while the previous one still sends its last MB and
   // trailer, so the write side and the read side keep their own parameters.
   reg stream_reg;
-  reg [EZ_LEN_W-1:0] out_cap_reg;
   reg [EZ_QUEUE_W-1:0] queue_reg;
   reg read_stream_reg;
   reg [EZ_QUEUE_W-1:0] read_queue_reg;
   reg [1:0] jobs_reg;  // started jobs whose trailer has not left
-  reg [EZ_LEN_W:0] committed_reg;  // bytes of released MBs
+  reg [EZ_LEN_W-4:0] room_reg;  // free beats, negative when none
   reg [EZ_LEN_W-1:0] sent_reg;
   reg [EZ_MB_ADDR_W-1:0] mb_count_reg;
   reg overflow_reg;
@@ -105,12 +107,14 @@ module ez_dec_rec (
 
   // MB CAPACITY CHECK
   // An MB is released only if the trailer still fits behind it, so a job
-  // that runs out of room can always end with its trailer.
+  // that runs out of room can always end with its trailer. The room is kept
+  // in whole beats, as the capacity's beats less the trailer and the released
+  // MBs, so the check is a short compare instead of a full-width sum.
   wire [SLOT_W:0] mb_beats = {1'b0, write_count_reg} + 1'b1;
-  wire [EZ_LEN_W:0] mb_bytes = {{(EZ_LEN_W - SLOT_W - 4) {1'b0}}, mb_beats, 4'd0};
-  wire [EZ_LEN_W:0] need_bytes = committed_reg + mb_bytes + {1'b0, BEAT_BYTES};
-  wire mb_fits = stream_reg || need_bytes <= {1'b0, out_cap_reg};
-  wire trailer_fits = stream_reg || committed_reg + {1'b0, BEAT_BYTES} <= {1'b0, out_cap_reg};
+  wire room_negative = room_reg[EZ_LEN_W-4];
+  wire room_large = |room_reg[EZ_LEN_W-5:SLOT_W+1];
+  wire mb_fits = stream_reg || (!room_negative && (room_large || mb_beats <= room_reg[SLOT_W:0]));
+  wire trailer_fits = stream_reg || !room_negative;
 
   always @(*) begin
     case (rec_kind)
@@ -206,7 +210,7 @@ module ez_dec_rec (
   always @(posedge clk) begin
     if (!aresetn || start) begin
       write_count_reg <= {SLOT_W{1'b0}};
-      committed_reg <= {(EZ_LEN_W + 1) {1'b0}};
+      room_reg <= start ? {1'b0, out_cap[EZ_LEN_W-1:4]} - 1'b1 : {(EZ_LEN_W - 3) {1'b1}};
       mb_count_reg <= {EZ_MB_ADDR_W{1'b0}};
       overflow_reg <= 1'b0;
       overflow_mb_reg <= {EZ_MB_ADDR_W{1'b0}};
@@ -216,8 +220,8 @@ module ez_dec_rec (
       if (store_header) begin
         write_count_reg <= {SLOT_W{1'b0}};
         if (mb_fits) begin
-          committed_reg <= committed_reg + mb_bytes;
-          mb_count_reg  <= mb_count_reg + 1'b1;
+          room_reg <= room_reg - {{(EZ_LEN_W - SLOT_W - 4) {1'b0}}, mb_beats};
+          mb_count_reg <= mb_count_reg + 1'b1;
         end else begin
           overflow_reg <= 1'b1;
           overflow_mb_reg <= rec_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W];
@@ -301,16 +305,14 @@ module ez_dec_rec (
   always @(posedge clk) begin
     if (!aresetn) begin
       stream_reg      <= 1'b0;
-      out_cap_reg     <= {EZ_LEN_W{1'b0}};
       queue_reg       <= {EZ_QUEUE_W{1'b0}};
       read_stream_reg <= 1'b0;
       read_queue_reg  <= {EZ_QUEUE_W{1'b0}};
       jobs_reg        <= 2'd0;
     end else begin
       if (start) begin
-        stream_reg  <= stream;
-        out_cap_reg <= out_cap;
-        queue_reg   <= job_queue;
+        stream_reg <= stream;
+        queue_reg  <= job_queue;
       end
       if (read_take_start) begin
         read_stream_reg <= stream;
