@@ -311,6 +311,8 @@ module ez_dec_parse (
 
   // INTER PREDICTION UNIT
   wire                        inter_start;
+  reg                         inter_start_reg;
+  reg  [                 5:0] inter_type_reg;
   wire [                 7:0] type_done;
   wire                        inter_eng_valid;
   wire [                 2:0] inter_eng_kind;
@@ -336,10 +338,10 @@ module ez_dec_parse (
       .clk           (clk),
       .aresetn       (aresetn),
       .kill          (kill),
-      .start         (inter_start),
+      .start         (inter_start_reg),
       .slice_b       (slice_b),
       .direct_8x8    (direct8x8_reg),
-      .mb_type       (type_done[5:0]),
+      .mb_type       (inter_type_reg),
       .nref0         (nref0_reg),
       .nref1         (nref1_reg),
       .eng_valid     (inter_eng_valid),
@@ -625,6 +627,18 @@ module ez_dec_parse (
   assign inter_start = fire && ((state_reg == P_SKIP && !eng_bin && paired) ||
       state_reg == P_TYPE_PREFIX) && type_done[7] && !type_done[6] && !done_direct;
 
+  // The inter unit starts a cycle after the mb_type ends, which keeps the bin
+  // off the load of its context window and the clear of its mvd store.
+  always @(posedge clk) begin
+    if (!aresetn || kill) inter_start_reg <= 1'b0;
+    else inter_start_reg <= inter_start;
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) inter_type_reg <= 6'd0;
+    else if (inter_start) inter_type_reg <= type_done[5:0];
+  end
+
 
   // NEIGHBOR EDGES OF THIS MB
   ez_dec_edge u_edge (
@@ -853,7 +867,7 @@ module ez_dec_parse (
             if (inter_error) begin
               syntax_error <= 1'b1;
               state_reg <= P_HALT;
-            end else if (!inter_busy) begin
+            end else if (!inter_busy && !inter_start_reg) begin
               bin_index_reg <= 7'd0;
               state_reg <= P_CBP_LUMA;
             end
