@@ -152,7 +152,10 @@ module ez_cavlc_dec (
   reg [4:0] nref1_reg;
   reg [2:0] phase_reg;
   reg [31:0] run_reg;
+  reg [6:0] error_len_reg;  // bits of the failing read
+  reg [31:0] error_pos_reg;
   reg [31:0] error_end_reg;
+  reg error_settled_reg;
 
   wire slice_i = slice_type_reg == EZ_SLICE_I;
   wire slice_b = slice_type_reg == EZ_SLICE_B;
@@ -253,6 +256,21 @@ module ez_cavlc_dec (
   assign one_after_pos = one_valid && one_pos > pos;
   assign one_at_pos = one_valid && one_pos >= pos;
   wire one_at_error = one_valid && one_pos >= error_end_reg;
+
+  // ERROR END
+  // The end of a failing read is summed in the first cycle of the wait, to
+  // keep the 32-bit add off the decode. The wait decides from its second cycle.
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      error_pos_reg <= 32'd0;
+      error_end_reg <= 32'd0;
+      error_settled_reg <= 1'b0;
+    end else begin
+      if (state_reg != M_ERROR_WAIT) error_pos_reg <= pos;
+      error_end_reg <= error_pos_reg + {25'd0, error_len_reg};
+      error_settled_reg <= state_reg == M_ERROR_WAIT;
+    end
+  end
 
   // EXP-GOLOMB
   wire ue_fail;
@@ -580,7 +598,7 @@ module ez_cavlc_dec (
       nref1_reg <= 5'd0;
       phase_reg <= 3'd0;
       run_reg <= 32'd0;
-      error_end_reg <= 32'd0;
+      error_len_reg <= 7'd0;
       left_reg <= {EZ_NBR_W{1'b0}};
       top_reg <= {EZ_NBR_W{1'b0}};
       left_avail_reg <= 1'b0;
@@ -655,7 +673,7 @@ module ez_cavlc_dec (
             if (window_ok) begin
               run_reg <= ue_value;
               if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else begin
                 state_reg <= M_RUN_CHECK;
@@ -762,10 +780,10 @@ module ez_cavlc_dec (
                 cbp_chroma_reg <= i16_chroma;
               end
               if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (ue_value > type_max) begin
-                error_end_reg <= pos + {25'd0, ue_len};
+                error_len_reg <= ue_len;
                 state_reg <= M_ERROR_WAIT;
               end else if (type_intra && itype == 6'd25) begin
                 state_reg <= M_PCM_ALIGN;
@@ -824,10 +842,10 @@ module ez_cavlc_dec (
             if (window_ok) begin
               chroma_pred_reg <= ue_value[1:0];
               if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (ue_value > 32'd3) begin
-                error_end_reg <= pos + {25'd0, ue_len};
+                error_len_reg <= ue_len;
                 state_reg <= M_ERROR_WAIT;
               end else begin
                 state_reg <= i16_reg ? M_QP_DELTA : M_CBP;
@@ -841,10 +859,10 @@ module ez_cavlc_dec (
               sub_type_reg[4*count_reg[1:0]+:4] <= ue_value[3:0];
               count_reg <= count_reg + 5'd1;
               if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (ue_value > (slice_b ? 32'd12 : 32'd3)) begin
-                error_end_reg <= pos + {25'd0, ue_len};
+                error_len_reg <= ue_len;
                 state_reg <= M_ERROR_WAIT;
               end else if (count_reg[1:0] == 2'd3) begin
                 state_reg <= M_REF;
@@ -855,10 +873,10 @@ module ez_cavlc_dec (
           M_REF: begin
             if (window_ok) begin
               if (ref_coded && !ref_by_bit && ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (ref_coded && ref_value > {27'd0, nref_list}) begin
-                error_end_reg <= pos + {25'd0, ref_len};
+                error_len_reg <= ref_len;
                 state_reg <= M_ERROR_WAIT;
               end else begin
                 if (ref_coded && list_reg[0]) ref_l1_reg[5*part_reg+:5] <= ref_value[4:0];
@@ -893,10 +911,10 @@ module ez_cavlc_dec (
                   end
                 end
               end else if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (comp_reg && (mvd_bad_reg || !se_mvd_range)) begin
-                error_end_reg <= pos + {25'd0, ue_len};
+                error_len_reg <= ue_len;
                 state_reg <= M_ERROR_WAIT;
               end else if (take != 7'd0) begin
                 work_beat_reg[32*pair_reg+16*comp_reg+:16] <= se_value;
@@ -936,10 +954,10 @@ module ez_cavlc_dec (
               cbp_luma_reg   <= cbp_value[3:0];
               cbp_chroma_reg <= cbp_value[5:4];
               if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (ue_value >= cbp_limit) begin
-                error_end_reg <= pos + {25'd0, ue_len};
+                error_len_reg <= ue_len;
                 state_reg <= M_ERROR_WAIT;
               end else begin
                 state_reg <= M_CBP_NEXT;
@@ -964,10 +982,10 @@ module ez_cavlc_dec (
             if (window_ok) begin
               qp_delta_reg <= se_value[6:0];
               if (ue_fail) begin
-                error_end_reg <= pos + {25'd0, UE_FAIL_LEN};
+                error_len_reg <= UE_FAIL_LEN;
                 state_reg <= M_ERROR_WAIT;
               end else if (!se_qp_range) begin
-                error_end_reg <= pos + {25'd0, ue_len};
+                error_len_reg <= ue_len;
                 state_reg <= M_ERROR_WAIT;
               end else begin
                 stage_reg <= i16_reg ? B_LUMA_DC : B_LUMA;
@@ -982,7 +1000,7 @@ module ez_cavlc_dec (
             case (stage_reg)
               B_WAIT: begin
                 if (resid_error) begin
-                  error_end_reg <= pos + {25'd0, resid_error_len};
+                  error_len_reg <= resid_error_len;
                   state_reg <= M_ERROR_WAIT;
                 end
                 if (resid_done) begin
@@ -1060,10 +1078,10 @@ module ez_cavlc_dec (
 
           // ERRORS
           M_ERROR_WAIT: begin
-            if (one_at_error) begin
+            if (error_settled_reg && one_at_error) begin
               syntax_error <= 1'b1;
               state_reg <= M_HALT;
-            end else if (stop_known) begin
+            end else if (error_settled_reg && stop_known) begin
               trunc <= 1'b1;
               state_reg <= M_HALT;
             end
