@@ -144,6 +144,8 @@ module ez_dma_wr_client_fv #(
   wire issue_ended = cmd_ended_reg[issue_seq_reg];
   wire grant_last = issue_ended && (issue_beats_reg + req_beats == issue_stored);
   wire issue_has_addr = (issue_seq_reg != addr_seq_reg);
+  wire [8:0] grant_room = 9'd256 - {1'b0, req_addr[11:4]};
+  wire [4:0] grant_full = (grant_room < 9'd16) ? grant_room[4:0] : 5'd16;
 
   // DONE SIDE
   wire [7:0] done_expect_bytes = cmd_bytes_reg[done_seq_reg];
@@ -238,8 +240,8 @@ module ez_dma_wr_client_fv #(
 
   // PROPERTIES
   // Bursts: in command order at the command's address, inside the data that
-  // has arrived and the 4 KB page, and the last one of a command carries its
-  // tail.
+  // has arrived and the 4 KB page, full unless first or last, and the last
+  // one of a command carries its tail.
   grant_has_command :
   assert property (@(posedge clk) !settled || !req_grant || issue_has_addr);
   burst_in_order :
@@ -250,6 +252,8 @@ module ez_dma_wr_client_fv #(
   assert property (@(posedge clk) !settled || !req_valid || (req_beats == 5'd0) || ({1'b0, req_addr[11:4]} + req_beats <= 9'd256));
   empty_only_last :
   assert property (@(posedge clk) !settled || !req_grant || (req_beats != 5'd0) || grant_last);
+  burst_full_inside :
+  assert property (@(posedge clk) !settled || !req_grant || (issue_beats_reg == 5'd0) || grant_last || (req_beats == grant_full));
   tail_bytes :
   assert property (@(posedge clk) !settled || !req_grant || (req_tail_bytes == ((grant_last && (req_beats != 5'd0)) ? issue_tail : 5'd16)) || (req_beats == 5'd0));
   bursts_bounded :
@@ -279,5 +283,7 @@ module ez_dma_wr_client_fv #(
   cover property (@(posedge clk) settled && req_grant && (req_beats == 5'd0));
   reach_two_done :
   cover property (@(posedge clk) settled && done_valid && (done_seq_reg == 2'd1));
+  reach_early_first :
+  cover property (@(posedge clk) settled && req_grant && (req_beats != 5'd0) && !issue_ended && (issue_beats_reg == 5'd0));
 
 endmodule

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 13
+depth 14
 
 [engines]
 smtbmc bitwuzla

@@ -207,6 +207,13 @@ module ez_dma_wr_client_sva #(
       req_valid && req_beats != 0 |-> int'(req_addr[11:4]) + int'(req_beats) <= 256)
   else $error("burst at %h of %0d beats crosses 4 KB", $sampled(req_addr), $sampled(req_beats));
 
+  // Only the first and the last burst of a command may be short of the page.
+  burst_full_inside :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      req_grant && issue_beats != 0 && !(issue_ended && issue_beats + int'(req_beats) == issue_stored)
+      |-> int'(req_beats) == ((int'(req_addr[11:4]) > 240) ? 256 - int'(req_addr[11:4]) : 16))
+  else $error("burst at %h of %0d beats inside a command", $sampled(req_addr), $sampled(req_beats));
+
   empty_only_last :
   assert property (@(posedge clk) disable iff (!aresetn)
       req_grant && req_beats == 0 |-> issue_ended && issue_beats == issue_stored)

@@ -174,6 +174,7 @@ module ez_dma_wr_client #(
   reg active_reg;
   reg [EZ_ADDR_W-1:0] addr_reg;
   reg [BEATS_W-1:0] built_reg;
+  reg first_reg;  // no burst of the active command formed yet
   reg rem_valid_reg;
   reg rem_learn_reg;  // rem_reg holds the end's beats, less built_reg next
   reg [BEATS_W-1:0] rem_reg;
@@ -193,22 +194,39 @@ module ez_dma_wr_client #(
   wire rem_zero = (rem_reg == {BEATS_W{1'b0}});
   wire rem_done = (rem_reg == {{(BEATS_W - 5) {1'b0}}, end_burst});
 
-  // Before the end is known a burst must leave a beat behind, so the beat
-  // that ends the command always goes out in a burst marked as the last.
+  // Before the end is known a later burst must leave a beat behind, so the
+  // beat that ends the command always goes out in a burst marked as the last.
   wire avail_open = (avail_reg > {{(AVAIL_W - 5) {1'b0}}, max_beats});
   wire avail_end = (avail_reg >= {{(AVAIL_W - 5) {1'b0}}, end_burst});
+
+  // The first burst takes whatever is buffered, to start the bus early. The
+  // last beat can't be among them, because the end FIFO shows that beat in
+  // the same cycle in which avail_reg first counts it.
+  wire avail_any = (avail_reg != {AVAIL_W{1'b0}});
+  wire avail_small = (avail_reg < {{(AVAIL_W - 5) {1'b0}}, max_beats});
+  wire [4:0] first_burst = avail_small ? avail_reg[4:0] : max_beats;
+  wire open_ready = first_reg ? avail_any : avail_open;
+  wire [4:0] open_burst = first_reg ? first_burst : max_beats;
+
+  // A first burst that took every stored beat before an empty last beat
+  // arrived ends the command itself. It waits while the end is learned and
+  // is marked as the last when it is granted, so no empty request follows.
+  wire cand_open = !cand_last_reg;
+  wire cand_hold = cand_valid_reg && cand_open && end_out_valid && !rem_valid_reg;
+  wire cand_ends = cand_open && rem_valid_reg && rem_zero;
+  wire grant_ends = req_grant && cand_ends;
 
   wire cand_free = !cand_valid_reg || req_grant;
   wire start_cmd = !active_reg && cmd_out_valid;
   wire learn_end = active_reg && !rem_valid_reg && !rem_learn_reg && end_out_valid;
-  wire form_open = cand_free && active_reg && !rem_valid_reg && !end_out_valid && avail_open;
-  wire form_end = cand_free && active_reg && rem_valid_reg && (rem_zero || avail_end);
+  wire form_open = cand_free && active_reg && !rem_valid_reg && !end_out_valid && open_ready;
+  wire form_end = cand_free && active_reg && rem_valid_reg && (rem_zero ? !cand_valid_reg : avail_end);
   wire form = form_open || form_end;
-  wire [4:0] form_beats = form_open ? max_beats : (rem_zero ? 5'd0 : end_burst);
+  wire [4:0] form_beats = form_open ? open_burst : (rem_zero ? 5'd0 : end_burst);
   wire form_last = form_end && (rem_zero || rem_done);
 
   assign cmd_pop = start_cmd;
-  assign end_pop = form_last;
+  assign end_pop = form_last || grant_ends;
 
   // The end's beats are taken into rem_reg one cycle before built_reg is
   // subtracted, to keep the FIFO's read mux out of the subtraction. No burst
@@ -218,6 +236,7 @@ module ez_dma_wr_client #(
   always @(posedge clk) begin
     if (!aresetn) begin
       active_reg    <= 1'b0;
+      first_reg     <= 1'b0;
       rem_valid_reg <= 1'b0;
       rem_learn_reg <= 1'b0;
       built_reg     <= {BEATS_W{1'b0}};
@@ -228,6 +247,7 @@ module ez_dma_wr_client #(
           (form ? {{(AVAIL_W - 5) {1'b0}}, form_beats} : {AVAIL_W{1'b0}});
       if (start_cmd) begin
         active_reg <= 1'b1;
+        first_reg  <= 1'b1;
         built_reg  <= {BEATS_W{1'b0}};
       end
       rem_learn_reg <= learn_end;
@@ -237,12 +257,17 @@ module ez_dma_wr_client #(
         rem_reg <= learned_rem;
       end
       if (form) begin
+        first_reg <= 1'b0;
         built_reg <= built_reg + {{(BEATS_W - 5) {1'b0}}, form_beats};
         rem_reg   <= rem_reg - {{(BEATS_W - 5) {1'b0}}, form_beats};
         if (form_last) begin
           active_reg    <= 1'b0;
           rem_valid_reg <= 1'b0;
         end
+      end
+      if (grant_ends) begin
+        active_reg    <= 1'b0;
+        rem_valid_reg <= 1'b0;
       end
     end
   end
@@ -255,7 +280,7 @@ module ez_dma_wr_client #(
   // CANDIDATE
   wire rec_in_ready;
 
-  assign req_valid      = cand_valid_reg && rec_in_ready;
+  assign req_valid      = cand_valid_reg && rec_in_ready && !cand_hold;
   assign req_addr       = cand_addr_reg;
   assign req_beats      = cand_beats_reg;
   assign req_tail_bytes = cand_tail_reg;
@@ -291,6 +316,7 @@ module ez_dma_wr_client #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire cand_empty = (cand_beats_reg == 5'd0);
+  wire [EZ_LEN_W-1:0] rec_bytes_in = cand_ends ? end_out_bytes : cand_bytes_reg;
 
   ez_fifo #(
       .WIDTH(REC_W),
@@ -300,7 +326,7 @@ module ez_dma_wr_client #(
       .aresetn  (aresetn),
       .in_valid (req_grant),
       .in_ready (rec_in_ready),
-      .in_data  ({cand_bytes_reg, cand_empty, cand_last_reg}),
+      .in_data  ({rec_bytes_in, cand_empty, cand_last_reg || cand_ends}),
       .out_valid(rec_out_valid),
       .out_ready(rec_pop),
       .out_data (rec_out),

@@ -13,7 +13,8 @@ module ez_dma_wr_chk #(
     input wire [4:0] req_tail_bytes,
     input wire [8:0] avail,
     input wire       data_valid,
-    input wire       data_pop
+    input wire       data_pop,
+    input wire       cand_hold
 );
 
   // RESPONSES
@@ -34,6 +35,11 @@ module ez_dma_wr_chk #(
   grant_when_asked :
   assert property (@(posedge clk) disable iff (!aresetn) req_grant |-> req_valid)
   else $error("grant without a request");
+
+  // A first burst waits only while its command's end is learned.
+  hold_short :
+  assert property (@(posedge clk) disable iff (!aresetn) cand_hold ##1 cand_hold |=> !cand_hold)
+  else $error("first burst held back for more than two cycles");
 
   avail_bound :
   assert property (@(posedge clk) disable iff (!aresetn) avail <= BUF_DEPTH)
@@ -59,5 +65,6 @@ bind ez_dma_wr_client ez_dma_wr_chk #(
     .req_tail_bytes(req_tail_bytes),
     .avail         (9'(avail_reg)),
     .data_valid    (data_valid),
-    .data_pop      (data_pop)
+    .data_pop      (data_pop),
+    .cand_hold     (cand_hold)
 );
