@@ -333,8 +333,65 @@ module tb_dma;
     longint     due;
   } b_t;
 
-  aw_t awq[$];
-  w_t wpend[$];
+  aw_t awq  [$];
+  w_t  wpend[$];
+
+  // Stored beats of every write command that has any, in client order, to
+  // check the shape of each burst as its AW is taken.
+  typedef struct packed {
+    logic [39:0] addr;
+    logic [31:0] beats;
+    logic [31:0] issued;
+  } wshape_t;
+
+  wshape_t wsq[WR_N][$];
+  int first_short = 0;
+  longint first_aw_at[WR_N];
+  logic [39:0] first_aw_addr[WR_N];
+  int first_aw_beats[WR_N];
+
+  // A burst in the middle of a command is a full one, as long as the 4 KB
+  // page allows. A first burst may be shorter, to start the bus early.
+  task automatic aw_shape(int k, logic [39:0] addr, int beats);
+    wshape_t c;
+    int room;
+    int full;
+    bit first;
+    bit last;
+    if (wsq[k].size() == 0) begin
+      fail($sformatf("write client %0d: AW at %h with no command", k, addr));
+      return;
+    end
+    c = wsq[k][0];
+    room = 256 - int'(addr[11:4]);
+    full = (room < 16) ? room : 16;
+    first = (c.issued == 0);
+    last = (c.issued + beats == c.beats);
+    if (addr !== c.addr + 16 * c.issued)
+      fail($sformatf("write client %0d: AW at %h, expected %h", k, addr, c.addr + 16 * c.issued));
+    if (c.issued + beats > c.beats)
+      fail($sformatf("write client %0d: AW of %0d beats with %0d left", k, beats, c.beats - c.issued
+           ));
+    if (!first && !last && beats != full)
+      fail($sformatf(
+           "write client %0d: AW at %h of %0d beats inside a command, expected %0d",
+           k,
+           addr,
+           beats,
+           full
+           ));
+    if (first && !last && beats < full) first_short++;
+    if (first) begin
+      first_aw_at[k]    = now;
+      first_aw_addr[k]  = addr;
+      first_aw_beats[k] = beats;
+    end
+    if (last) void'(wsq[k].pop_front());
+    else begin
+      c.issued += beats;
+      wsq[k][0] = c;
+    end
+  endtask
   int wpend_bursts = 0;
   b_t bq[IDS][$];
   int w_beat = 0;
@@ -414,6 +471,7 @@ module tb_dma;
         aw.len  = m_axi_awlen;
         awq.push_back(aw);
         if (trace) $display("%0d AW id %0d addr %h len %0d", now, aw.id, aw.addr, aw.len + 1);
+        if (aw.id < WR_N) aw_shape(aw.id, aw.addr, int'(aw.len) + 1);
         wr_in_flight++;
         wr_bursts++;
       end
@@ -641,6 +699,14 @@ module tb_dma;
   int wr_issued[WR_N];
   int wr_serial = 1;
 
+  // The first burst phase holds back commands and beats with these.
+  int wr_budget[WR_N];  // beats that may still be offered, -1 for any
+  bit wr_cmd_hold[WR_N];
+  bit first_phase = 1'b0;
+  int wr_new_len[WR_N];  // length of a command to queue, -1 for none
+  longint wr_take_at[WR_N];
+  longint wr_cmd_at[WR_N];
+
   function automatic logic [31:0] wr_random_len(int k);
     int pick;
     pick = $urandom_range(0, 99);
@@ -665,6 +731,7 @@ module tb_dma;
     if (trace) $display("%0d wr%0d new addr %h len %0d", now, k, c.addr, len);
     wdq[k].push_back(c);
     nbeats = (len + 15) / 16;
+    if (nbeats != 0) wsq[k].push_back('{c.addr, nbeats, 0});
     for (int b = 0; b < nbeats; b++) begin
       for (int i = 0; i < 16; i++) w.data[8*i+:8] = wr_pattern(c.addr + 16 * b + i, c.serial);
       w.last  = (b == nbeats - 1);
@@ -722,6 +789,7 @@ module tb_dma;
         wcq[k].delete();
         wdq[k].delete();
         wbq[k].delete();
+        wsq[k].delete();
         if (!stop_wr) wr_generate(k, wr_random_len(k));
         // command and data both wait in the first cycle after reset
         wr_cmd_valid[k] <= wcq[k].size() != 0;
@@ -767,9 +835,10 @@ module tb_dma;
         if (wr_cmd_valid[k] && wr_cmd_ready[k]) begin
           void'(wcq[k].pop_front());
           if (reset_q) first_cycle_cmds++;
+          wr_cmd_at[k] = now;
         end
         if ((!wr_cmd_valid[k] || wr_cmd_ready[k])) begin
-          if (wcq[k].size() != 0 && (mode == 1 || chance(40))) begin
+          if (wcq[k].size() != 0 && !wr_cmd_hold[k] && (mode == 1 || chance(40))) begin
             wr_cmd_valid[k] <= 1'b1;
             wr_cmd_addr[k]  <= wcq[k][0].addr;
           end else begin
@@ -780,14 +849,18 @@ module tb_dma;
         // data channel
         if (wr_valid[k] && wr_ready[k]) begin
           void'(wbq[k].pop_front());
-          if (mode == 1 && k == 1) begin
+          if (wr_budget[k] > 0) wr_budget[k]--;
+          wr_take_at[k] = now;
+          if (mode == 1 && k == 1 && !first_phase) begin
             if (fast_wfirst < 0) fast_wfirst = now;
             fast_wbeats++;
             fast_wlast = now;
           end
         end
         if ((!wr_valid[k] || wr_ready[k])) begin
-          if (wbq[k].size() != 0 && (mode == 1 || chance(k == 0 ? 50 : 85))) begin
+          if (wbq[k].size() != 0 && wr_budget[k] != 0 && (mode == 1 || chance(
+                  k == 0 ? 50 : 85
+              ))) begin
             wr_valid[k] <= 1'b1;
             wr_data[k]  <= wbq[k][0].data;
             wr_last[k]  <= wbq[k][0].last;
@@ -798,6 +871,10 @@ module tb_dma;
         end
 
         // new commands
+        if (wr_new_len[k] >= 0) begin
+          wr_generate(k, wr_new_len[k]);
+          wr_new_len[k] = -1;
+        end
         if (!stop_wr && wcq[k].size() < 3 && wbq[k].size() < 600 && (mode == 0 ? chance(
                 5
             ) : k == 1))
@@ -839,6 +916,10 @@ module tb_dma;
       wr_cursor[k] = (longint'(k) + 5) << 36;
       wr_issued[k] = 0;
       wr_done_count[k] = 0;
+      wr_budget[k] = -1;
+      wr_cmd_hold[k] = 1'b0;
+      wr_new_len[k] = -1;
+      first_aw_addr[k] = '1;
     end
 
     // reset in the middle of random traffic, then traffic from the first cycle
@@ -887,9 +968,74 @@ module tb_dma;
     join
     while (!(rd_idle() && wr_idle())) @(posedge clk);
     repeat (20) @(posedge clk);
+
+    // first burst phase
+    first_phase = 1'b1;
+    for (int k = 0; k < WR_N; k++) begin
+      repeat (2) first_burst(k, 1'b0);
+      repeat (2) first_burst(k, 1'b1);
+    end
+    repeat (20) @(posedge clk);
     report();
     $finish;
   end
+
+  // One command on an idle client with only its first beats offered, either
+  // one beat after the command or 2 to 15 beats before it. The first AW must
+  // carry every beat offered (up to the page end) within FIRST_AW_CYCLES.
+  localparam int FIRST_AW_CYCLES = 8;
+  int first_checked = 0;
+
+  task automatic first_burst(int k, bit data_first);
+    int n;
+    int room;
+    logic [39:0] addr;
+    longint start;
+    n = data_first ? $urandom_range(2, 15) : 1;
+    wr_cmd_hold[k] = data_first;
+    wr_budget[k] = data_first ? n : 0;
+    wr_new_len[k] = 16 * n + $urandom_range(1, 300);
+    @(posedge clk);
+    while (wr_new_len[k] >= 0) @(posedge clk);
+    addr = wdq[k][$].addr;
+    room = 256 - int'(addr[11:4]);
+    if (data_first) begin
+      while (wr_budget[k] != 0) @(posedge clk);
+      wr_cmd_hold[k] = 1'b0;
+      while (wcq[k].size() != 0) @(posedge clk);
+      start = wr_cmd_at[k];
+    end else begin
+      while (wcq[k].size() != 0) @(posedge clk);
+      wr_budget[k] = 1;
+      while (wr_budget[k] != 0) @(posedge clk);
+      start = wr_take_at[k];
+    end
+    repeat (4 * FIRST_AW_CYCLES) begin
+      if (first_aw_addr[k] == addr) break;
+      @(posedge clk);
+    end
+    if (first_aw_addr[k] != addr)
+      fail($sformatf("write client %0d: no first AW at %h with %0d beats held", k, addr, n));
+    else if (first_aw_at[k] - start > FIRST_AW_CYCLES)
+      fail($sformatf(
+           "write client %0d: first AW at %h %0d cycles after its data",
+           k,
+           addr,
+           first_aw_at[k] - start
+           ));
+    else if (first_aw_beats[k] != ((room < n) ? room : n))
+      fail($sformatf(
+           "write client %0d: first AW at %h of %0d beats with %0d held",
+           k,
+           addr,
+           first_aw_beats[k],
+           n
+           ));
+    if (trace) $display("%0d wr%0d first AW after %0d cycles", now, k, first_aw_at[k] - start);
+    first_checked++;
+    wr_budget[k] = -1;
+    while (!wr_idle()) @(posedge clk);
+  endtask
 
   task automatic report();
     real rd_rate;
@@ -905,6 +1051,8 @@ module tb_dma;
              wr_done_count[2], wr_err_count);
     $display("bursts %0d read, %0d write; commands taken in the first cycle after reset %0d",
              rd_bursts, wr_bursts, first_cycle_cmds);
+    $display("short first write bursts %0d; first bursts timed with held data %0d", first_short,
+             first_checked);
     $display("METRIC dma_max_read_bursts_in_flight %0d", rd_in_flight_max);
     $display("METRIC dma_max_write_bursts_in_flight %0d", wr_in_flight_max);
     $display("METRIC dma_max_w_beats_ahead_of_aw %0d", w_early_max);
@@ -919,6 +1067,8 @@ module tb_dma;
     if (w_early_max == 0) fail("no W data ahead of its AW");
     if (rd_err_count == 0 || wr_err_count == 0) fail("no bus error reached a client");
     if (first_cycle_cmds == 0) fail("no command in the first cycle after reset");
+    if (first_short == 0) fail("no write command started with a short burst");
+    if (first_checked != 4 * WR_N) fail("first burst phase not finished");
     if (rd_rate < 0.9) fail("read stream below 0.9 beats per cycle");
     if (wr_rate < 0.9) fail("write stream below 0.9 beats per cycle");
     if (errors != 0) $display("TEST FAILED with %0d errors", errors);
