@@ -99,9 +99,13 @@ Bursts are INCR, at most 16 beats, and never cross a 4 KB boundary. Every
 client has its own ID (below), so the data of one client returns in order and
 the memory may reorder between IDs. A partial last beat of a write has WSTRB
 set only on its valid bytes. A read burst is issued only when the client's
-buffer has room for all of it, so ``rready`` is always high. ``m_axis`` and
-``s_axis`` and the AXI channels follow the AXI rules: a valid stays high with
-its payload unchanged until it is taken.
+buffer has room for all of it, so ``rready`` is always high. A write burst is
+issued only when all of its data is in the client's buffer. The first burst
+of a command is issued as soon as one beat of it is buffered and carries the
+beats buffered at that time, within the limits above. Every later burst
+except the command's last is 16 beats long, or shorter only where it ends at
+a 4 KB boundary. ``m_axis`` and ``s_axis`` and the AXI channels follow the
+AXI rules: a valid stays high with its payload unchanged until it is taken.
 
 .. list-table:: AXI IDs
    :header-rows: 1

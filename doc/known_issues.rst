@@ -18,14 +18,15 @@ these.
        encode, 1.63 on decode), but the gap between slices of different
        queues does not. The lookahead reads the next slice's input long
        before the gap, so the gap is the time to code that slice's first
-       output. On encode, the first AW and W wait until a 16-beat burst of
-       bitstream is in the write client's buffer, which takes up to 1,088
-       cycles on 6-MB slices and 1,353 on heavy slices. On decode, the first
-       record waits for the whole first MB, about 0.6 cycles per bin of that
-       MB, which gives up to 584 cycles on 6-MB slices, 981 when the records
-       go to memory (where the first burst also waits for 16 records) and
-       2,093 on heavy slices. ``gap``, ``perf_enc``, ``perf_enc_p``,
-       ``perf_dec`` and ``perf_dec_p`` fail on the gap alone.
+       output. On encode, the write client issues the first burst a few
+       cycles after the first bitstream beat reaches it. The gap is 74 to
+       114 cycles in ``gap`` and ``perf_enc``, nearly all of it spent before
+       that beat arrives. On decode, the first record waits for the whole
+       first MB, about 0.6 cycles per bin of that MB, which gives up to 584
+       cycles on 6-MB slices, whether the records go to ``m_axis`` or to
+       memory, and 2,093 on heavy slices. ``gap``, ``perf_enc``,
+       ``perf_enc_p``, ``perf_dec`` and ``perf_dec_p`` fail on the gap
+       alone.
    * - est_bits saturates at about 2 MB of slice data
      - est_bits is 32 bits in 1/256 bit, so it saturates at 16,777,215 bits.
        A single-slice picture 8,192 by 4,320 at QP 22 and below can pass
