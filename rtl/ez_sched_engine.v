@@ -161,11 +161,15 @@ module ez_sched_engine #(
 
   // DEFERRED INPUT
   // A batch job picked while a live queue is enabled fetches its input only
-  // once the engine asks for it: the encoder when the running job is done, the
-  // decoder as soon as the running job's last MB is decoded, so that its start
-  // still overlaps the record drain. A replacement in the same cycle wins, so a
-  // replaced job has fetched nothing.
-  wire fetch_deferred = deferred_reg && !replace && (!engine_busy || ((DECODE != 0) && job_ready));
+  // once the engine asks for it: the encoder in the cycle of the running job's
+  // done, the decoder as soon as the running job's last MB is decoded, so that
+  // its start still overlaps the record drain. From the ask on the job can no
+  // longer be replaced. A marked job is never fetched, it completes as ABORTED
+  // here instead because the engine would otherwise drain an input never read.
+  wire asking = !engine_busy || ((DECODE != 0) ? job_ready : done_valid);
+  wire look_marked = look_abort_reg || q_abort[look_queue_reg];
+  wire fetch_deferred = look_valid_reg && deferred_reg && asking && !look_marked;
+  wire drop_aborted = look_valid_reg && deferred_reg && look_abort_reg;
   assign job = {look_abort_reg, look_stream_reg, look_index_reg, look_queue_reg, look_desc_reg};
 
   always @(posedge clk) begin
@@ -217,7 +221,7 @@ module ez_sched_engine #(
         in_cmd_sent_reg    <= 1'b1;
       end
 
-      if (replace) begin
+      if (replace || drop_aborted) begin
         look_valid_reg <= 1'b0;
         deferred_reg   <= 1'b0;
       end
@@ -258,12 +262,15 @@ module ez_sched_engine #(
 
   // TICKETS IN PICK ORDER
   // A job that runs gets its ticket at the hand-over, where it can no longer be
-  // replaced. A job that ends without running gets it when loaded, which is in
-  // order because nothing is picked while a lookahead job is held.
+  // replaced. A job that ends without running gets it when loaded or, for an
+  // aborted deferred job, when it is dropped. Both are in order because nothing
+  // is picked while a lookahead job is held.
   wire load_bad = load_done && (load_bad_status != EZ_ST_OK);
-  wire tk_in_valid = load_bad || handover;
+  wire tk_in_valid = load_bad || drop_aborted || handover;
   wire [TICKET_W-1:0] tk_in_data = load_bad ? {
     1'b1, load_bad_status, load_queue, load_index, look_desc_reg[EZ_D_USER_TAG+:32], 1'b0
+  } : drop_aborted ? {
+    1'b1, EZ_ST_ABORTED, look_queue_reg, look_index_reg, look_desc_reg[EZ_D_USER_TAG+:32], 1'b0
   } : {
     1'b0, EZ_ST_OK, look_queue_reg, look_index_reg, look_desc_reg[EZ_D_USER_TAG+:32], sink_dram
   };
@@ -406,7 +413,7 @@ module ez_sched_engine #(
   assign lookahead = look_valid_reg;
   assign lookahead_queue = look_queue_reg;
   assign lookahead_index = look_index_reg;
-  assign replaceable = look_valid_reg && !look_live_reg && !look_abort_reg && engine_busy &&
+  assign replaceable = look_valid_reg && !look_live_reg && !look_marked && !asking &&
       !in_cmd_pending_reg && !in_cmd_sent_reg;
 
   // Overflow cannot happen, the ready and count outputs are kept for the checkers.
