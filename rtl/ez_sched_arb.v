@@ -23,6 +23,7 @@ module ez_sched_arb (
   reg         turn_valid_reg;
   reg  [ 3:0] turn_queue_reg;
   reg  [ 3:0] credit_reg;
+  reg         refunded_reg;
 
   wire        keep_turn = turn_valid_reg && batch_request[turn_queue_reg] && (credit_reg != 4'd0);
   wire        new_turn = !any_live && !keep_turn;
@@ -66,13 +67,24 @@ module ez_sched_arb (
   wire [3:0] turn_weight = weight[4*batch_queue+:4];
 
   always @(posedge clk) begin
+    if (!aresetn) refunded_reg <= 1'b0;
+    else refunded_reg <= refund;
+  end
+
+  // A replaced pick is given back to its turn, which keeps the weight read at
+  // its first pick. The turn is restored even when the pick itself had emptied
+  // the ring, and it is not ended in the cycle after the refund, in which the
+  // registered eligibility still shows the ring before the head moved back.
+  always @(posedge clk) begin
     if (!aresetn) begin
       turn_valid_reg <= 1'b0;
       turn_queue_reg <= 4'd0;
       credit_reg     <= 4'd0;
     end else if (refund) begin
-      // The replaced slice is given back to the queue holding the turn
-      if (turn_valid_reg && turn_queue_reg == refund_queue) credit_reg <= credit_reg + 4'd1;
+      if (turn_queue_reg == refund_queue) begin
+        turn_valid_reg <= 1'b1;
+        credit_reg     <= credit_reg + 4'd1;
+      end
     end else if (take && !any_live) begin
       if (keep_turn) begin
         credit_reg <= credit_reg - 4'd1;
@@ -81,7 +93,7 @@ module ez_sched_arb (
         turn_queue_reg <= batch_queue;
         credit_reg     <= (turn_weight == 4'd0) ? 4'd0 : turn_weight - 4'd1;
       end
-    end else if (!batch_request[turn_queue_reg]) begin
+    end else if (!batch_request[turn_queue_reg] && !refunded_reg) begin
       // A queue that stops being eligible as a batch queue loses its turn
       turn_valid_reg <= 1'b0;
     end
