@@ -108,7 +108,7 @@ module ez_sched_queues (
   reg [15:0] desc_head_reg[0:QUEUES-1];
   reg [15:0] cpl_alloc_reg[0:QUEUES-1];  // next completion slot to reserve
   reg [15:0] cpl_tail_reg[0:QUEUES-1];
-  wire [15:0] unpick_index = enc_replace ? enc_lookahead_index : dec_lookahead_index;
+  wire [15:0] enc_unpick = enc_replace ? (16'd1 << enc_lookahead_queue) : 16'd0;
   integer q;
 
   always @(posedge clk) begin
@@ -125,7 +125,7 @@ module ez_sched_queues (
           cpl_alloc_reg[q] <= (cpl_alloc_reg[q] + 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
         end
         if (q_unpick[q]) begin
-          desc_head_reg[q] <= unpick_index;
+          desc_head_reg[q] <= enc_unpick[q] ? enc_lookahead_index : dec_lookahead_index;
           cpl_alloc_reg[q] <= (cpl_alloc_reg[q] - 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
         end
         if (cpl_event_valid && cpl_event_queue == q[3:0])
@@ -195,8 +195,8 @@ module ez_sched_queues (
   assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] &&
       |(elig_dec & live_dec_reg) && !loader_busy;
 
-  assign q_unpick = (enc_replace ? (16'd1 << enc_lookahead_queue) : 16'd0) |
-      (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);
+  // Both engines can send a job back in one cycle, to queues of either direction
+  assign q_unpick = enc_unpick | (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);
 
   // STREAM INPUT CONTROL
   // A picked stream-fed job owns the packet at the head of the buffer until
