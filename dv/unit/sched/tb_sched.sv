@@ -329,6 +329,13 @@ module tb_sched;
   assign wr2_cmd_ready = aresetn && stall[3];
 
   bit rd2_asked[$];  // the decoder was asking for a job when the command went out
+  read_cmd_t rd3_log[$];
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rd3_cmd_valid && rd3_cmd_ready) rd3_log.push_back('{rd3_cmd_addr, rd3_cmd_len});
+  end
 
   always @(posedge clk) begin
     if (rd1_cmd_valid && rd1_cmd_ready) rd1_log.push_back('{rd1_cmd_addr, rd1_cmd_len});
@@ -425,6 +432,7 @@ module tb_sched;
   end
 
   bit enc_hold = 1'b0;  // keeps the engine from taking a job
+  int enc_done_at = 0;  // earliest cycle of the next done
 
   task automatic run_engine();
     logic [EZ_JOB_W-1:0] j;
@@ -432,10 +440,13 @@ module tb_sched;
     bit aborted;
     logic [7:0] status;
     forever begin
-      @(negedge clk);
-      while (enc_hold) @(negedge clk);
-      enc_job_ready = 1'b1;
-      while (!enc_job_valid) @(negedge clk);
+      // Ready changes at a falling edge and the job is taken at the rising
+      // edge where both are high, so a hold set at any time stops the next offer.
+      do begin
+        @(negedge clk);
+        enc_job_ready = !enc_hold;
+        @(posedge clk);
+      end while (!(enc_job_valid && enc_job_ready));
       j = enc_job;
       @(negedge clk);
       enc_job_ready = 1'b0;
@@ -457,11 +468,12 @@ module tb_sched;
         end
       end
       if (j[EZ_J_STREAM]) read_packet(j);
-      for (int c = 0; c < enc_run_cycles && !aborted; c++) begin
+      for (int c = 0; c < enc_run_cycles && !aborted && enc_done_at == 0; c++) begin
         @(posedge clk);
         if (enc_abort) aborted = 1;
       end
       status = aborted ? EZ_ST_ABORTED : EZ_ST_OK;
+      while (enc_done_at > cycle + 3) @(posedge clk);
 
       // write client done, then the engine done
       wr1_done_valid <= 1'b1;
@@ -720,6 +732,21 @@ module tb_sched;
     endcase
     for (int i = 0; i < 64; i++) mem[addr+i] = d[8*i+:8];
     for (int i = 0; i < 256; i++) mem[hdr_addr_of(q, slot)+i] = 8'((n * 7 + i * 13 + q) & 8'hff);
+  endtask
+
+  task automatic wait_lookahead(input int q);
+    logic [31:0] value;
+    for (int t = 0; t < 100; t++) begin
+      axil_read(qreg(q, EZ_QREG_STATUS), value);
+      if (value[3]) return;
+      repeat (10) @(posedge clk);
+    end
+    fail($sformatf("q%0d job never became the lookahead job", q));
+  endtask
+
+  task automatic set_in_len(input int q, input int slot, input logic [31:0] len);
+    logic [39:0] addr = desc_ring(q) + 40'(slot) * 64 + EZ_D_IN_LEN / 8;
+    for (int i = 0; i < 4; i++) mem[addr+i] = len[8*i+:8];
   endtask
 
   // COMPLETION CHECK
@@ -1066,8 +1093,10 @@ module tb_sched;
     if (dec_jobs.size() != 3) fail("descriptor error job was run");
     expect_reg(qreg(1, EZ_QREG_ERR), {18'd0, EZ_ST_DESC_ERR}, "q1 ERR");
 
-    // Abort of a queue with a running and a lookahead job
+    // Abort of a queue with a running and a lookahead job. Live queue 0 is
+    // enabled, so the batch lookahead job is deferred and ends without running.
     enc_run_cycles = 2000;
+    jobs_before = enc_jobs.size();
     setup_queue(2, 0, 1, 0, 2, 4, 4);
     for (int n = 0; n < 4; n++) put_desc(2, n, n, 64, 0);
     axil_write(qreg(2, EZ_QREG_DESC_TAIL), 4);
@@ -1079,7 +1108,10 @@ module tb_sched;
     check_cpl(2, 0, EZ_ST_ABORTED, 0, 0);
     check_cpl(2, 1, EZ_ST_ABORTED, 1, 0);
     if (enc_aborts != 1) fail($sformatf("%0d encode abort pulses", enc_aborts));
-    if (!enc_jobs[$][EZ_J_ABORT]) fail("lookahead job not handed over as aborted");
+    if (enc_jobs.size() != jobs_before + 1) fail("aborted deferred lookahead job handed over");
+    foreach (rd1_log[i])
+    if (rd1_log[i].addr == 40'h40_0000 + 40'd2 * 40'h1_0000 + 40'h100)
+      fail("input of an aborted deferred job fetched");
     expect_reg(qreg(2, EZ_QREG_DESC_HEAD), 2, "q2 DESC_HEAD after abort");
     expect_reg(qreg(2, EZ_QREG_STATUS), 0, "q2 STATUS after abort");
     enc_run_cycles = 20;
@@ -1566,6 +1598,259 @@ module tb_sched;
       end
       if (fetches != 1) fail($sformatf("replaced decode job input fetched %0d times", fetches));
       dec_run_cycles = 20;
+    end
+
+    // DEFERRED JOBS AROUND ABORTS, REPLACEMENTS AND WEIGHTS
+    for (int q = 0; q < 16; q++) axil_write(qreg(q, EZ_QREG_CFG), 32'd0);
+    repeat (100) @(posedge clk);
+
+    // An aborted deferred job completes ABORTED without its input read, and
+    // a live job posted after the abort finds the lookahead free
+    begin
+      automatic qos_queue_t live, run, batch;
+      automatic int first = enc_jobs.size();
+      live.q  = 1;
+      run.q   = 9;
+      batch.q = 8;
+      enc_run_cycles = 400;
+      fresh_queue(live, 0, 0, 1);
+      fresh_queue(run, 0, 1, 1);
+      fresh_queue(batch, 0, 1, 1);
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      put_desc(8, batch.head, 0, 64, 0);
+      set_in_len(8, batch.head, 32'h40_0000);
+      batch.posted = 1;
+      axil_write(qreg(8, EZ_QREG_DESC_TAIL), (batch.head + 1) % 64);
+      wait_lookahead(8);
+      axil_write(qreg(8, EZ_QREG_CFG), 32'h8000_0000);
+      repeat (10) @(posedge clk);
+      expect_reg(qreg(8, EZ_QREG_STATUS), 32'h0000_0000, "q8 STATUS after the abort");
+      post_jobs(live, 1);
+      wait_all_done(batch, 200);
+      wait_all_done(live, 200);
+      wait_all_done(run, 200);
+      check_cpl(8, batch.cpl, EZ_ST_ABORTED, 0, 0);
+      check_cpl(1, live.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(9, run.cpl, EZ_ST_OK, 0, 0);
+      expect_reg(qreg(8, EZ_QREG_DESC_HEAD), (batch.head + 1) % 64, "q8 DESC_HEAD after the abort");
+      if (enc_jobs.size() != first + 2 || enc_jobs[first+1][EZ_J_QUEUE+:4] != 1)
+        fail("aborted deferred encode job was handed over or the live job did not follow");
+      foreach (rd1_log[i]) if (rd1_log[i].len == 32'h40_0000) fail("aborted deferred job read");
+      enc_run_cycles = 20;
+
+      // Decode, with no live job: the engine asks and finds nothing
+      live.q  = 3;
+      run.q   = 14;
+      batch.q = 15;
+      first   = dec_jobs.size();
+      dec_run_cycles = 400;
+      fresh_queue(live, 1, 0, 1);
+      fresh_queue(run, 1, 1, 1);
+      fresh_queue(batch, 1, 1, 1);
+      post_jobs(run, 1);
+      while (dec_jobs.size() == first) @(posedge clk);
+      put_desc(15, batch.head, 0, 64, 0);
+      set_in_len(15, batch.head, 32'h40_0000);
+      batch.posted = 1;
+      axil_write(qreg(15, EZ_QREG_DESC_TAIL), (batch.head + 1) % 64);
+      wait_lookahead(15);
+      axil_write(qreg(15, EZ_QREG_CFG), 32'h8000_0000);
+      wait_all_done(batch, 200);
+      wait_all_done(run, 200);
+      check_cpl(15, batch.cpl, EZ_ST_ABORTED, 0, 1);
+      check_cpl(14, run.cpl, EZ_ST_OK, 0, 1);
+      post_jobs(run, 1);
+      wait_all_done(run, 200);
+      if (dec_jobs.size() != first + 2 || dec_jobs[first+1][EZ_J_QUEUE+:4] != 14)
+        fail("aborted deferred decode job was handed over");
+      foreach (rd2_log[i]) if (rd2_log[i].len == 32'h40_0000) fail("aborted deferred job read");
+      dec_run_cycles = 20;
+    end
+
+    // A replaced job has read no header tail, so the live job's tail is the
+    // only one on client 3 until the replaced job is handed over
+    begin
+      automatic qos_queue_t live, run, batch;
+      automatic int first = enc_jobs.size();
+      automatic int tails = rd3_log.size();
+      enc_run_cycles = 400;
+      live.q  = 1;
+      run.q   = 9;
+      batch.q = 8;
+      fresh_queue(live, 0, 0, 1);
+      fresh_queue(run, 0, 1, 1);
+      fresh_queue(batch, 0, 1, 1);
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      put_desc(8, batch.head, 0, 1500, 0);
+      batch.posted = 1;
+      axil_write(qreg(8, EZ_QREG_DESC_TAIL), (batch.head + 1) % 64);
+      wait_lookahead(8);
+      put_desc(1, live.head, 0, 1200, 0);
+      live.posted = 1;
+      axil_write(qreg(1, EZ_QREG_DESC_TAIL), (live.head + 1) % 64);
+      wait_all_done(batch, 400);
+      wait_all_done(live, 400);
+      check_cpl(8, batch.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(1, live.cpl, EZ_ST_OK, 0, 0);
+      if (enc_jobs.size() != first + 3 || enc_jobs[first+1][EZ_J_QUEUE+:4] != 1)
+        fail("long-header live job did not replace the deferred job");
+      if (rd3_log.size() != tails + 2) begin
+        fail($sformatf("%0d header tail reads for two jobs", rd3_log.size() - tails));
+      end else begin
+        if (rd3_log[tails].addr != hdr_addr_of(1, live.head) + 128 || rd3_log[tails].len != 22)
+          fail("first header tail read is not the live job's");
+        if (rd3_log[tails+1].addr != hdr_addr_of(8, batch.head) + 128 || rd3_log[tails+1].len != 60)
+          fail("second header tail read is not the replaced job's");
+      end
+      enc_run_cycles = 20;
+    end
+
+    // A live queue that becomes eligible in the cycle of the running job's
+    // done, or later, leaves the deferred job to be handed over first
+    begin
+      automatic qos_queue_t live, run, batch;
+      automatic bit seen[int];
+      for (int delay = 0; delay < 9; delay++) begin
+        automatic int first = enc_jobs.size();
+        automatic int eligible_at = -1;
+        automatic int done_at = -1;
+        automatic bit replaced;
+        live.q  = 1;
+        run.q   = 9;
+        batch.q = 8;
+        fresh_queue(live, 0, 0, 1);
+        fresh_queue(run, 0, 1, 1);
+        fresh_queue(batch, 0, 1, 1);
+        enc_done_at = cycle + 1000;
+        post_jobs(run, 1);
+        while (enc_jobs.size() == first) @(posedge clk);
+        post_jobs(batch, 1);
+        wait_lookahead(8);
+        put_desc(1, live.head, 0, 64, 0);
+        live.posted = 1;
+        fork
+          begin
+            while (cycle < enc_done_at - 6 + delay) @(posedge clk);
+            axil_write(qreg(1, EZ_QREG_DESC_TAIL), (live.head + 1) % 64);
+          end
+          while (eligible_at < 0 || done_at < 0) begin
+            @(posedge clk);
+            if (dut.elig_enc[1] && eligible_at < 0) eligible_at = cycle;
+            if (enc_done_valid && done_at < 0) done_at = cycle;
+          end
+        join
+        enc_done_at = 0;
+        wait_all_done(batch, 200);
+        wait_all_done(live, 200);
+        replaced = (enc_jobs[first+1][EZ_J_QUEUE+:4] == 1);
+        seen[eligible_at-done_at] = 1;
+        if (replaced != (eligible_at < done_at))
+          fail($sformatf("live queue eligible %0d cycles after the done, replaced %0d",
+                         eligible_at - done_at, replaced));
+      end
+      if (!seen.exists(0) || !seen.exists(-1) || !seen.exists(1))
+        fail("replacement and done never met in one cycle");
+      else $display("replacement against the done: cycles -1, 0 and +1 seen");
+    end
+
+    // A replaced pick that began a turn keeps the turn and the weight it read
+    begin
+      automatic qos_queue_t live, heavy, light;
+      automatic int got[$], want[$];
+      automatic int mark;
+      automatic int mine[$] = '{1, 5, 9};
+      enc_run_cycles = 300;
+      live.q  = 1;
+      heavy.q = 5;
+      light.q = 9;
+      fresh_queue(live, 0, 0, 1);
+      fresh_queue(heavy, 0, 1, 3);
+      fresh_queue(light, 0, 1, 1);
+      post_jobs(heavy, 8);
+      post_jobs(light, 8);
+      do begin
+        mark = enc_jobs.size();
+        while (enc_jobs.size() == mark) @(posedge clk);
+      end while (enc_jobs[mark][EZ_J_QUEUE+:4] != 9);
+      wait_lookahead(5);
+      axil_write(qreg(5, EZ_QREG_CFG), 32'h0000_0105);
+      post_jobs(live, 1);
+      wait_all_done(live, 400);
+      wait_all_done(heavy, 800);
+      wait_all_done(light, 800);
+      enc_order(mark, mine, got);
+      want = '{9, 1, 5, 5, 5, 9, 5, 9};
+      compare_order("weight written before a replaced first pick", got, want);
+
+      // The replaced pick had emptied its ring, and the turn still holds
+      mark = enc_jobs.size();
+      fresh_queue(heavy, 0, 1, 2);
+      fresh_queue(light, 0, 1, 1);
+      post_jobs(light, 4);
+      while (enc_jobs.size() == mark) @(posedge clk);
+      wait_lookahead(9);
+      post_jobs(heavy, 1);
+      while (enc_jobs.size() == mark + 1) @(posedge clk);
+      wait_lookahead(5);
+      post_jobs(live, 1);
+      wait_all_done(live, 400);
+      wait_all_done(heavy, 800);
+      wait_all_done(light, 800);
+      enc_order(mark + 1, mine, got);
+      want = '{9, 1, 5, 9, 9};
+      compare_order("replaced pick that emptied its ring", got, want);
+      enc_run_cycles = 20;
+    end
+
+    // A weight written in the cycle of a turn's first pick applies from the
+    // next turn, and one written the cycle before applies to this turn
+    begin
+      automatic qos_queue_t heavy, light;
+      automatic bit seen[int];
+      for (int delay = 0; delay < 9; delay++) begin
+        automatic int first = enc_jobs.size();
+        automatic int write_at = -1;
+        automatic int pick_at = -1;
+        automatic int turn;
+        automatic int got[$];
+        automatic int mine[$] = '{2, 7};
+        enc_run_cycles = 100;
+        heavy.q = 2;
+        light.q = 7;
+        enc_hold = 1'b1;
+        fresh_queue(heavy, 0, 1, 3);
+        fresh_queue(light, 0, 1, 1);
+        post_jobs(light, 2);
+        repeat (100) @(posedge clk);
+        post_jobs(heavy, 4);
+        repeat (100) @(posedge clk);
+        fork
+          begin
+            enc_hold = 1'b0;
+            repeat (delay) @(posedge clk);
+            axil_write(qreg(2, EZ_QREG_CFG), 32'h0000_0105);
+          end
+          while (write_at < 0 || pick_at < 0) begin
+            @(posedge clk);
+            if (awvalid && awready && wvalid && wready && write_at < 0) write_at = cycle;
+            if (dut.q_take[2] && pick_at < 0) pick_at = cycle;
+          end
+        join
+        wait_all_done(heavy, 400);
+        wait_all_done(light, 400);
+        enc_order(first, mine, got);
+        turn = 0;
+        for (int i = 1; i < got.size() && got[i] == 2; i++) turn++;
+        seen[write_at-pick_at] = 1;
+        if (turn != ((write_at < pick_at) ? 1 : 3))
+          fail($sformatf("weight written %0d cycles after the turn's first pick, turn of %0d",
+                         write_at - pick_at, turn));
+      end
+      if (!seen.exists(0) || !seen.exists(-1)) fail("weight write and first pick never met");
+      else $display("weight write against the first pick: cycles -1 and 0 seen");
+      enc_run_cycles = 20;
     end
 
     repeat (50) @(posedge clk);
