@@ -318,8 +318,11 @@ order the queue's jobs were picked.
   job's records still drain, so the next slice's start-code search and
   context init overlap the drain. An abort of a lookahead job that the
   engine has not taken marks it, and one that arrives after the hand-over
-  ends it, with the same completion. Dones and completions of an engine stay
-  in pick order.
+  ends it, with the same completion. A marked job is never replaced. A marked
+  deferred batch job whose input has not been requested is never handed over.
+  The scheduler completes it as ABORTED with no DMA transfer and, on a
+  stream-sink decode queue, no trailer. Dones and completions of an engine
+  stay in pick order.
 * A job whose descriptor fails its checks or whose descriptor read fails
   completes without running and without any DMA transfer. A stream-fed job
   that ends so leaves its ``s_axis`` packet to the queue's next job.
@@ -339,10 +342,14 @@ descriptor ring empties, its completion ring fills or it is disabled, loses
 the rest of its turn. Live picks in between neither end a batch turn nor count
 in it, and neither does a replaced pick (below). A stream-fed queue is not
 eligible while the packet of its picked job is still at the head of the
-stream, so its turns last one slice. Two more rules hold:
+stream, so its turns last one slice. Three more rules hold:
 
 * The weight is read at the pick that begins a turn. A weight written while
   the queue holds its turn therefore takes effect at the queue's next turn.
+* A replaced pick is given back to the turn it was picked in. When it began
+  the turn, the turn stays begun with the weight that pick read, even when
+  the pick had emptied the ring. The queue's next batch pick then continues
+  that turn.
 * The shares are exact. While a set of batch queues with weights ``w_i`` all
   stay eligible, every round gives each queue one turn, so over ``N`` whole
   rounds queue ``i`` gets exactly ``N * w_i`` slices (``N`` for weight 0),
@@ -350,17 +357,20 @@ stream, so its turns last one slice. Two more rules hold:
 
 A live queue that becomes eligible while the lookahead job is a batch job
 whose input has not been fetched replaces that job. While any live queue of
-the engine is enabled, a batch lookahead job is deferred: its input is
+the engine is enabled, a batch lookahead job is deferred. Its input is
 fetched only when the engine asks for its next job, which the encode engine
-does when the running job is done and the decode engine as soon as the
-running job's last MB has been decoded. A replaced batch job has therefore
-fetched nothing, and a deferred decode job still starts while the running
-job's records drain. The replaced job's descriptor goes back to the head of
-its queue (DESC_HEAD moves back), its completion slot is released, and it
-runs later with no completion written for the replaced pick. A live job of a
-queue that was enabled when the lookahead job was picked therefore waits at
-most for the running slice. A batch lookahead job picked while no live queue
-of its engine was enabled fetches its input at once and is not replaced.
+does in the cycle in which its running job is done and the decode engine as
+soon as the running job's last MB has been decoded. From that cycle on the
+job is no longer replaced. The header bits beyond the first 1,024 are read
+only when a job is handed over, so a replaced batch job has made no read
+for its input or its header. A deferred decode job still starts while the
+running job's records drain. The replaced job's descriptor goes back to the
+head of its queue (DESC_HEAD moves back), its completion slot is released,
+and it runs later with no completion written for the replaced pick. A live
+job of a queue that becomes eligible before the engine asks therefore waits
+at most for the running slice. A batch lookahead job picked while no live
+queue of its engine was enabled fetches its input at once and is not
+replaced.
 
 The head cache holds one descriptor per queue. Back-to-back slices of one
 queue therefore wait for a refill of the head entry (a descriptor read and a
@@ -409,6 +419,20 @@ Ordering where requests meet
        eligible stream-fed queue
    * - Abort and a pick of the same queue in one cycle
      - The picked job is aborted too
+   * - Abort of the queue of a deferred batch lookahead job, alone or in the
+       cycle in which the engine asks for its next job or a live queue
+       becomes eligible
+     - The abort wins. The job is neither replaced nor fetched and completes
+       as ABORTED after the jobs picked before it. DESC_HEAD stays past it
+   * - A live queue becoming eligible in the cycle in which the engine asks
+       for its next job, with a deferred batch lookahead job
+     - The hand-over wins. The deferred job's input is read, the job is
+       handed over, and the live job is picked after it
+   * - CFG weight write and the pick that begins that queue's batch turn
+     - The pick uses the weight in effect in its cycle. A write whose
+       handshakes complete in the cycle of the pick takes effect at the
+       queue's next turn, and one that completes a cycle earlier sets the
+       weight of this turn
    * - IRQ_STATUS clear and set of the same bit in one cycle
      - The bit stays set
    * - Writes to DESC_TAIL and CFG abort of the same queue
