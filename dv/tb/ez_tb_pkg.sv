@@ -15,6 +15,7 @@ package ez_tb_pkg;
   `include "ez_tests_review.svh"
   `include "ez_tests_rate.svh"
   `include "ez_tests_cavlc.svh"
+  `include "ez_tests_sched.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -182,6 +183,7 @@ package ez_tb_pkg;
       "cavlc_enc", "cavlc_dec", "cavlc_fixtures", "cavlc_loopback", "cavlc_mixed", "cavlc_corners",
           "cavlc_errors", "cavlc_perf":
       return make_cavlc_test(name, env);
+      "sched_deferred_abort": return make_sched_test(name, env);
       default: return null;
     endcase
   endfunction
