@@ -44,26 +44,26 @@ module ez_bae_carry (
   localparam integer SLOT_END = 4;
   localparam integer SLOT_MARK = 5;
 
-  // STAGE 7
-  reg                s7_valid_reg;
-  reg [EZ_BND_W-1:0] s7_bnd_reg;
-  reg                s7_flush_reg;
-  reg                s7_carry_reg;
-  reg [        31:0] s7_bits_reg;
-  reg [         5:0] s7_count_reg;
+  // STAGE 9
+  reg                s9_valid_reg;
+  reg [EZ_BND_W-1:0] s9_bnd_reg;
+  reg                s9_flush_reg;
+  reg                s9_carry_reg;
+  reg [        31:0] s9_bits_reg;
+  reg [         5:0] s9_count_reg;
 
   always @(posedge clk) begin
-    if (!aresetn) s7_valid_reg <= 1'b0;
-    else if (adv) s7_valid_reg <= in_valid;
+    if (!aresetn) s9_valid_reg <= 1'b0;
+    else if (adv) s9_valid_reg <= in_valid;
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      s7_bnd_reg   <= in_bnd;
-      s7_flush_reg <= in_flush;
-      s7_carry_reg <= in_carry;
-      s7_bits_reg  <= in_bits;
-      s7_count_reg <= in_count;
+      s9_bnd_reg   <= in_bnd;
+      s9_flush_reg <= in_flush;
+      s9_carry_reg <= in_carry;
+      s9_bits_reg  <= in_bits;
+      s9_count_reg <= in_count;
     end
   end
 
@@ -73,30 +73,34 @@ module ez_bae_carry (
   reg drop_reg;  // the next bit out is the one the first PutBit drops
   reg [31:0] run_reg;
 
-  wire is_bins = s7_bnd_reg[EZ_BND_KIND+:2] == EZ_BND_BINS;
-  wire drop = drop_reg && s7_count_reg != 6'd0;
-  wire [5:0] count = drop ? s7_count_reg - 6'd1 : s7_count_reg;
+  wire is_bins = s9_bnd_reg[EZ_BND_KIND+:2] == EZ_BND_BINS;
+  wire drop = drop_reg && s9_count_reg != 6'd0;
+  wire [5:0] count = drop ? s9_count_reg - 6'd1 : s9_count_reg;
   wire [31:0] count_mask = count[5] ? 32'hffff_ffff : ~(32'hffff_ffff << count[4:0]);
-  wire [31:0] new_bits = s7_bits_reg & count_mask;
-  wire [31:0] zeros = ~s7_bits_reg & count_mask;
-  wire found = |zeros;
-  reg [4:0] zero_index;  // the last zero of the new bits
+  wire [31:0] new_bits = s9_bits_reg & count_mask;
+
+  // The last zero of the bits is found before the count is known, and it is
+  // one of the new bits only if it lies below the count.
+  reg [5:0] trailing_ones;  // 32 when the bits hold no zero
 
   integer bit_index;
 
   always @(*) begin
-    zero_index = 5'd0;
+    trailing_ones = 6'd32;
     for (bit_index = 31; bit_index >= 0; bit_index = bit_index - 1)
-    if (zeros[bit_index]) zero_index = bit_index[4:0];
+    if (!s9_bits_reg[bit_index]) trailing_ones = bit_index[5:0];
   end
 
-  reg        lead_valid;
-  reg        lead_bit;
-  reg [31:0] run_out;
-  reg [31:0] tail;
-  reg [ 5:0] tail_len;
-  reg        held_next;
-  reg [31:0] run_next;
+  wire        found = !trailing_ones[5] && (trailing_ones < count);
+  wire [ 4:0] zero_index = trailing_ones[4:0];  // the last zero of the new bits
+
+  reg         lead_valid;
+  reg         lead_bit;
+  reg  [31:0] run_out;
+  reg  [31:0] tail;
+  reg  [ 5:0] tail_len;
+  reg         held_next;
+  reg  [31:0] run_next;
 
   always @(*) begin
     lead_valid = 1'b0;
@@ -106,15 +110,15 @@ module ez_bae_carry (
     tail_len = 6'd0;
     held_next = held_reg;
     run_next = run_reg;
-    if (s7_carry_reg) begin
+    if (s9_carry_reg) begin
       lead_valid = 1'b1;
       lead_bit   = 1'b1;
       run_out    = run_reg;
-    end else if (held_reg && (found || s7_flush_reg)) begin
+    end else if (held_reg && (found || s9_flush_reg)) begin
       lead_valid = 1'b1;
       run_out    = run_reg;
     end
-    if (s7_flush_reg) begin
+    if (s9_flush_reg) begin
       tail      = new_bits;
       tail_len  = count;
       held_next = 1'b0;
@@ -124,7 +128,7 @@ module ez_bae_carry (
       tail_len  = count - {1'b0, zero_index} - 6'd1;
       held_next = 1'b1;
       run_next  = {27'd0, zero_index};
-    end else if (s7_carry_reg || !held_reg) begin
+    end else if (s9_carry_reg || !held_reg) begin
       tail      = new_bits;
       tail_len  = count;
       held_next = 1'b0;
@@ -139,20 +143,26 @@ module ez_bae_carry (
       held_reg <= 1'b0;
       drop_reg <= 1'b1;
       run_reg  <= 32'd0;
-    end else if (adv && s7_valid_reg && is_bins) begin
+    end else if (adv && s9_valid_reg && is_bins) begin
       held_reg <= held_next;
-      drop_reg <= s7_flush_reg || (drop_reg && s7_count_reg == 6'd0);
+      drop_reg <= s9_flush_reg || (drop_reg && s9_count_reg == 6'd0);
       run_reg  <= run_next;
     end
   end
 
   // The dropped bit is always zero and nothing carries into it.
-  assign carry_lost = s7_valid_reg && is_bins &&
-      ((s7_carry_reg && !held_reg) || (drop && (s7_carry_reg || s7_bits_reg[count[4:0]])));
+  assign carry_lost = s9_valid_reg && is_bins &&
+      ((s9_carry_reg && !held_reg) || (drop && (s9_carry_reg || s9_bits_reg[count[4:0]])));
 
   // TOKEN SLOTS
-  wire [     32:0] head_len = {32'd0, lead_valid} + {1'b0, run_out};
-  wire [     33:0] total_len = {1'b0, head_len} + {28'd0, tail_len};
+  // A run of 64 or more is over 32 bits whatever is added, so the lengths are
+  // summed on six bits of the run only.
+  wire             run_long = run_out[31:6] != 26'd0;
+  wire [      6:0] head_short = {1'b0, run_out[5:0]} + {6'd0, lead_valid};
+  wire [      7:0] total_short = {1'b0, head_short} + {2'd0, tail_len};
+  wire             head_fits = !run_long && head_short <= 7'd32;
+  wire             total_over = run_long || total_short > 8'd32;
+  wire             total_any = run_long || total_short != 8'd0;
   reg  [SLOTS-1:0] slots;
   reg              merged;
 
@@ -162,92 +172,92 @@ module ez_bae_carry (
     if (!is_bins) begin
       slots[SLOT_MARK] = 1'b1;
     end else begin
-      if (total_len > 34'd32) begin
+      if (total_over) begin
         // Split the output, using a run token only for a run too long for a bits token.
-        slots[SLOT_HEAD] = head_len <= 33'd32;
-        slots[SLOT_LEAD] = head_len > 33'd32 && lead_valid;
-        slots[SLOT_RUN]  = head_len > 33'd32;
+        slots[SLOT_HEAD] = head_fits;
+        slots[SLOT_LEAD] = !head_fits && lead_valid;
+        slots[SLOT_RUN]  = !head_fits;
         slots[SLOT_TAIL] = tail_len != 6'd0;
-      end else if (total_len != 34'd0) begin
+      end else if (total_any) begin
         slots[SLOT_HEAD] = 1'b1;
         merged = 1'b1;
       end
-      slots[SLOT_END] = s7_bnd_reg[EZ_B_SLICE_END];
+      slots[SLOT_END] = s9_bnd_reg[EZ_B_SLICE_END];
     end
   end
 
-  // STAGE 8, ONE TOKEN PER CYCLE
-  reg  [   SLOTS-1:0] s8_slots_reg;
-  reg                 s8_merged_reg;
-  reg                 s8_lead_valid_reg;
-  reg                 s8_lead_bit_reg;
-  reg  [        31:0] s8_run_reg;
-  reg  [        31:0] s8_tail_reg;
-  reg  [         5:0] s8_tail_len_reg;
-  reg  [         5:0] s8_total_reg;
-  reg  [EZ_BND_W-1:0] s8_bnd_reg;
+  // STAGE 10, ONE TOKEN PER CYCLE
+  reg  [   SLOTS-1:0] s10_slots_reg;
+  reg                 s10_merged_reg;
+  reg                 s10_lead_valid_reg;
+  reg                 s10_lead_bit_reg;
+  reg  [        31:0] s10_run_reg;
+  reg  [        31:0] s10_tail_reg;
+  reg  [         5:0] s10_tail_len_reg;
+  reg  [         5:0] s10_total_reg;
+  reg  [EZ_BND_W-1:0] s10_bnd_reg;
 
-  wire [   SLOTS-1:0] slot_now = s8_slots_reg & (~s8_slots_reg + 1'b1);
-  wire                last_slot = (s8_slots_reg & (s8_slots_reg - 1'b1)) == {SLOTS{1'b0}};
+  wire [   SLOTS-1:0] slot_now = s10_slots_reg & (~s10_slots_reg + 1'b1);
+  wire                last_slot = (s10_slots_reg & (s10_slots_reg - 1'b1)) == {SLOTS{1'b0}};
   wire                out_fire = tok_valid && tok_ready;
 
-  assign tok_valid = s8_slots_reg != {SLOTS{1'b0}};
+  assign tok_valid = s10_slots_reg != {SLOTS{1'b0}};
   assign adv = !tok_valid || (last_slot && tok_ready);
 
   always @(posedge clk) begin
-    if (!aresetn) s8_slots_reg <= {SLOTS{1'b0}};
-    else if (adv) s8_slots_reg <= s7_valid_reg ? slots : {SLOTS{1'b0}};
-    else if (out_fire) s8_slots_reg <= s8_slots_reg & ~slot_now;
+    if (!aresetn) s10_slots_reg <= {SLOTS{1'b0}};
+    else if (adv) s10_slots_reg <= s9_valid_reg ? slots : {SLOTS{1'b0}};
+    else if (out_fire) s10_slots_reg <= s10_slots_reg & ~slot_now;
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      s8_merged_reg     <= merged;
-      s8_lead_valid_reg <= lead_valid;
-      s8_lead_bit_reg   <= lead_bit;
-      s8_run_reg        <= run_out;
-      s8_tail_reg       <= tail;
-      s8_tail_len_reg   <= tail_len;
-      s8_total_reg      <= total_len[5:0];
-      s8_bnd_reg        <= s7_bnd_reg;
+      s10_merged_reg     <= merged;
+      s10_lead_valid_reg <= lead_valid;
+      s10_lead_bit_reg   <= lead_bit;
+      s10_run_reg        <= run_out;
+      s10_tail_reg       <= tail;
+      s10_tail_len_reg   <= tail_len;
+      s10_total_reg      <= total_short[5:0];
+      s10_bnd_reg        <= s9_bnd_reg;
     end
   end
 
   // TOKEN
-  wire [31:0] run_ones = ~(32'hffff_ffff << s8_run_reg[5:0]);
-  wire [31:0] head = (s8_lead_valid_reg && s8_lead_bit_reg) ? (32'd1 << s8_run_reg[5:0]) : run_ones;
-  wire [31:0] joined = head << s8_tail_len_reg | s8_tail_reg;
-  wire [5:0] head_size = s8_run_reg[5:0] + {5'd0, s8_lead_valid_reg};
+  wire [31:0] run_ones = ~(32'hffff_ffff << s10_run_reg[5:0]);
+  wire [31:0] head = (s10_lead_valid_reg && s10_lead_bit_reg) ? (32'd1 << s10_run_reg[5:0]) : run_ones;
+  wire [31:0] joined = head << s10_tail_len_reg | s10_tail_reg;
+  wire [5:0] head_size = s10_run_reg[5:0] + {5'd0, s10_lead_valid_reg};
 
   always @(*) begin
     tok = {EZ_TOK_W{1'b0}};
     if (slot_now[SLOT_LEAD]) begin
       tok[EZ_TOK_KIND+:3] = EZ_TOK_BITS;
-      tok[0] = s8_lead_bit_reg;
+      tok[0] = s10_lead_bit_reg;
       tok[EZ_T_LEN+:6] = 6'd1;
     end else if (slot_now[SLOT_RUN]) begin
       tok[EZ_TOK_KIND+:3] = EZ_TOK_RUN;
-      tok[31:0] = s8_run_reg;
-      tok[EZ_T_RUN_BIT] = !(s8_lead_valid_reg && s8_lead_bit_reg);
+      tok[31:0] = s10_run_reg;
+      tok[EZ_T_RUN_BIT] = !(s10_lead_valid_reg && s10_lead_bit_reg);
     end else if (slot_now[SLOT_HEAD]) begin
       tok[EZ_TOK_KIND+:3] = EZ_TOK_BITS;
-      tok[31:0] = s8_merged_reg ? joined : head;
-      tok[EZ_T_LEN+:6] = s8_merged_reg ? s8_total_reg : head_size;
+      tok[31:0] = s10_merged_reg ? joined : head;
+      tok[EZ_T_LEN+:6] = s10_merged_reg ? s10_total_reg : head_size;
     end else if (slot_now[SLOT_TAIL]) begin
       tok[EZ_TOK_KIND+:3] = EZ_TOK_BITS;
-      tok[31:0] = s8_tail_reg;
-      tok[EZ_T_LEN+:6] = s8_tail_len_reg;
+      tok[31:0] = s10_tail_reg;
+      tok[EZ_T_LEN+:6] = s10_tail_len_reg;
     end else if (slot_now[SLOT_END]) begin
       tok[EZ_TOK_KIND+:3] = EZ_TOK_END;
     end else if (slot_now[SLOT_MARK]) begin
-      case (s8_bnd_reg[EZ_BND_KIND+:2])
+      case (s10_bnd_reg[EZ_BND_KIND+:2])
         EZ_BND_RAW: begin
           tok[EZ_TOK_KIND+:3] = EZ_TOK_RAW;
-          tok[127:0] = s8_bnd_reg[127:0];
+          tok[127:0] = s10_bnd_reg[127:0];
         end
         EZ_BND_ALIGN: begin
           tok[EZ_TOK_KIND+:3] = EZ_TOK_ALIGN;
-          tok[6:0] = s8_bnd_reg[6:0];
+          tok[6:0] = s10_bnd_reg[6:0];
         end
         default: tok[EZ_TOK_KIND+:3] = EZ_TOK_END;
       endcase

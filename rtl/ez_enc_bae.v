@@ -298,10 +298,11 @@ module ez_enc_bae (
   end
 
   // JOB COUNTERS
-  reg [31:0] cycle_reg;
+  // The span from the first to the last bins bundle is counted up, not taken
+  // as a difference, which keeps a subtraction off the done register.
   reg [31:0] bins_reg;
-  reg [31:0] first_cycle_reg;
-  reg [31:0] last_cycle_reg;
+  reg [31:0] since_first_reg;  // cycles since the first bins bundle
+  reg [31:0] span_reg;
   reg any_bin_reg;
 
   wire take_bins = take && skid_bnd[EZ_BND_KIND+:2] == EZ_BND_BINS;
@@ -310,32 +311,37 @@ module ez_enc_bae (
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
-      cycle_reg       <= 32'd0;
       bins_reg        <= 32'd0;
-      first_cycle_reg <= 32'd0;
-      last_cycle_reg  <= 32'd0;
+      since_first_reg <= 32'd0;
+      span_reg        <= 32'd0;
       any_bin_reg     <= 1'b0;
     end else begin
-      cycle_reg <= cycle_reg + 32'd1;
+      if (any_bin_reg) since_first_reg <= since_first_reg + 32'd1;
+      else if (take_bins) since_first_reg <= 32'd1;
       if (take_bins) begin
-        bins_reg       <= bins_reg + {26'd0, bundle_bins};
-        last_cycle_reg <= cycle_reg;
-        any_bin_reg    <= 1'b1;
-        if (!any_bin_reg) first_cycle_reg <= cycle_reg;
+        bins_reg    <= bins_reg + {26'd0, bundle_bins};
+        span_reg    <= any_bin_reg ? since_first_reg + 32'd1 : 32'd1;
+        any_bin_reg <= 1'b1;
       end
     end
   end
 
+  // The done is sent a cycle after the end token, which keeps the packer's
+  // ready off the done registers. The counters hold still until the next job.
+  reg end_sent_reg;
+
   always @(posedge clk) begin
     if (!aresetn) begin
-      done_valid  <= 1'b0;
-      done_bins   <= 32'd0;
-      done_cycles <= 32'd0;
+      end_sent_reg <= 1'b0;
+      done_valid   <= 1'b0;
+      done_bins    <= 32'd0;
+      done_cycles  <= 32'd0;
     end else begin
-      done_valid <= end_sent;
-      if (end_sent) begin
+      end_sent_reg <= end_sent;
+      done_valid   <= end_sent_reg;
+      if (end_sent_reg) begin
         done_bins   <= bins_reg;
-        done_cycles <= any_bin_reg ? last_cycle_reg - first_cycle_reg + 32'd1 : 32'd0;
+        done_cycles <= span_reg;
       end
     end
   end
