@@ -72,7 +72,6 @@ module ez_dec_rec (
   localparam integer RAM_ADDR_W = SLOT_W + 1;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_W = EZ_DATA_W + 2;  // {empty, last, data}
-  localparam [EZ_LEN_W-1:0] BEAT_BYTES = 32'd16;
   localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
   localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH[OUT_COUNT_W:0];
 
@@ -85,7 +84,7 @@ module ez_dec_rec (
   reg [EZ_QUEUE_W-1:0] read_queue_reg;
   reg [1:0] jobs_reg;  // started jobs whose trailer has not left
   reg [EZ_LEN_W-4:0] room_reg;  // free beats, negative when none
-  reg [EZ_LEN_W-1:0] sent_reg;
+  reg [EZ_LEN_W-5:0] sent_reg;  // beats with data
   reg [EZ_MB_ADDR_W-1:0] mb_count_reg;
   reg overflow_reg;
   reg [EZ_MB_ADDR_W-1:0] overflow_mb_reg;
@@ -204,7 +203,10 @@ module ez_dec_rec (
   assign out_ready = read_stream_reg ? m_axis_tready : wr_ready;
   wire out_fire = out_valid && out_ready;
   wire trailer_out = out_fire && out_last;
-  wire [EZ_LEN_W-1:0] out_bytes = out_empty ? {EZ_LEN_W{1'b0}} : BEAT_BYTES;
+  // The sent count is in beats and its increment is formed ahead, so the
+  // queue's output only selects it.
+  wire [EZ_LEN_W-5:0] sent_plus = sent_reg + 1'b1;
+  wire [EZ_LEN_W-5:0] sent_next = out_empty ? sent_reg : sent_plus;
 
   // WRITE SEQUENCE
   always @(posedge clk) begin
@@ -271,7 +273,7 @@ module ez_dec_rec (
       read_slot_reg <= 1'b0;
       read_index_reg <= {(SLOT_W + 1) {1'b0}};
       inflight_reg <= 1'b0;
-      sent_reg <= {EZ_LEN_W{1'b0}};
+      sent_reg <= {(EZ_LEN_W - 4) {1'b0}};
       done_valid <= 1'b0;
       done_bytes <= {EZ_LEN_W{1'b0}};
       done_mb_count <= {EZ_MB_ADDR_W{1'b0}};
@@ -287,11 +289,11 @@ module ez_dec_rec (
         end
       end
       if (trailer_out) begin
-        sent_reg <= {EZ_LEN_W{1'b0}};
-        done_bytes <= sent_reg + out_bytes;
+        sent_reg <= {(EZ_LEN_W - 4) {1'b0}};
+        done_bytes <= {sent_next, 4'd0};
         done_mb_count <= out_data[EZ_R_T_MB_COUNT+:EZ_MB_ADDR_W];
       end else if (out_fire) begin
-        sent_reg <= sent_reg + out_bytes;
+        sent_reg <= sent_next;
       end
     end
   end
