@@ -413,7 +413,9 @@ module ez_sched_engine #(
   assign lookahead = look_valid_reg;
   assign lookahead_queue = look_queue_reg;
   assign lookahead_index = look_index_reg;
-  assign replaceable = look_valid_reg && !look_live_reg && !look_marked && !asking &&
+  // An abort pulse clears the queue's enable in the same cycle, which blocks a
+  // replacement without the queue select here.
+  assign replaceable = look_valid_reg && !look_live_reg && !look_abort_reg && !asking &&
       !in_cmd_pending_reg && !in_cmd_sent_reg;
 
   // Overflow cannot happen, the ready and count outputs are kept for the checkers.
