@@ -320,9 +320,9 @@ order the queue's jobs were picked.
   engine has not taken marks it, and one that arrives after the hand-over
   ends it, with the same completion. A marked job is never replaced. A marked
   deferred batch job whose input has not been requested is never handed over.
-  The scheduler completes it as ABORTED with no DMA transfer and, on a
-  stream-sink decode queue, no trailer. Dones and completions of an engine
-  stay in pick order.
+  The scheduler completes it as ABORTED without reading its input or
+  writing any output, so a stream-sink decode queue gets no trailer for it.
+  Dones and completions of an engine stay in pick order.
 * A job whose descriptor fails its checks or whose descriptor read fails
   completes without running and without any DMA transfer. A stream-fed job
   that ends so leaves its ``s_axis`` packet to the queue's next job.
