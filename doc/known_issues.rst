@@ -48,3 +48,14 @@ these.
        test of the list runs this case yet. Hiding the latency needs the
        input of a replaced job to be read early and flushed, which the
        interface does not allow.
+   * - Decode bin loop short of the synthesis margin
+     - Synthesis before wires should leave every path 10% of the period
+       (208 ps). The two-bin decode loop does not, and pipelining it would
+       lose the bin pairs that the 1.4 bins per cycle target needs. In
+       ``make synth`` the decode engine's worst slack is -438 ps,
+       from the inter unit's ``prefix_reg`` through the request, both bins
+       and the bits used into the arithmetic decoder's ``count_reg`` and
+       ``buf_reg``, and the layout estimate of that run misses the clock
+       by 137 ps on the same loop. The residual and inter context windows
+       follow at -286 ps and -260 ps, and the CAVLC decoder's bit window
+       at -229 ps.
