@@ -95,6 +95,28 @@ module ez_cavlc_enc (
     nref1_reg      <= ej_job[EZ_J_DESC+EZ_D_NREF1+:5];
   end
 
+  // RECORD BEAT INPUT
+  // A skid buffer takes the beats, so the MB layer's ready does not reach the
+  // record reader.
+  localparam integer BEAT_W = EZ_DATA_W + 5;
+
+  wire beat_valid;
+  wire beat_ready;
+  wire [BEAT_W-1:0] beat_word;
+
+  ez_skid #(
+      .WIDTH(BEAT_W)
+  ) u_beat_skid (
+      .clk      (clk),
+      .aresetn  (aresetn),
+      .in_valid (rb_valid),
+      .in_ready (rb_ready),
+      .in_data  ({rb_slice_last, rb_mb_last, rb_kind, rb_data}),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat_word)
+  );
+
   // MB LAYER TO WALKER
   wire first_beat;
   wire mb_it_valid;
@@ -149,12 +171,12 @@ module ez_cavlc_enc (
       .job_direct_8x8    (direct_8x8_reg),
       .job_nref0         (nref0_reg),
       .job_nref1         (nref1_reg),
-      .rb_valid          (rb_valid),
-      .rb_ready          (rb_ready),
-      .rb_data           (rb_data),
-      .rb_kind           (rb_kind),
-      .rb_mb_last        (rb_mb_last),
-      .rb_slice_last     (rb_slice_last),
+      .rb_valid          (beat_valid),
+      .rb_ready          (beat_ready),
+      .rb_data           (beat_word[EZ_DATA_W-1:0]),
+      .rb_kind           (beat_word[EZ_DATA_W+:3]),
+      .rb_mb_last        (beat_word[EZ_DATA_W+3]),
+      .rb_slice_last     (beat_word[EZ_DATA_W+4]),
       .first_beat        (first_beat),
       .nbr_req_valid     (nbr_req_valid),
       .nbr_req_ready     (nbr_req_ready),
@@ -217,6 +239,9 @@ module ez_cavlc_enc (
     mb_it_pos,
     mb_it_rest
   };
+  wire queued_valid;
+  wire queued_ready;
+  wire [ITEM_W-1:0] queued_item;
   wire [ITEM_W-1:0] item;
   // The queue's fill is not needed, its ready gives the room.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -232,10 +257,24 @@ module ez_cavlc_enc (
       .in_valid (mb_it_valid),
       .in_ready (mb_it_ready),
       .in_data  (mb_item),
+      .out_valid(queued_valid),
+      .out_ready(queued_ready),
+      .out_data (queued_item),
+      .count    (item_count)
+  );
+
+  // The queue's read multiplexer is kept off the walker's run and level paths.
+  ez_skid #(
+      .WIDTH(ITEM_W)
+  ) u_item_skid (
+      .clk      (clk),
+      .aresetn  (aresetn && !ej_start),
+      .in_valid (queued_valid),
+      .in_ready (queued_ready),
+      .in_data  (queued_item),
       .out_valid(it_valid),
       .out_ready(it_ready),
-      .out_data (item),
-      .count    (item_count)
+      .out_data (item)
   );
 
   assign {it_kind, it_value, it_length, it_slot, it_sub, it_class, it_total, it_ones, it_zeros, it_max,
