@@ -4,7 +4,9 @@ Design review
 The plan was read by reviewers who had no part in it, with only the
 requirements and the plan in hand. Each row is a failing case they worked
 through, its severity, the change the plan took and what covers it now. A
-second reading added rows 11 to 16. "Not yet" means the covering test or run
+second reading added rows 11 to 16, and a review of the CAVLC units, the
+rate estimator, the scheduling changes and the port-counted figures added
+rows 17 to 26. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -123,7 +125,7 @@ does not exist in the repository, with the reason.
        about 1,500 bits, more than the 1,024 the head cache holds
      - Medium
      - Headers up to 8,191 bits. The first 1,024 come from the head cache
-       and the rest are read at pick time by read client 3
+       and the rest are read at the hand-over by read client 3
      - Test ``long_header`` (1,024 to 8,191 bits, compared with the model
        bit for bit)
    * - 16. A stream-fed live queue sends slices back to back while a batch
@@ -133,3 +135,77 @@ does not exist in the repository, with the reason.
      - A live pick replaces a batch lookahead job that has not started. The
        batch descriptor stays at the head of its queue
      - The scheduler's unit test and the top-level test ``live_first``
+   * - 17. Live queue 1 is enabled and empty. A batch job with 4 MB of input
+       is picked as the lookahead and deferred, then its queue is aborted.
+       Handed over with its abort bit, it either has its whole input read
+       only to be dropped, delaying the next live job, or waits for a last
+       beat that was never requested
+     - High
+     - A deferred job aborted before its input read goes out is completed
+       ABORTED by the scheduler in pick order, with no hand-over and no
+       read
+     - The scheduler's unit test and the top-level test
+       ``sched_deferred_abort``
+   * - 18. A deferred batch job with a 1,500-bit header is replaced by a
+       live job with a 1,200-bit header. If the batch job's header tail had
+       been read at pick time, the live job's NAL unit would take it
+     - High
+     - Read client 3 reads a header tail at the hand-over, so a replaced job
+       has made no read, and the specification says so
+     - The scheduler's unit test and ``sched_deferred_abort``
+   * - 19. A 1-MB P slice whose only MB is skipped codes 9 bits, but a
+       terminate bin of 1 priced at 1,469 plus ten flush bits gives 16.4.
+       The terminate bin's own renormalization bits are counted twice, about
+       9 bits too many per slice
+     - High
+     - A terminate bin of 1 costs 0 beside its ten flush bits, and a
+       terminate bin of 0 costs 2
+     - The exact est_bits compare with the model and the 2% check, with the
+       largest error of slices under 1,024 bits reported by ``make test``
+   * - 20. est_bits is 32 bits in 1/256 bit and saturates at 16,777,215
+       bits, which a single-slice picture 8,192 by 4,320 at QP 22 can pass
+     - Medium
+     - None yet. The field needs reserved completion bits to grow
+     - Listed in the known issues
+   * - 21. A CAVLC decode yields a record that CABAC cannot code: an 8x8
+       transform MB with a luma CBP bit and no coefficients in that 8x8
+       block, or P_8x8ref0. Re-encoding it in a CABAC job had no defined
+       outcome
+     - Medium
+     - Both are ENC_RECORD for CABAC jobs, which the record reader already
+       did, and the specification now lists them
+     - Not yet: no test sends these records to a CABAC encode job
+   * - 22. The running job ends in the cycle in which a DESC_TAIL write makes
+       a live queue eligible, with a deferred batch job as the lookahead.
+       Hand-over and replacement were both possible
+     - Medium
+     - The hand-over wins on both engines
+     - The scheduler's unit test
+   * - 23. A decode slice writes its records to memory and the next one
+       streams them to ``m_axis``. The second slice's last beat can leave
+       before the first slice's last W beat, so its count goes negative
+     - Medium
+     - The figures hold for runs whose slices use one output port, and a
+       count never starts before the DESC_TAIL write that posted the job
+     - Tests ``gap`` (one run to ``m_axis``, one to memory) and ``perf_*``
+   * - 24. A weight is written while a replaced pick had begun a turn, or in
+       the cycle of a turn's first pick. Either weight fit the text
+     - Low
+     - A replaced pick that began a turn keeps the turn and its weight. A
+       write in the cycle of a turn's first pick applies from the next turn
+     - The scheduler's unit test and ``qos_weights_enc``,
+       ``qos_weights_dec``
+   * - 25. The context compare after an I slice sees ctxIdx 11 to 59 and 276,
+       whose states the standard does not fix there, left over from other
+       slices
+     - Low
+     - The compare masks ctxIdx 276 always and 11 to 59 in I slices, and the
+       rate query leaves their cost unfixed
+     - The context checker of every top-level test, and ``rate_query``
+   * - 26. A CAVLC skip run reaches past the last MB of the picture. Both
+       DEC_SYNTAX at the run and DEC_OVERRUN after the skipped MBs fit the
+       status table
+     - Low
+     - The records up to the last MB are output and the job ends with
+       DEC_OVERRUN and err_mb equal to pic_size_in_mbs, for CAVLC and CABAC
+     - Tests ``cavlc_errors`` and ``dec_pb_errors``

@@ -703,7 +703,9 @@ DEC_SYNTAX at its MB.
 Each decoded MB is emitted as one record, in MB address order, only after all
 of it has been decoded. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
-(DRAM queues). Every job emits a trailer, an aborted or failed one too.
+(DRAM queues). Every job handed to the engine emits a trailer, an aborted
+or failed one too. A job completed without running (a descriptor error, or
+an aborted deferred job) emits none.
 
 Records
 -------
