@@ -1,8 +1,8 @@
-# Bounded: 13 steps from reset. Like the read client, the full proof does
+# Bounded: 14 steps from reset. Like the read client, the full proof does
 # not converge on the 29-bit and 32-bit counters.
 [options]
 mode bmc
-depth 13
+depth 14
 
 [engines]
 abc bmc3
