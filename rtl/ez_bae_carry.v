@@ -81,14 +81,26 @@ module ez_bae_carry (
 
   // The last zero of the bits is found before the count is known, and it is
   // one of the new bits only if it lies below the count.
+  // The search runs in groups of four bits, so it is a tree and not a chain.
+  reg [7:0] group_zero;
+  reg [15:0] group_index;  // lowest zero within each group
   reg [5:0] trailing_ones;  // 32 when the bits hold no zero
 
-  integer bit_index;
+  integer group;
 
   always @(*) begin
+    for (group = 0; group < 8; group = group + 1) begin
+      group_zero[group] = s9_bits_reg[group*4+:4] != 4'hf;
+      casez (s9_bits_reg[group*4+:4])
+        4'b???0: group_index[group*2+:2] = 2'd0;
+        4'b??01: group_index[group*2+:2] = 2'd1;
+        4'b?011: group_index[group*2+:2] = 2'd2;
+        default: group_index[group*2+:2] = 2'd3;
+      endcase
+    end
     trailing_ones = 6'd32;
-    for (bit_index = 31; bit_index >= 0; bit_index = bit_index - 1)
-    if (!s9_bits_reg[bit_index]) trailing_ones = bit_index[5:0];
+    for (group = 7; group >= 0; group = group - 1)
+    if (group_zero[group]) trailing_ones = {1'b0, group[2:0], group_index[group*2+:2]};
   end
 
   wire        found = !trailing_ones[5] && (trailing_ones < count);
@@ -157,8 +169,11 @@ module ez_bae_carry (
   // TOKEN SLOTS
   // A run of 64 or more is over 32 bits whatever is added, so the lengths are
   // summed on six bits of the run only.
-  wire             run_long = run_out[31:6] != 26'd0;
-  wire [      6:0] head_short = {1'b0, run_out[5:0]} + {6'd0, lead_valid};
+  // The run goes out exactly when the lead bit does, so the run plus one is
+  // formed from the register ahead of the search.
+  wire [      6:0] run_plus_one = {1'b0, run_reg[5:0]} + 7'd1;
+  wire             run_long = lead_valid && run_reg[31:6] != 26'd0;
+  wire [      6:0] head_short = lead_valid ? run_plus_one : 7'd0;
   wire [      7:0] total_short = {1'b0, head_short} + {2'd0, tail_len};
   wire             head_fits = !run_long && head_short <= 7'd32;
   wire             total_over = run_long || total_short > 8'd32;
