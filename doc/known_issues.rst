@@ -59,3 +59,12 @@ these.
        by 137 ps on the same loop. The residual and inter context windows
        follow at -286 ps and -260 ps, and the CAVLC decoder's bit window
        at -229 ps.
+   * - Encode range loop short of the synthesis margin
+     - The arithmetic encoder's range loop codes both regular bins of a
+       bundle in one cycle, and splitting it would lose the two bins per
+       cycle. In ``make synth`` its worst slack is -86 ps at ``range_reg``
+       and -17 ps at the bypass range that the low stage takes from it.
+       Repeated runs of the same source move these figures by up to about
+       100 ps. The CAVLC encoder's MB step is at -121 ps, and the output
+       skid buffers of both encoders at -19 ps and -30 ps, where the
+       packer's ready enables their data registers.
