@@ -256,7 +256,8 @@ forwarded writes of the bundle ahead included::
 
 ``est_state0/1`` and ``est_lps0/1`` are the pStateIdx read for each of the
 ``est_bins`` bins and whether the bin is the LPS. A terminate bin is given as
-pStateIdx 63 with its value as the LPS flag. ``est_flushes`` counts the
+pStateIdx 63, which no regular context reaches, with its value as the LPS
+flag, and the estimator prices it by that state. ``est_flushes`` counts the
 terminate bins of value 1, ``est_bypass`` the bypass bins and ``est_raw``
 marks a PCM sample bundle. The number of pcm alignment bits depends on the
 bit position, which only the token stream knows. The encoder therefore

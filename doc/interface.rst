@@ -564,8 +564,9 @@ A completion is 32 bytes, aligned to 32 bytes.
      - Slice estimate in 1/256 bit (encode CABAC), exact coded bits times 256
        (encode CAVLC), 0 for decode. Saturates at 0xFFFFFFFF. A regular bin
        is priced like a rate query lane, from the context state that the
-       arithmetic encoder reads for that bin. A terminate bin is priced as a
-       bin of pStateIdx 63 and valMPS 0 (7 for 0, 1,469 for 1). A bypass
+       arithmetic encoder reads for that bin. A terminate bin of 0 costs 2.
+       A terminate bin of 1 costs nothing beside the ten flush bits that
+       follow it, which carry its information. A bypass
        bin and every slice-data bit that is not a bin count 256: the
        cabac_alignment_one_bits, the pcm alignment bits and PCM samples, and
        ten bits for the flush after each terminate bin of 1 (the last of

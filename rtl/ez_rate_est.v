@@ -44,6 +44,7 @@ module ez_rate_est (
   localparam [IDX_W-1:0] LAST_CTX = LAST_INDEX[IDX_W-1:0];
   localparam integer EST_W = 32;
   localparam integer INC_W = 17;  // a raw PCM beat adds 32,768
+  localparam [COST_W-1:0] TERM_ZERO_COST = 12'd2;  // 1.4 to 2.9 by the range
 
   input wire clk;
   input wire aresetn;
@@ -213,6 +214,13 @@ module ez_rate_est (
       .cost (bin_cost1)
   );
 
+  // A terminate bin (the only state 63) costs 2 for a 0 and nothing for a 1,
+  // whose cost is its ten flush bits below.
+  wire term0 = e1_state0_reg == 6'd63;
+  wire term1 = e1_state1_reg == 6'd63;
+  wire [COST_W-1:0] term_cost0 = e1_lps0_reg ? {COST_W{1'b0}} : TERM_ZERO_COST;
+  wire [COST_W-1:0] term_cost1 = e1_lps1_reg ? {COST_W{1'b0}} : TERM_ZERO_COST;
+
   // Bits at 256 each, ten per flush and 128 per raw beat
   wire [7:0] flush_bits = {3'd0, e1_flushes_reg, 3'd0} + {5'd0, e1_flushes_reg, 1'b0};
   wire [7:0] plain_bits = {3'd0, e1_bypass_reg} + flush_bits + (e1_raw_reg ? 8'd128 : 8'd0);
@@ -231,8 +239,10 @@ module ez_rate_est (
   end
 
   always @(posedge clk) begin
-    e2_cost0_reg <= (e1_valid_reg && e1_bins_reg != 2'd0) ? bin_cost0 : {COST_W{1'b0}};
-    e2_cost1_reg <= (e1_valid_reg && e1_bins_reg == 2'd2) ? bin_cost1 : {COST_W{1'b0}};
+    e2_cost0_reg <= !(e1_valid_reg && e1_bins_reg != 2'd0) ? {COST_W{1'b0}} :
+        term0 ? term_cost0 : bin_cost0;
+    e2_cost1_reg <= !(e1_valid_reg && e1_bins_reg == 2'd2) ? {COST_W{1'b0}} :
+        term1 ? term_cost1 : bin_cost1;
     e2_plain_reg <= (e1_valid_reg ? {1'b0, plain_bits} : 9'd0) +
         (e1_align_valid_reg ? {6'd0, e1_align_bits_reg} : 9'd0);
   end

@@ -299,8 +299,6 @@ int ez_cabac_terminate(ez_cabac *c, int bin)
     } else {
         renorm_enc(c);
     }
-    c->est += ez_rate_cost_of(63 << 1, bin);
-    if (bin)
-        c->est += 10 * 256;
+    c->est += bin ? 10 * 256 : 2;
     return bin;
 }

@@ -161,7 +161,7 @@ void bae_ref_bypass(int bin) {
 
 /* 9.3.4.5, EncodeTerminate and EncodeFlush; a flush restarts the engine */
 void bae_ref_terminate(int bin) {
-  estimate += bae_ref_cost(63, bin) + (bin ? 10 * 256 : 0);
+  estimate += bin ? 10 * 256 : 2;
   cod_range -= 2;
   if (bin) {
     cod_low += cod_range;
