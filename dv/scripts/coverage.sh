@@ -31,9 +31,11 @@ if [ "${1:-}" = --sim ]; then
       objects+=("$dir/obj/$(basename "$source" .c).o")
       gcc -O2 -Idv/model -c "$source" -o "${objects[-1]}" || exit 1
     done
+    # Split the generated code as the top-level build does. Unsplit, the per-cycle checks of
+    # tb_bae compile as a few huge functions that take longer than the test's time-out.
     verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
       -Wno-style -Irtl "${args[@]}" "${objects[@]}" --top-module "$top" -Mdir "$dir" -o sim \
-      --build-jobs 2 >"$dir/build.log" 2>&1 || { echo "Verilator build failed (log $dir/build.log)"; exit 1; }
+      --output-split 20000 --output-split-cfuncs 2000 --build-jobs 2 >"$dir/build.log" 2>&1 || { echo "Verilator build failed (log $dir/build.log)"; exit 1; }
   fi
   flock -u 9
   exec "$dir/sim" +verilator+seed+"$seed" "${plus[@]}" \
