@@ -550,8 +550,21 @@ class ez_env;
     int beats;
     model_setup(slice);
     void'(ez_model_gen_slice(slice.gen_seed));
-    void'(ez_model_write_header());
     beats = ez_model_buf_len(EZ_BUF_REC);
+
+    // Draw a slice of one beat again for a cut, since no cut falls inside its record and an empty
+    // s_axis packet does not exist (the job would take the next job's packet).
+    for (int draw = 0; kind == 0 && beats < 2; draw++) begin
+      if (draw == 16) begin
+        ez_log::error($sformatf("%s: no slice of two beats to cut", job.name));
+        break;
+      end
+      slice.gen_seed++;
+      model_setup(slice);
+      void'(ez_model_gen_slice(slice.gen_seed));
+      beats = ez_model_buf_len(EZ_BUF_REC);
+    end
+    void'(ez_model_write_header());
     case (kind)
       0: ez_model_buf_truncate(EZ_BUF_REC, $urandom_range(beats - 1, 1));
       1: begin
