@@ -254,8 +254,11 @@ class ez_ctx_check;
   endfunction
 
   // DECODE
+  // Close a job only after a run that decoded an MB. The initialized bank alone also matches a job
+  // that failed before its first MB, which has no track, and would close a job still to run.
   function void close_decode();
-    if (dec_running && dec_identified && dec_candidates.size() > 0) dec_candidates[0].closed = 1;
+    if (dec_running && dec_identified && dec_updated && dec_candidates.size() > 0)
+      dec_candidates[0].closed = 1;
     dec_candidates.delete();
     dec_running = 0;
   endfunction
