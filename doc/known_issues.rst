@@ -59,6 +59,19 @@ these.
        by 137 ps on the same loop. The residual and inter context windows
        follow at -286 ps and -260 ps, and the CAVLC decoder's bit window
        at -229 ps.
+   * - Full design misses 480 MHz by the layout estimate
+     - ``make synth`` gives 317,792 cells, 56,608 registers and 60,196 um2,
+       and its estimate of the layout misses the 2,083 ps clock by 63 ps on
+       the decode bin loop below. Besides the two loops below, the worst
+       endpoints of these units are short of the 208 ps margin before wide
+       nets are buffered: the binarizer (-177 ps, ``u_resid/coef_reg``
+       through the bundle former's ready), the DMA (-170 ps, a write
+       client's address), the CAVLC encoder (-142 ps, the walker's run
+       sums), the scheduler (-41 ps, a head-cache command address), the
+       packer (-34 ps), the decoder front end (-17 ps), the context init
+       (+4 ps), the stream input (+122 ps) and the decode neighbor store
+       (+145 ps). Two rounds of pipelining were run on them and the paths
+       above remain.
    * - Encode range loop short of the synthesis margin
      - The arithmetic encoder's range loop codes both regular bins of a
        bundle in one cycle, and splitting it would lose the two bins per

@@ -209,10 +209,55 @@ disables a stream queue while its running job reads a slow packet.
    * - ``interrupt_raised``
      - The interrupt line is asserted
 
+P and B slice decode
+--------------------
+
+- ``dec_inter`` decodes random legal P and B slices (1 to 16 references per
+  list, 4:2:0 and 4:0:0, to memory and to ``m_axis``) until every MB type,
+  sub-MB type, skip and inter 8x8 transform has appeared, and compares the
+  records with the model. With ``+ERRORS`` it damages mb_type and mvd bins,
+  cuts slices inside an MB and codes MBs past the picture, beside 44-MB
+  encode jobs, and checks status and err_mb against the model's decode of
+  the same bytes.
+- ``dec_fixtures_inter`` decodes the P and B slices of the libx264 streams
+  (B pyramids, temporal and spatial direct, weighted prediction, several
+  references, the 8x8 transform, pictures 8,192 pixels wide) and re-encodes
+  them bit for bit.
+- The decoder's own testbench runs random P and B slices (``dec_pb_1``,
+  ``dec_pb_2``) and damaged ones (``dec_pb_errors``), and compares the
+  decode bank with the model after every MB.
+
+CAVLC
+-----
+
+- ``model_cavlc`` checks the model's CAVLC coding both ways, re-encodes the
+  libx264 CAVLC streams bit for bit and has ffmpeg decode random and corner
+  slices that the model encodes.
+- ``cavlc_enc`` and ``cavlc_dec`` code random I, P and B slices in 4:2:0
+  and 4:0:0 and compare bits and records with the model, ``cavlc_fixtures``
+  decodes and re-encodes the libx264 CAVLC streams, ``cavlc_loopback``
+  decodes what the RTL encoded, ``cavlc_mixed`` interleaves CABAC and CAVLC
+  jobs on both engines, ``cavlc_corners`` covers nC at slice and picture
+  edges, escape codes, maximum trailing ones, skip runs across rows and
+  I_PCM neighbors, and ``cavlc_errors`` damages and cuts slices while the
+  encoder runs. ``cavlc_perf`` reports coefficients per cycle.
+- The units' own testbenches (``cavlc_enc_1/2``, ``cavlc_dec_1/2``,
+  ``cavlc_dec_x264``) compare against the model with random stall.
+
+Scheduling
+----------
+
+``sched_deferred_abort`` aborts a deferred batch job before its input read
+and checks that it completes ABORTED with no read while the live job runs.
+The scheduler's own testbench covers the hand-over meeting a replacement,
+weight writes in a turn and a replaced pick that began a turn.
+
 Planted faults
 --------------
 
-``dv/mutants.tsv`` holds 30 deliberate one-line faults drawn with shuf
-across the units, half in control logic. ``make mutants`` applies each to a
-copy of the design and runs the test named in its row. Rows proved
-equivalent run as proofs in ``formal/mutants/``.
+``dv/mutants.tsv`` holds deliberate one-line faults drawn with shuf across
+the units, half in control logic. ``make mutants`` applies each to a copy of
+the design and runs the test named in its row. Rows proved equivalent run as
+proofs in ``formal/mutants/``. A row leaves the table only when its line is
+gone from the design, and later draws only add rows, with ids after the
+largest in the table and never on a line that already has a row.

@@ -50,17 +50,21 @@ if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is applied to a copy of the design, never to the product." > "$table"
   printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\tci\treason\n' >> "$table"
 fi
-next=$(($(grep -c '^M' "$table") + 1))
+# Ids go on from the largest in the table, and a line that already has a row is not drawn again.
+next=$(($(grep -o '^M[0-9]*' "$table" | tr -d M | sort -n | tail -n 1) + 1))
+taken=$(awk -F'\t' '/^M/ { print $4 "\t" $5 }' "$table")
 for spec in "$@"; do
   IFS=: read -r unit count test files <<< "$spec"
   IFS=, read -r -a file_list <<< "$files"
   for slot in $(seq 1 "$count"); do
     if [ $((next % 2)) = 1 ]; then class=control; else class=data; fi
     row=$(candidates "$class" "${file_list[@]}" |
+          awk -F'\t' 'NR == FNR { seen[$1 FS $2]; next } !(($1 FS $2) in seen)' <(echo "$taken") - |
           shuf -n 1 --random-source=<(random_source "$seed$unit$slot"))
     [ -n "$row" ] || { echo "no $class line in $unit" >&2; exit 1; }
     IFS=$'\t' read -r file number old new <<< "$row"
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\t\n' "$next" "$unit" "$class" "$file" "$number" "$old" "$new" "$test" >> "$table"
+    taken=$(printf '%s\n%s\t%s' "$taken" "$file" "$number")
     next=$((next + 1))
   done
 done
