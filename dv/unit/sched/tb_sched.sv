@@ -611,58 +611,72 @@ module tb_sched;
   endtask
 
   // HOST
+  // The host drives and samples at the falling edge like the fake engines, so a handshake seen
+  // there is the one the design takes at the next rising edge. Each task still ends on the same
+  // rising edge as before.
+  logic write_taken = 1'b0;  // write address and data taken at the last edge
+  logic [15:0] take_taken = 16'd0;  // picks at the last edge
+
+  always @(posedge clk) begin
+    write_taken <= awvalid && awready && wvalid && wready;
+    take_taken  <= dut.q_take;
+  end
+
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data);
-    awaddr  <= addr;
-    awvalid <= 1'b1;
-    wdata   <= data;
-    wstrb   <= 4'hf;
-    wvalid  <= 1'b1;
-    bready  <= 1'b1;
+    @(negedge clk);
+    awaddr  = addr;
+    awvalid = 1'b1;
+    wdata   = data;
+    wstrb   = 4'hf;
+    wvalid  = 1'b1;
+    bready  = 1'b1;
     fork
       begin
-        @(posedge clk);
-        while (!awready) @(posedge clk);
-        awvalid <= 1'b0;
+        while (!awready) @(negedge clk);
+        @(negedge clk);
+        awvalid = 1'b0;
       end
       begin
-        @(posedge clk);
-        while (!wready) @(posedge clk);
-        wvalid <= 1'b0;
+        while (!wready) @(negedge clk);
+        @(negedge clk);
+        wvalid = 1'b0;
       end
     join
-    while (!bvalid) @(posedge clk);
+    while (!bvalid) @(negedge clk);
     if (bresp != 2'b00) fail("write response not OKAY");
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     bready <= 1'b0;
   endtask
 
   task automatic axil_write_strb(input logic [11:0] addr, input logic [31:0] data,
                                  input logic [3:0] strb);
-    awaddr  <= addr;
-    awvalid <= 1'b1;
-    wdata   <= data;
-    wstrb   <= strb;
-    wvalid  <= 1'b1;
-    bready  <= 1'b1;
-    @(posedge clk);
-    while (!(awready && wready)) @(posedge clk);
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    while (!bvalid) @(posedge clk);
-    @(posedge clk);
+    @(negedge clk);
+    awaddr  = addr;
+    awvalid = 1'b1;
+    wdata   = data;
+    wstrb   = strb;
+    wvalid  = 1'b1;
+    bready  = 1'b1;
+    while (!(awready && wready)) @(negedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    while (!bvalid) @(negedge clk);
+    repeat (2) @(posedge clk);
     bready <= 1'b0;
   endtask
 
   task automatic axil_read(input logic [11:0] addr, output logic [31:0] data);
-    araddr  <= addr;
-    arvalid <= 1'b1;
-    rready  <= 1'b1;
-    @(posedge clk);
-    while (!arready) @(posedge clk);
-    arvalid <= 1'b0;
-    while (!rvalid) @(posedge clk);
+    @(negedge clk);
+    araddr  = addr;
+    arvalid = 1'b1;
+    rready  = 1'b1;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!rvalid) @(negedge clk);
     data = rdata;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     rready <= 1'b0;
   endtask
 
@@ -1832,10 +1846,13 @@ module tb_sched;
             repeat (delay) @(posedge clk);
             axil_write(qreg(2, EZ_QREG_CFG), 32'h0000_0105);
           end
-          while (write_at < 0 || pick_at < 0) begin
+          begin
             @(posedge clk);
-            if (awvalid && awready && wvalid && wready && write_at < 0) write_at = cycle;
-            if (dut.q_take[2] && pick_at < 0) pick_at = cycle;
+            while (write_at < 0 || pick_at < 0) begin
+              @(negedge clk);
+              if (write_taken && write_at < 0) write_at = cycle - 1;
+              if (take_taken[2] && pick_at < 0) pick_at = cycle - 1;
+            end
           end
         join
         wait_all_done(heavy, 400);
