@@ -45,7 +45,7 @@ run_mutant() {
 export -f run_mutant
 export build SIM
 
-results=$(grep '^M' "$table" | awk -F'\t' '$9 != "no" && $9 != "proved"' |
+results=$(grep '^M' "$table" | awk -F'\t' '$9 == "yes"' |
   while IFS=$'\t' read -r id unit class file number old new test ci reason; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$number" "$old" "$new" "$test"
   done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _)
@@ -57,5 +57,10 @@ gone=$(grep -c -E '^(GONE|NOTRUN)' <<< "$results")
 waived=$(grep '^M' "$table" | awk -F'\t' '$9 == "waived"' | wc -l)
 proved=$(grep '^M' "$table" | awk -F'\t' '$9 == "proved"' | wc -l)
 echo "mutants: $killed killed, $survived survived, $gone not run, $waived waived, $proved proved"
+# Waived rows are known survivors and are not run, but each needs its reason,
+# and no more than two may be waived.
+unexplained=$(grep '^M' "$table" | awk -F'\t' '$9 == "waived" && $10 == ""' | wc -l)
+[ "$waived" -le 2 ] || echo "more than two rows waived"
+[ "$unexplained" -eq 0 ] || echo "$unexplained waived rows give no reason"
 echo "$killed passed, $((survived + gone)) failed"
-[ "$survived" -eq 0 ] && [ "$gone" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$waived" -le 2 ] && [ "$unexplained" -eq 0 ]
