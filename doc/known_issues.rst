@@ -32,6 +32,23 @@ these.
        A single-slice picture 8,192 by 4,320 at QP 22 and below can pass
        that, and its estimate then reads low. Widening the field needs
        reserved completion bits and has not been done.
+   * - Estimate of slices under 1,024 bits outside 2%
+     - The estimate prices bins from probabilities, so a slice of a few
+       bins can miss by more than 2% however it is priced. After the
+       terminate pricing was corrected the largest error below 1,024 bits
+       in ``make test`` is 13% on a 12-bit slice, and 0.42% at 1,024 bits
+       and above. Such slices are reported, not failed.
+   * - CAVLC encoder below one coefficient per cycle
+     - The walker codes a block of n coefficients in n cycles, but MB header
+       items and MB boundaries take cycles of their own, so the
+       coefficient-heavy fixtures reach 0.95 coefficients per cycle at the
+       lowest (``cavlc_perf``). The CAVLC decoder takes one coeff_token,
+       level, total_zeros or run_before per cycle, which is 0.54
+       coefficients per cycle on the same slices.
+   * - One next-state table in each engine
+     - The arithmetic decoder reads rangeTabLPS from the ROM module that the
+       encoder uses, but keeps its own copy of the transIdxLPS table,
+       because the encoder's copy sits inside its context stage.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
