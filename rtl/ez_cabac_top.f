@@ -64,6 +64,7 @@ rtl/ez_ram_sp.v
 rtl/ez_rate_cost_rom.v
 rtl/ez_rate_est.v
 rtl/ez_rlps_rom.v
+rtl/ez_trans_lps_rom.v
 rtl/ez_rr_arb.v
 rtl/ez_sched.v
 rtl/ez_sched_arb.v

@@ -1,6 +1,7 @@
 -Irtl
 rtl/ez_skid.v
 rtl/ez_rlps_rom.v
+rtl/ez_trans_lps_rom.v
 rtl/ez_bae_ctx.v
 rtl/ez_bae_range.v
 rtl/ez_bae_low.v

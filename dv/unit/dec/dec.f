@@ -3,6 +3,7 @@ rtl/ez_dec_cabac.v
 rtl/ez_dec_edge.v
 rtl/ez_dec_bad.v
 rtl/ez_rlps_rom.v
+rtl/ez_trans_lps_rom.v
 rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
 rtl/ez_dec_inter_plan.v
