@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Synthesizes the whole design for the ASAP7 slow corner and reports timing and area by unit.
-# Usage: tools/synth.sh OUT_DIR [ENDPOINTS_PER_UNIT]
+# Usage: tools/synth.sh OUT_DIR [ENDPOINTS_PER_UNIT]   (SYNTH_THREADS: threads, all cores by default)
 set -euo pipefail
 out=${1:-build/synth}
 count=${2:-8}
@@ -72,4 +72,4 @@ write_netlist -flat -paths $out/ez_cabac_top.v
 EOF
 
 rm -f "$out/unit_paths.txt"
-gatesyn "$out/synth.tcl" "$out" "$count" "$(nproc)" "${libs[*]}" "$sources" 2>&1 | tee "$out/synth.log"
+gatesyn "$out/synth.tcl" "$out" "$count" "${SYNTH_THREADS:-$(nproc)}" "${libs[*]}" "$sources" 2>&1 | tee "$out/synth.log"
