@@ -136,6 +136,25 @@ eligible as a batch queue. A replacement gives the slice back and restores
 the turn, and the turn is not ended in the cycle after, whose registered
 eligibility still shows the ring before DESC_HEAD moved back.
 
+CABAC decoder
+-------------
+
+The arithmetic decoder (``ez_dec_bad``) decodes up to two bins per request.
+The second bin is computed for both values of the first and selected at the
+end, and it may be regular or bypass in either order. A request is served
+from the decode bank only when the requester holds no window for it, and
+such a bin decodes alone.
+
+The residual block parser keeps the contexts of the block it decodes in a
+window of 64 slots, so its bins never read the bank by context index. Slots
+0 to 14 hold the significance contexts, 15 to 29 the last contexts, 30 to 39
+the level contexts and slot 40 the block's coded_block_flag context. The
+slots above 40 read as zero. The slot map of each residual category
+(ctxBlockCat 0 to 5, frame coding) is a table of constant ctxIdx, so a
+window load is a six-way choice per slot by category, with the bank's two
+pending writes compared against the chosen ctxIdx. Every window update is
+also written back to the bank, which keeps its ctxIdx order.
+
 Internal interfaces
 -------------------
 

@@ -46,7 +46,9 @@ rtl/ez_dec_mb_type.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v
+rtl/ez_dec_resid_sig.v
 rtl/ez_dec_resid_emit.v
+rtl/ez_dec_resid_window.v
 rtl/ez_dma.v
 rtl/ez_dma_rd_client.v
 rtl/ez_dma_wr_client.v

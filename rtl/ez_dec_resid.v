@@ -111,82 +111,6 @@ module ez_dec_resid (
   localparam [5:0] LAST_SLOT = 6'd15;
   localparam [5:0] LEVEL_SLOT = 6'd30;
   localparam [5:0] CBF_SLOT = 6'd40;
-  localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
-
-  // 8X8 CONTEXT TABLES
-  function [3:0] sig_inc_8x8;
-    input [5:0] pos;
-    begin
-      case (pos)
-        6'd0: sig_inc_8x8 = 4'd0;
-        6'd1: sig_inc_8x8 = 4'd1;
-        6'd2: sig_inc_8x8 = 4'd2;
-        6'd3: sig_inc_8x8 = 4'd3;
-        6'd4: sig_inc_8x8 = 4'd4;
-        6'd5, 6'd6: sig_inc_8x8 = 4'd5;
-        6'd7, 6'd8: sig_inc_8x8 = 4'd4;
-        6'd9, 6'd10: sig_inc_8x8 = 4'd3;
-        6'd11, 6'd12, 6'd13: sig_inc_8x8 = 4'd4;
-        6'd14, 6'd15: sig_inc_8x8 = 4'd5;
-        6'd16, 6'd17, 6'd18, 6'd19: sig_inc_8x8 = 4'd4;
-        6'd20, 6'd21: sig_inc_8x8 = 4'd3;
-        6'd22: sig_inc_8x8 = 4'd6;
-        6'd23, 6'd24, 6'd25: sig_inc_8x8 = 4'd7;
-        6'd26: sig_inc_8x8 = 4'd8;
-        6'd27: sig_inc_8x8 = 4'd9;
-        6'd28: sig_inc_8x8 = 4'd10;
-        6'd29: sig_inc_8x8 = 4'd9;
-        6'd30: sig_inc_8x8 = 4'd8;
-        6'd31, 6'd32: sig_inc_8x8 = 4'd7;
-        6'd33: sig_inc_8x8 = 4'd6;
-        6'd34: sig_inc_8x8 = 4'd11;
-        6'd35: sig_inc_8x8 = 4'd12;
-        6'd36: sig_inc_8x8 = 4'd13;
-        6'd37: sig_inc_8x8 = 4'd11;
-        6'd38: sig_inc_8x8 = 4'd6;
-        6'd39: sig_inc_8x8 = 4'd7;
-        6'd40: sig_inc_8x8 = 4'd8;
-        6'd41: sig_inc_8x8 = 4'd9;
-        6'd42: sig_inc_8x8 = 4'd14;
-        6'd43: sig_inc_8x8 = 4'd10;
-        6'd44: sig_inc_8x8 = 4'd9;
-        6'd45: sig_inc_8x8 = 4'd8;
-        6'd46: sig_inc_8x8 = 4'd6;
-        6'd47: sig_inc_8x8 = 4'd11;
-        6'd48: sig_inc_8x8 = 4'd12;
-        6'd49: sig_inc_8x8 = 4'd13;
-        6'd50: sig_inc_8x8 = 4'd11;
-        6'd51: sig_inc_8x8 = 4'd6;
-        6'd52: sig_inc_8x8 = 4'd9;
-        6'd53: sig_inc_8x8 = 4'd14;
-        6'd54: sig_inc_8x8 = 4'd10;
-        6'd55: sig_inc_8x8 = 4'd9;
-        6'd56: sig_inc_8x8 = 4'd11;
-        6'd57: sig_inc_8x8 = 4'd12;
-        6'd58: sig_inc_8x8 = 4'd13;
-        6'd59: sig_inc_8x8 = 4'd11;
-        6'd60: sig_inc_8x8 = 4'd14;
-        6'd61: sig_inc_8x8 = 4'd10;
-        default: sig_inc_8x8 = 4'd12;
-      endcase
-    end
-  endfunction
-
-  function [3:0] last_inc_8x8;
-    input [5:0] pos;
-    begin
-      if (pos == 6'd0) last_inc_8x8 = 4'd0;
-      else if (pos < 6'd16) last_inc_8x8 = 4'd1;
-      else if (pos < 6'd32) last_inc_8x8 = 4'd2;
-      else if (pos < 6'd40) last_inc_8x8 = 4'd3;
-      else if (pos < 6'd48) last_inc_8x8 = 4'd4;
-      else if (pos < 6'd52) last_inc_8x8 = 4'd5;
-      else if (pos < 6'd56) last_inc_8x8 = 4'd6;
-      else if (pos < 6'd60) last_inc_8x8 = 4'd7;
-      else last_inc_8x8 = 4'd8;
-    end
-  endfunction
-
   // DECODE STATE
   reg [             3:0] state_reg;
   reg [             3:0] state_next;
@@ -267,29 +191,6 @@ module ez_dec_resid (
   reg [EZ_CTX_IDX_W-1:0] sig_base_reg;
   reg [EZ_CTX_IDX_W-1:0] last_base_reg;
 
-  // CONTEXT INDICES
-  function [EZ_CTX_IDX_W-1:0] sig_ctx;
-    input [3:0] category;
-    input [EZ_CTX_IDX_W-1:0] base;
-    input [5:0] pos;
-    begin
-      if (category == EZ_CAT_LUMA_8X8) sig_ctx = base + {5'd0, sig_inc_8x8(pos)};
-      else if (category == EZ_CAT_CHROMA_DC) sig_ctx = base + ((pos > 6'd2) ? 9'd2 : {3'd0, pos});
-      else sig_ctx = base + {3'd0, pos};
-    end
-  endfunction
-
-  function [EZ_CTX_IDX_W-1:0] last_ctx;
-    input [3:0] category;
-    input [EZ_CTX_IDX_W-1:0] base;
-    input [5:0] pos;
-    begin
-      if (category == EZ_CAT_LUMA_8X8) last_ctx = base + {5'd0, last_inc_8x8(pos)};
-      else if (category == EZ_CAT_CHROMA_DC) last_ctx = base + ((pos > 6'd2) ? 9'd2 : {3'd0, pos});
-      else last_ctx = base + {3'd0, pos};
-    end
-  endfunction
-
   // Increment of the first prefix bin of a level, from the levels before it.
   function [3:0] first_prefix_inc;
     input [2:0] eq1;
@@ -368,61 +269,10 @@ module ez_dec_resid (
   // CONTEXT WINDOW
   // The significance, last and level contexts of the block are copied into
   // a window when it starts and updated there, so the bin loop never reads
-  // the bank. Slots 0 to 14 hold significance, 15 to 29 last and 30 to 39
-  // level contexts, and slot 40 the block's coded_block_flag context. Every
-  // update is written back to the bank as well.
-  localparam integer WINDOW = 41;
+  // the bank. Every update is written back to the bank as well.
+  localparam integer WINDOW_SLOTS = 64;
 
-  reg [EZ_CTX_STATE_W-1:0] window_reg[0:WINDOW-1];
-
-  function [5:0] sig_slot;
-    input [3:0] category;
-    input [5:0] pos;
-    begin
-      if (category == EZ_CAT_LUMA_8X8) sig_slot = {2'd0, sig_inc_8x8(pos)};
-      else if (category == EZ_CAT_CHROMA_DC) sig_slot = (pos > 6'd2) ? 6'd2 : pos;
-      else sig_slot = pos;
-    end
-  endfunction
-
-  function [5:0] last_slot;
-    input [3:0] category;
-    input [5:0] pos;
-    begin
-      if (category == EZ_CAT_LUMA_8X8) last_slot = LAST_SLOT + {2'd0, last_inc_8x8(pos)};
-      else if (category == EZ_CAT_CHROMA_DC) last_slot = LAST_SLOT + ((pos > 6'd2) ? 6'd2 : pos);
-      else last_slot = LAST_SLOT + pos;
-    end
-  endfunction
-
-  // Bank state of a context with the writes that have not reached the bank.
-  function [EZ_CTX_STATE_W-1:0] bank_state;
-    input [EZ_CTX_BANK_W-1:0] bank;
-    input [1:0] pending;
-    input [8:0] addr0;
-    input [6:0] data0;
-    input [8:0] addr1;
-    input [6:0] data1;
-    input [8:0] ctx;
-    reg [PADDED_W-1:0] padded;
-    begin
-      padded = {{(PADDED_W - EZ_CTX_BANK_W) {1'b0}}, bank};
-      if (pending[1] && addr1 == ctx) bank_state = data1;
-      else if (pending[0] && addr0 == ctx) bank_state = data0;
-      else bank_state = padded[ctx*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-    end
-  endfunction
-
-  reg [EZ_CTX_IDX_W-1:0] window_ctx[0:WINDOW-1];
-  integer slot;
-  always @(*) begin
-    for (slot = 0; slot < WINDOW; slot = slot + 1) begin
-      if (slot < 15) window_ctx[slot] = start_sig_base + slot[8:0];
-      else if (slot < 30) window_ctx[slot] = start_last_base + slot[8:0] - 9'd15;
-      else if (slot < 40) window_ctx[slot] = start_abs_base + slot[8:0] - 9'd30;
-      else window_ctx[slot] = cbf_ctx;
-    end
-  end
+  wire [WINDOW_SLOTS*EZ_CTX_STATE_W-1:0] window;
 
   // SIGNIFICANCE CONTEXTS OF THE NEXT POSITIONS
   // The contexts of every position the map can move to are formed from
@@ -433,21 +283,23 @@ module ez_dec_resid (
   reg [5:0] sig_slot0_reg;
   reg [5:0] sig_slot1_reg;
   reg [5:0] last_slot0_reg;
-  reg [EZ_CTX_IDX_W-1:0] sig_ahead[0:3];
-  reg [EZ_CTX_IDX_W-1:0] last_ahead[0:2];
-  reg [5:0] sig_slot_ahead[0:3];
-  reg [5:0] last_slot_ahead[0:2];
+  wire [3*EZ_CTX_IDX_W-1:0] sig_ahead;  // positions pos_reg + 1 to pos_reg + 3
+  wire [3*6-1:0] sig_slot_ahead;
+  wire [2*EZ_CTX_IDX_W-1:0] last_ahead;  // positions pos_reg + 1 to pos_reg + 2
+  wire [2*6-1:0] last_slot_ahead;
   integer ahead;
-  always @(*) begin
-    for (ahead = 0; ahead < 4; ahead = ahead + 1) begin
-      sig_ahead[ahead] = sig_ctx(cat_reg, sig_base_reg, pos_reg + ahead[5:0]);
-      sig_slot_ahead[ahead] = sig_slot(cat_reg, pos_reg + ahead[5:0]);
-    end
-    for (ahead = 0; ahead < 3; ahead = ahead + 1) begin
-      last_ahead[ahead] = last_ctx(cat_reg, last_base_reg, pos_reg + ahead[5:0]);
-      last_slot_ahead[ahead] = last_slot(cat_reg, pos_reg + ahead[5:0]);
-    end
-  end
+
+  ez_dec_resid_sig u_sig (
+      .block_cat      (cat_reg),
+      .sig_base       (sig_base_reg),
+      .last_base      (last_base_reg),
+      .block_pos      (pos_reg),
+      .sig_ctx_ahead  (sig_ahead),
+      .sig_slot_ahead (sig_slot_ahead),
+      .last_ctx_ahead (last_ahead),
+      .last_slot_ahead(last_slot_ahead)
+  );
+
   wire more_levels = level_index_reg + 7'd1 != count_reg;
 
   // ENGINE REQUEST
@@ -514,13 +366,13 @@ module ez_dec_resid (
 
   // The window is read at every candidate slot straight from registers, and
   // the state only picks among the reads.
-  wire [EZ_CTX_STATE_W-1:0] sig0_state = window_reg[sig_slot0_reg];
-  wire [EZ_CTX_STATE_W-1:0] sig1_state = window_reg[sig_slot1_reg];
-  wire [EZ_CTX_STATE_W-1:0] last0_state = window_reg[last_slot0_reg];
-  wire [EZ_CTX_STATE_W-1:0] first_state = window_reg[first_slot_reg];
-  wire [EZ_CTX_STATE_W-1:0] later_state = window_reg[later_slot_reg];
-  wire [EZ_CTX_STATE_W-1:0] after_state = window_reg[after_slot_reg];
-  wire [EZ_CTX_STATE_W-1:0] cbf_state = window_reg[CBF_SLOT];
+  wire [EZ_CTX_STATE_W-1:0] sig0_state = window[sig_slot0_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  wire [EZ_CTX_STATE_W-1:0] sig1_state = window[sig_slot1_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  wire [EZ_CTX_STATE_W-1:0] last0_state = window[last_slot0_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  wire [EZ_CTX_STATE_W-1:0] first_state = window[first_slot_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  wire [EZ_CTX_STATE_W-1:0] later_state = window[later_slot_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  wire [EZ_CTX_STATE_W-1:0] after_state = window[after_slot_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  wire [EZ_CTX_STATE_W-1:0] cbf_state = window[CBF_SLOT*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
   reg  [EZ_CTX_STATE_W-1:0] read_a;
   reg  [EZ_CTX_STATE_W-1:0] read_b0;
   reg  [EZ_CTX_STATE_W-1:0] read_b1;
@@ -858,26 +710,26 @@ module ez_dec_resid (
       end
       pos_reg <= pos_next;
       if (state_reg == R_IDLE && start) begin
-        sig_ctx0_reg   <= sig_ctx(cat, start_sig_base, 6'd0);
-        sig_ctx1_reg   <= sig_ctx(cat, start_sig_base, 6'd1);
-        last_ctx0_reg  <= last_ctx(cat, start_last_base, 6'd0);
-        sig_slot0_reg  <= sig_slot(cat, 6'd0);
-        sig_slot1_reg  <= sig_slot(cat, 6'd1);
-        last_slot0_reg <= last_slot(cat, 6'd0);
+        sig_ctx0_reg   <= start_sig_base;
+        sig_ctx1_reg   <= start_sig_base + 9'd1;
+        last_ctx0_reg  <= start_last_base;
+        sig_slot0_reg  <= 6'd0;
+        sig_slot1_reg  <= 6'd1;
+        last_slot0_reg <= LAST_SLOT;
       end else if (pos_step == 2'd2) begin
-        sig_ctx0_reg   <= sig_ahead[2];
-        sig_ctx1_reg   <= sig_ahead[3];
-        last_ctx0_reg  <= last_ahead[2];
-        sig_slot0_reg  <= sig_slot_ahead[2];
-        sig_slot1_reg  <= sig_slot_ahead[3];
-        last_slot0_reg <= last_slot_ahead[2];
+        sig_ctx0_reg   <= sig_ahead[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+        sig_ctx1_reg   <= sig_ahead[2*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+        last_ctx0_reg  <= last_ahead[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+        sig_slot0_reg  <= sig_slot_ahead[1*6+:6];
+        sig_slot1_reg  <= sig_slot_ahead[2*6+:6];
+        last_slot0_reg <= last_slot_ahead[1*6+:6];
       end else if (pos_step == 2'd1) begin
-        sig_ctx0_reg   <= sig_ahead[1];
-        sig_ctx1_reg   <= sig_ahead[2];
-        last_ctx0_reg  <= last_ahead[1];
-        sig_slot0_reg  <= sig_slot_ahead[1];
-        sig_slot1_reg  <= sig_slot_ahead[2];
-        last_slot0_reg <= last_slot_ahead[1];
+        sig_ctx0_reg   <= sig_ahead[0*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+        sig_ctx1_reg   <= sig_ahead[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+        last_ctx0_reg  <= last_ahead[0*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+        sig_slot0_reg  <= sig_slot_ahead[0*6+:6];
+        sig_slot1_reg  <= sig_slot_ahead[1*6+:6];
+        last_slot0_reg <= last_slot_ahead[0*6+:6];
       end
       sig_reg <= sig_next;
       count_reg <= count_next;
@@ -899,17 +751,30 @@ module ez_dec_resid (
   end
 
   // WINDOW LOAD AND UPDATE
-  // The second bin follows the first, so its update is applied last.
-  always @(posedge clk) begin
-    if (state_reg == R_IDLE && start) begin
-      for (slot = 0; slot < WINDOW; slot = slot + 1)
-      window_reg[slot] <= bank_state(
-          dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, window_ctx[slot]
-      );
-    end else begin
-      if (fire && local_a && eng_kind == EZ_BAD_REGULAR) window_reg[slot_a] <= new_state_a;
-      if (paired && !pair_bypass[eng_bin]) window_reg[eng_bin?slot_b1 : slot_b0] <= new_state_b;
-    end
-  end
+  wire window_load = state_reg == R_IDLE && start;
+  wire window_write_a = fire && local_a && eng_kind == EZ_BAD_REGULAR;
+  wire window_write_b = paired && !pair_bypass[eng_bin];
+
+  ez_dec_resid_window u_window (
+      .clk         (clk),
+      .load        (window_load),
+      .load_cat    (cat),
+      .load_cbf_ctx(cbf_ctx),
+      .dec_state   (dec_state),
+      .wr_en       (wr_en),
+      .wr_addr0    (wr_addr0),
+      .wr_data0    (wr_data0),
+      .wr_addr1    (wr_addr1),
+      .wr_data1    (wr_data1),
+      .write_a     (window_write_a),
+      .slot_a      (slot_a),
+      .state_a     (new_state_a),
+      .write_b     (window_write_b),
+      .b_second    (eng_bin),
+      .slot_b0     (slot_b0),
+      .slot_b1     (slot_b1),
+      .state_b     (new_state_b),
+      .window      (window)
+  );
 
 endmodule

@@ -11,7 +11,9 @@ rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v
 rtl/ez_dec_parse.v
 rtl/ez_dec_resid.v
+rtl/ez_dec_resid_sig.v
 rtl/ez_dec_resid_emit.v
+rtl/ez_dec_resid_window.v
 rtl/ez_dec_rec.v
 rtl/ez_cavlc_dec.v
 rtl/ez_cavlc_dec_bits.v
