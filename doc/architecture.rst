@@ -155,6 +155,11 @@ window load is a six-way choice per slot by category, with the bank's two
 pending writes compared against the chosen ctxIdx. Every window update is
 also written back to the bank, which keeps its ctxIdx order.
 
+transIdxLPS is read from ``ez_trans_lps_rom`` for every state a bin can
+start from: the first bin's state, both successors of the first bin, the
+window states of both second-bin candidates and the bank reads. The bins
+then only select among the looked-up states.
+
 Internal interfaces
 -------------------
 

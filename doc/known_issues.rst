@@ -45,10 +45,10 @@ these.
        lowest (``cavlc_perf``). The CAVLC decoder takes one coeff_token,
        level, total_zeros or run_before per cycle, which is 0.54
        coefficients per cycle on the same slices.
-   * - One next-state table in each engine
-     - The arithmetic decoder reads rangeTabLPS from the ROM module that the
-       encoder uses, but keeps its own copy of the transIdxLPS table,
-       because the encoder's copy sits inside its context stage.
+   * - Encoder keeps its own next-state table
+     - The arithmetic decoder reads rangeTabLPS and transIdxLPS from the
+       shared ROM modules, but the encoder's context stage still holds its
+       own copy of the transIdxLPS table.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks

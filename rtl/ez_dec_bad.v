@@ -114,79 +114,6 @@ module ez_dec_bad (
   reg [ 6:0] wr_data1_reg;
 
   // TABLES
-  function [5:0] next_lps;
-    input [5:0] state;
-    begin
-      case (state)
-        6'd0: next_lps = 6'd0;
-        6'd1: next_lps = 6'd0;
-        6'd2: next_lps = 6'd1;
-        6'd3: next_lps = 6'd2;
-        6'd4: next_lps = 6'd2;
-        6'd5: next_lps = 6'd4;
-        6'd6: next_lps = 6'd4;
-        6'd7: next_lps = 6'd5;
-        6'd8: next_lps = 6'd6;
-        6'd9: next_lps = 6'd7;
-        6'd10: next_lps = 6'd8;
-        6'd11: next_lps = 6'd9;
-        6'd12: next_lps = 6'd9;
-        6'd13: next_lps = 6'd11;
-        6'd14: next_lps = 6'd11;
-        6'd15: next_lps = 6'd12;
-        6'd16: next_lps = 6'd13;
-        6'd17: next_lps = 6'd13;
-        6'd18: next_lps = 6'd15;
-        6'd19: next_lps = 6'd15;
-        6'd20: next_lps = 6'd16;
-        6'd21: next_lps = 6'd16;
-        6'd22: next_lps = 6'd18;
-        6'd23: next_lps = 6'd18;
-        6'd24: next_lps = 6'd19;
-        6'd25: next_lps = 6'd19;
-        6'd26: next_lps = 6'd21;
-        6'd27: next_lps = 6'd21;
-        6'd28: next_lps = 6'd22;
-        6'd29: next_lps = 6'd22;
-        6'd30: next_lps = 6'd23;
-        6'd31: next_lps = 6'd24;
-        6'd32: next_lps = 6'd24;
-        6'd33: next_lps = 6'd25;
-        6'd34: next_lps = 6'd26;
-        6'd35: next_lps = 6'd26;
-        6'd36: next_lps = 6'd27;
-        6'd37: next_lps = 6'd27;
-        6'd38: next_lps = 6'd28;
-        6'd39: next_lps = 6'd29;
-        6'd40: next_lps = 6'd29;
-        6'd41: next_lps = 6'd30;
-        6'd42: next_lps = 6'd30;
-        6'd43: next_lps = 6'd30;
-        6'd44: next_lps = 6'd31;
-        6'd45: next_lps = 6'd32;
-        6'd46: next_lps = 6'd32;
-        6'd47: next_lps = 6'd33;
-        6'd48: next_lps = 6'd33;
-        6'd49: next_lps = 6'd33;
-        6'd50: next_lps = 6'd34;
-        6'd51: next_lps = 6'd34;
-        6'd52: next_lps = 6'd35;
-        6'd53: next_lps = 6'd35;
-        6'd54: next_lps = 6'd35;
-        6'd55: next_lps = 6'd36;
-        6'd56: next_lps = 6'd36;
-        6'd57: next_lps = 6'd36;
-        6'd58: next_lps = 6'd37;
-        6'd59: next_lps = 6'd37;
-        6'd60: next_lps = 6'd37;
-        6'd61: next_lps = 6'd38;
-        6'd62: next_lps = 6'd38;
-        6'd63: next_lps = 6'd63;
-        default: next_lps = 6'd0;
-      endcase
-    end
-  endfunction
-
   function [2:0] norm_shift;
     input [8:0] value;
     begin
@@ -221,9 +148,10 @@ module ez_dec_bad (
 
   function [6:0] state_after;
     input [6:0] state;
+    input [5:0] lps_state;  // transIdxLPS of the state
     input is_lps;
     begin
-      if (is_lps) state_after = {next_lps(state[6:1]), (state[6:1] == 6'd0) ? ~state[0] : state[0]};
+      if (is_lps) state_after = {lps_state, (state[6:1] == 6'd0) ? ~state[0] : state[0]};
       else state_after = {(state[6:1] < 6'd62) ? state[6:1] + 6'd1 : state[6:1], state[0]};
     end
   endfunction
@@ -234,6 +162,7 @@ module ez_dec_bad (
     input [8:0] offset;
     input [6:0] state;
     input [31:0] row;
+    input [5:0] lps_state;
     input [6:0] bits;
     reg [7:0] r_lps;
     reg [8:0] r_mps;
@@ -249,7 +178,11 @@ module ez_dec_bad (
       shift = norm_shift(new_range);
       wide = {(is_lps ? offset - r_mps : offset), bits} << shift;
       regular_step = {
-        is_lps ^ state[0], state_after(state, is_lps), shift, new_range << shift, wide[15:7]
+        is_lps ^ state[0],
+        state_after(state, lps_state, is_lps),
+        shift,
+        new_range << shift,
+        wide[15:7]
       };
     end
   endfunction
@@ -320,8 +253,35 @@ module ez_dec_bad (
       .rlps (row_bank)
   );
 
+  // transIdxLPS of every state a bin can start from, looked up before the bins
+  wire [5:0] lps_a;
+  wire [5:0] lps_bank;
+  wire [5:0] lps_a_mps;  // after a first bin that was the MPS
+  wire [5:0] lps_a_lps;  // after a first bin that was the LPS
+  wire [5:0] state_a_mps = (state_a[6:1] < 6'd62) ? state_a[6:1] + 6'd1 : state_a[6:1];
+
+  ez_trans_lps_rom u_trans_a (
+      .state     (state_a[6:1]),
+      .next_state(lps_a)
+  );
+
+  ez_trans_lps_rom u_trans_bank (
+      .state     (bank_state_a[6:1]),
+      .next_state(lps_bank)
+  );
+
+  ez_trans_lps_rom u_trans_a_mps (
+      .state     (state_a_mps),
+      .next_state(lps_a_mps)
+  );
+
+  ez_trans_lps_rom u_trans_a_lps (
+      .state     (lps_a),
+      .next_state(lps_a_lps)
+  );
+
   wire [STEP_W-1:0] bank_step = regular_step(
-      range_reg, offset_reg, bank_state_a, row_bank, buf_reg[63:57]
+      range_reg, offset_reg, bank_state_a, row_bank, lps_bank, buf_reg[63:57]
   );
   wire bank_regular = a_regular && !local_a;
   wire [7:0] r_lps_a = lps_range_of(row_a, range_reg[7:6]);
@@ -360,33 +320,74 @@ module ez_dec_bad (
         after_range[v]  = r_mps_a << mps_shift;
         after_offset[v] = mps_wide[15:7];
         after_used[v]   = mps_shift;
-        after_state[v]  = state_after(state_a, 1'b0);
+        after_state[v]  = state_after(state_a, lps_a, 1'b0);
       end else begin
         after_range[v]  = {1'b0, r_lps_a} << lps_shift;
         after_offset[v] = lps_wide[15:7];
         after_used[v]   = lps_shift;
-        after_state[v]  = state_after(state_a, 1'b1);
+        after_state[v]  = state_after(state_a, lps_a, 1'b1);
       end
     end
   end
 
   // SECOND BIN, ONE CANDIDATE PER FIRST-BIN VALUE
-  reg  [STEP_W-1:0] step_b  [0:1];
-  reg  [       9:0] byp_b   [0:1];
-  reg  [       6:0] state_b [0:1];
-  reg  [      15:0] window_b[0:1];
+  reg  [STEP_W-1:0] step_b      [0:1];
+  reg  [       9:0] byp_b       [0:1];
+  reg  [       6:0] state_b     [0:1];
+  reg  [      15:0] window_b    [0:1];
+  reg  [       5:0] lps_b       [0:1];
   reg  [       8:0] ctx_b;
-  wire [      31:0] row_b   [0:1];
+  wire [      31:0] row_b       [0:1];
+  wire [       6:0] bank_state_b[0:1];
+  wire [       5:0] lps_local_b [0:1];
+  wire [       5:0] lps_bank_b  [0:1];
+  wire [       5:0] lps_after   [0:1];
+
+  assign bank_state_b[0] = context_state(
+      dec_state, wr_valid_reg, wr_addr0_reg, wr_data0_reg, wr_addr1_reg, wr_data1_reg, pair_ctx0
+  );
+  assign bank_state_b[1] = context_state(
+      dec_state, wr_valid_reg, wr_addr0_reg, wr_data0_reg, wr_addr1_reg, wr_data1_reg, pair_ctx1
+  );
+
+  // A second bin on the first bin's context starts from its successor.
+  assign lps_after[0] = a_bypass ? lps_a : (state_a[0] ? lps_a_lps : lps_a_mps);
+  assign lps_after[1] = a_bypass ? lps_a : (state_a[0] ? lps_a_mps : lps_a_lps);
+
+  ez_trans_lps_rom u_trans_local_b0 (
+      .state     (local_state_b0[6:1]),
+      .next_state(lps_local_b[0])
+  );
+
+  ez_trans_lps_rom u_trans_local_b1 (
+      .state     (local_state_b1[6:1]),
+      .next_state(lps_local_b[1])
+  );
+
+  ez_trans_lps_rom u_trans_bank_b0 (
+      .state     (bank_state_b[0][6:1]),
+      .next_state(lps_bank_b[0])
+  );
+
+  ez_trans_lps_rom u_trans_bank_b1 (
+      .state     (bank_state_b[1][6:1]),
+      .next_state(lps_bank_b[1])
+  );
+
   always @(*) begin
     for (v = 0; v < 2; v = v + 1) begin
       ctx_b = (v == 1) ? pair_ctx1 : pair_ctx0;
       window_b[v] = buf_reg[63:48] << after_used[v];
-      if (a_regular && ctx_b == req_ctx) state_b[v] = after_state[v];
-      else if (local_b) state_b[v] = (v == 1) ? local_state_b1 : local_state_b0;
-      else
-        state_b[v] = context_state(
-          dec_state, wr_valid_reg, wr_addr0_reg, wr_data0_reg, wr_addr1_reg, wr_data1_reg, ctx_b
-        );
+      if (a_regular && ctx_b == req_ctx) begin
+        state_b[v] = after_state[v];
+        lps_b[v]   = lps_after[v];
+      end else if (local_b) begin
+        state_b[v] = (v == 1) ? local_state_b1 : local_state_b0;
+        lps_b[v]   = lps_local_b[v];
+      end else begin
+        state_b[v] = bank_state_b[v];
+        lps_b[v]   = lps_bank_b[v];
+      end
     end
   end
 
@@ -402,8 +403,8 @@ module ez_dec_bad (
 
   always @(*) begin
     for (v = 0; v < 2; v = v + 1) begin
-      step_b[v] =
-          regular_step(after_range[v], after_offset[v], state_b[v], row_b[v], window_b[v][15:9]);
+      step_b[v] = regular_step(after_range[v], after_offset[v], state_b[v], row_b[v], lps_b[v],
+                               window_b[v][15:9]);
       byp_b[v] = bypass_step(after_range[v], after_offset[v], window_b[v][15]);
     end
   end
