@@ -141,9 +141,22 @@ CABAC decoder
 
 The arithmetic decoder (``ez_dec_bad``) decodes up to two bins per request.
 The second bin is computed for both values of the first and selected at the
-end, and it may be regular or bypass in either order. A request is served
-from the decode bank only when the requester holds no window for it, and
-such a bin decodes alone.
+end, and it may be regular or bypass in either order. A second regular bin
+is paired only when its state comes from the requester's window or it
+follows the first bin's own context. For that shared context the rLPS rows
+and LPS successors of both states the first bin can leave are looked up in
+parallel, so the bins only select a row.
+
+A request is served from the decode bank only when the requester holds no
+window for it. Such a bin decodes alone, from a slot that the engine loads
+in the cycle before with the state, its rLPS row and its LPS successor, so
+it takes one more cycle. The bank is never read by context index inside the
+bin loop.
+
+The bit buffer drops the bits a request used one cycle late. The used count
+is registered, and the buffer is shifted by it at the start of the next
+cycle, in parallel with the request, so the bin loop ends at the used count
+and no longer at the 64-bit buffer.
 
 The residual block parser keeps the contexts of the block it decodes in a
 window of 64 slots, so its bins never read the bank by context index. Slots

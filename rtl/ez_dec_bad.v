@@ -99,19 +99,22 @@ module ez_dec_bad (
   localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
 
   // STATE
-  reg [63:0] buf_reg;  // next bit in bit 63
-  reg [ 6:0] count_reg;
-  reg        in_end_reg;
-  reg [ 8:0] range_reg;
-  reg [ 8:0] offset_reg;
-  reg [ 2:0] phase_reg;
-  reg        trunc_reg;
-  reg        offset_bad_reg;
-  reg [ 1:0] wr_valid_reg;
-  reg [ 8:0] wr_addr0_reg;
-  reg [ 8:0] wr_addr1_reg;
-  reg [ 6:0] wr_data0_reg;
-  reg [ 6:0] wr_data1_reg;
+  reg  [63:0] buf_reg;  // bits used last cycle on top, then the next bit
+  reg  [ 5:0] pend_reg;  // bits used last cycle
+  reg  [ 6:0] count_reg;
+  reg         in_end_reg;
+  reg  [ 8:0] range_reg;
+  reg  [ 8:0] offset_reg;
+  reg  [ 2:0] phase_reg;
+  reg         trunc_reg;
+  reg         offset_bad_reg;
+  reg  [ 1:0] wr_valid_reg;
+  reg  [ 8:0] wr_addr0_reg;
+  reg  [ 8:0] wr_addr1_reg;
+  reg  [ 6:0] wr_data0_reg;
+  reg  [ 6:0] wr_data1_reg;
+
+  wire [63:0] next_bits = buf_reg << pend_reg;  // next bit in bit 63
 
   // TABLES
   function [2:0] norm_shift;
@@ -231,43 +234,59 @@ module ez_dec_bad (
     end
   endfunction
 
-  // FIRST BIN, BOTH OUTCOMES
+  // BANK SLOT
+  // A first bin served by the bank decodes from a slot loaded in the cycle
+  // before, with its rLPS row and LPS successor, so the bank is never read
+  // by context index inside the bin loop. The request waits one cycle while
+  // the slot is loaded. Any request taken may write the context, so a taken
+  // request empties the slot.
   wire a_regular = req_kind == EZ_BAD_REGULAR;
   wire a_bypass = req_kind == EZ_BAD_BYPASS;
-  // A first bin from the bank decodes alone on a path of its own, so the
-  // second-bin logic only ever follows a state from the requester's window.
-  wire [6:0] state_a = local_state_a;
-  wire [6:0] bank_state_a = context_state(
+  wire [6:0] load_state = context_state(
       dec_state, wr_valid_reg, wr_addr0_reg, wr_data0_reg, wr_addr1_reg, wr_data1_reg, req_ctx
   );
+  wire [31:0] load_row;
+  wire [5:0] load_lps;
+  reg slot_valid_reg;
+  reg [8:0] slot_ctx_reg;
+  reg [6:0] slot_state_reg;
+  reg [31:0] slot_row_reg;
+  reg [5:0] slot_lps_reg;
+
+  ez_rlps_rom u_rom_load (
+      .state(load_state[6:1]),
+      .rlps (load_row)
+  );
+
+  ez_trans_lps_rom u_trans_load (
+      .state     (load_state[6:1]),
+      .next_state(load_lps)
+  );
+
+  wire bank_regular = a_regular && !local_a;
+  wire bank_wait = bank_regular && !(slot_valid_reg && slot_ctx_reg == req_ctx);
+
+  // FIRST BIN, BOTH OUTCOMES
+  wire [6:0] state_a = local_state_a;
   wire [31:0] row_a;
-  wire [31:0] row_bank;
 
   ez_rlps_rom u_rom_a (
       .state(state_a[6:1]),
       .rlps (row_a)
   );
 
-  ez_rlps_rom u_rom_bank (
-      .state(bank_state_a[6:1]),
-      .rlps (row_bank)
-  );
-
-  // transIdxLPS of every state a bin can start from, looked up before the bins
-  wire [5:0] lps_a;
-  wire [5:0] lps_bank;
-  wire [5:0] lps_a_mps;  // after a first bin that was the MPS
-  wire [5:0] lps_a_lps;  // after a first bin that was the LPS
-  wire [5:0] state_a_mps = (state_a[6:1] < 6'd62) ? state_a[6:1] + 6'd1 : state_a[6:1];
+  // rLPS rows and transIdxLPS of every state a bin can start from, looked up
+  // before the bins
+  wire [ 5:0] lps_a;
+  wire [ 5:0] lps_a_mps;  // after a first bin that was the MPS
+  wire [ 5:0] lps_a_lps;  // after a first bin that was the LPS
+  wire [31:0] row_a_mps;
+  wire [31:0] row_a_lps;
+  wire [ 5:0] state_a_mps = (state_a[6:1] < 6'd62) ? state_a[6:1] + 6'd1 : state_a[6:1];
 
   ez_trans_lps_rom u_trans_a (
       .state     (state_a[6:1]),
       .next_state(lps_a)
-  );
-
-  ez_trans_lps_rom u_trans_bank (
-      .state     (bank_state_a[6:1]),
-      .next_state(lps_bank)
   );
 
   ez_trans_lps_rom u_trans_a_mps (
@@ -280,10 +299,19 @@ module ez_dec_bad (
       .next_state(lps_a_lps)
   );
 
-  wire [STEP_W-1:0] bank_step = regular_step(
-      range_reg, offset_reg, bank_state_a, row_bank, lps_bank, buf_reg[63:57]
+  ez_rlps_rom u_rom_a_mps (
+      .state(state_a_mps),
+      .rlps (row_a_mps)
   );
-  wire bank_regular = a_regular && !local_a;
+
+  ez_rlps_rom u_rom_a_lps (
+      .state(lps_a),
+      .rlps (row_a_lps)
+  );
+
+  wire [STEP_W-1:0] bank_step = regular_step(
+      range_reg, offset_reg, slot_state_reg, slot_row_reg, slot_lps_reg, next_bits[63:57]
+  );
   wire [7:0] r_lps_a = lps_range_of(row_a, range_reg[7:6]);
   wire [8:0] r_mps_a = range_reg - {1'b0, r_lps_a};
   wire is_lps_a = offset_reg >= r_mps_a;
@@ -291,10 +319,10 @@ module ez_dec_bad (
   wire [2:0] lps_shift = norm_shift({1'b0, r_lps_a});
   wire [8:0] lps_offset = offset_reg - r_mps_a;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] mps_wide = {offset_reg, buf_reg[63:57]} << mps_shift;
-  wire [15:0] lps_wide = {lps_offset, buf_reg[63:57]} << lps_shift;
+  wire [15:0] mps_wide = {offset_reg, next_bits[63:57]} << mps_shift;
+  wire [15:0] lps_wide = {lps_offset, next_bits[63:57]} << lps_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0] byp_wide = {offset_reg, buf_reg[63]};
+  wire [9:0] byp_wide = {offset_reg, next_bits[63]};
   // Bit 9 of the difference is zero whenever it is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [9:0] byp_diff = byp_wide - {1'b0, range_reg};
@@ -331,28 +359,28 @@ module ez_dec_bad (
   end
 
   // SECOND BIN, ONE CANDIDATE PER FIRST-BIN VALUE
-  reg  [STEP_W-1:0] step_b      [0:1];
-  reg  [       9:0] byp_b       [0:1];
-  reg  [       6:0] state_b     [0:1];
-  reg  [      15:0] window_b    [0:1];
-  reg  [       5:0] lps_b       [0:1];
+  // A second bin decodes from the requester's window or follows the first
+  // bin's context. One that would need the bank is left to a request of its
+  // own.
+  reg  [STEP_W-1:0] step_b     [0:1];
+  reg  [       9:0] byp_b      [0:1];
+  reg  [       6:0] state_b    [0:1];
+  reg  [      15:0] window_b   [0:1];
+  reg  [       5:0] lps_b      [0:1];
+  reg  [      31:0] row_b      [0:1];
+  reg               same_ctx   [0:1];
+  reg               b_ok       [0:1];
   reg  [       8:0] ctx_b;
-  wire [      31:0] row_b       [0:1];
-  wire [       6:0] bank_state_b[0:1];
-  wire [       5:0] lps_local_b [0:1];
-  wire [       5:0] lps_bank_b  [0:1];
-  wire [       5:0] lps_after   [0:1];
-
-  assign bank_state_b[0] = context_state(
-      dec_state, wr_valid_reg, wr_addr0_reg, wr_data0_reg, wr_addr1_reg, wr_data1_reg, pair_ctx0
-  );
-  assign bank_state_b[1] = context_state(
-      dec_state, wr_valid_reg, wr_addr0_reg, wr_data0_reg, wr_addr1_reg, wr_data1_reg, pair_ctx1
-  );
+  wire [       5:0] lps_local_b[0:1];
+  wire [      31:0] row_local_b[0:1];
+  wire [       5:0] lps_after  [0:1];
+  wire [      31:0] row_after  [0:1];
 
   // A second bin on the first bin's context starts from its successor.
   assign lps_after[0] = a_bypass ? lps_a : (state_a[0] ? lps_a_lps : lps_a_mps);
   assign lps_after[1] = a_bypass ? lps_a : (state_a[0] ? lps_a_mps : lps_a_lps);
+  assign row_after[0] = a_bypass ? row_a : (state_a[0] ? row_a_lps : row_a_mps);
+  assign row_after[1] = a_bypass ? row_a : (state_a[0] ? row_a_mps : row_a_lps);
 
   ez_trans_lps_rom u_trans_local_b0 (
       .state     (local_state_b0[6:1]),
@@ -364,42 +392,33 @@ module ez_dec_bad (
       .next_state(lps_local_b[1])
   );
 
-  ez_trans_lps_rom u_trans_bank_b0 (
-      .state     (bank_state_b[0][6:1]),
-      .next_state(lps_bank_b[0])
+  ez_rlps_rom u_rom_b0 (
+      .state(local_state_b0[6:1]),
+      .rlps (row_local_b[0])
   );
 
-  ez_trans_lps_rom u_trans_bank_b1 (
-      .state     (bank_state_b[1][6:1]),
-      .next_state(lps_bank_b[1])
+  ez_rlps_rom u_rom_b1 (
+      .state(local_state_b1[6:1]),
+      .rlps (row_local_b[1])
   );
 
   always @(*) begin
     for (v = 0; v < 2; v = v + 1) begin
       ctx_b = (v == 1) ? pair_ctx1 : pair_ctx0;
-      window_b[v] = buf_reg[63:48] << after_used[v];
-      if (a_regular && ctx_b == req_ctx) begin
+      window_b[v] = next_bits[63:48] << after_used[v];
+      same_ctx[v] = a_regular && ctx_b == req_ctx;
+      b_ok[v] = pair_bypass[v] || same_ctx[v] || local_b;
+      if (same_ctx[v]) begin
         state_b[v] = after_state[v];
         lps_b[v]   = lps_after[v];
-      end else if (local_b) begin
+        row_b[v]   = row_after[v];
+      end else begin
         state_b[v] = (v == 1) ? local_state_b1 : local_state_b0;
         lps_b[v]   = lps_local_b[v];
-      end else begin
-        state_b[v] = bank_state_b[v];
-        lps_b[v]   = lps_bank_b[v];
+        row_b[v]   = row_local_b[v];
       end
     end
   end
-
-  ez_rlps_rom u_rom_b0 (
-      .state(state_b[0][6:1]),
-      .rlps (row_b[0])
-  );
-
-  ez_rlps_rom u_rom_b1 (
-      .state(state_b[1][6:1]),
-      .rlps (row_b[1])
-  );
 
   always @(*) begin
     for (v = 0; v < 2; v = v + 1) begin
@@ -410,7 +429,8 @@ module ez_dec_bad (
   end
 
   wire pair_kind_ok = (a_regular && local_a) || a_bypass;
-  assign pair_done = pair_kind_ok && pair_valid[bin_a] && count_reg >= PAIR_BITS && !in_end_reg;
+  assign pair_done = pair_kind_ok && pair_valid[bin_a] && b_ok[bin_a] && count_reg >= PAIR_BITS &&
+      !in_end_reg;
   wire              b_bypass = pair_bypass[bin_a];
   wire [STEP_W-1:0] step_sel = step_b[bin_a];
   wire [       9:0] byp_sel = byp_b[bin_a];
@@ -421,7 +441,7 @@ module ez_dec_bad (
   wire              term_bin = offset_reg >= term_range;
   wire [       2:0] term_shift = term_bin ? 3'd0 : norm_shift(term_range);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      15:0] term_wide = {offset_reg, buf_reg[63:57]} << term_shift;
+  wire [      15:0] term_wide = {offset_reg, next_bits[63:57]} << term_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg  [       8:0] next_range;
@@ -461,7 +481,7 @@ module ez_dec_bad (
       end
       EZ_BAD_INIT: begin
         next_range  = 9'd510;
-        next_offset = buf_reg[63:55];
+        next_offset = next_bits[63:55];
         used        = 7'd9;
         need        = 7'd9;
       end
@@ -473,43 +493,57 @@ module ez_dec_bad (
     endcase
   end
 
-  wire short = used > count_reg;
+  // The use of a bank-served bin is known once its slot is loaded.
+  wire short = !bank_wait && used > count_reg;
 
   // At the end of the input, with fewer bits left than a request may use, a
   // request waits one cycle while its use is checked, so readiness never
   // depends on the bins. One that would read past the end is held and
   // flagged, and the parser never acts on a bin made of padding.
   reg  checked_reg;
-  assign req_ready = ~flush & ((count_reg >= need) | (in_end_reg & checked_reg));
+  assign req_ready = ~flush & ~bank_wait & ((count_reg >= need) | (in_end_reg & checked_reg));
   wire fire = req_valid & req_ready;
   always @(posedge clk) begin
     if (!aresetn || flush) checked_reg <= 1'b0;
-    else checked_reg <= req_valid && in_end_reg && !short && !fire;
+    else checked_reg <= req_valid && in_end_reg && !bank_wait && !short && !fire;
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn || flush) slot_valid_reg <= 1'b0;
+    else slot_valid_reg <= req_valid && !fire;
+  end
+
+  always @(posedge clk) begin
+    slot_ctx_reg   <= req_ctx;
+    slot_state_reg <= load_state;
+    slot_row_reg   <= load_row;
+    slot_lps_reg   <= load_lps;
   end
   assign bin = sel_bin;
   assign bank_bin = (req_kind == EZ_BAD_TERMINATE) ? term_bin : bank_step[STEP_W-1];
   assign pair_bin = bin_b;
-  assign raw_data = buf_reg[63:32] >> (6'd32 - req_len);
+  assign raw_data = next_bits[63:32] >> (6'd32 - req_len);
 
   // BIT BUFFER
-  // A new word is placed behind the valid bits before the bins are known, so
-  // the only late step is one shift by the bits used.
+  // A new word is placed behind the valid bits before the bins are known.
+  // The bits used are dropped one cycle late, by the shift at the start of
+  // the next cycle, so the bin loop ends at the used count.
   assign rbsp_ready = ~flush & ~in_end_reg & (count_reg <= 7'd32);
   wire take = rbsp_valid & rbsp_ready;
   wire [6:0] word_bits = rbsp_last ? {1'b0, rbsp_bits} : 7'd32;
   wire [31:0] word_mask = (word_bits >= 7'd32) ? 32'hffff_ffff : ~(32'hffff_ffff >> word_bits[4:0]);
   wire [95:0] word_placed = {rbsp_data & word_mask, 64'd0} >> count_reg;
-  wire [95:0] merged = {buf_reg, 32'd0} | (take ? word_placed : 96'd0);
-  wire [6:0] count_used = fire ? used : 7'd0;
-  // The low word of the shifted value only held the zeros behind the buffer.
+  // The low word only holds the zeros behind the buffer.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [95:0] merged_used = merged << count_used;
+  wire [95:0] merged = {next_bits, 32'd0} | (take ? word_placed : 96'd0);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] count_used = fire ? used : 7'd0;
   wire [6:0] count_next = count_reg - count_used + (take ? word_bits : 7'd0);
 
   always @(posedge clk) begin
     if (!aresetn || flush) begin
       buf_reg        <= 64'd0;
+      pend_reg       <= 6'd0;
       count_reg      <= 7'd0;
       in_end_reg     <= 1'b0;
       range_reg      <= 9'd510;
@@ -518,7 +552,8 @@ module ez_dec_bad (
       trunc_reg      <= 1'b0;
       offset_bad_reg <= 1'b0;
     end else begin
-      buf_reg   <= merged_used[95:32];
+      buf_reg   <= merged[95:32];
+      pend_reg  <= count_used[5:0];
       count_reg <= count_next;
       if (take && rbsp_last) in_end_reg <= 1'b1;
       if (req_valid && in_end_reg && short) trunc_reg <= 1'b1;
@@ -527,7 +562,7 @@ module ez_dec_bad (
         range_reg  <= next_range;
         offset_reg <= next_offset;
         // The offset must start below 510.
-        if (req_kind == EZ_BAD_INIT && buf_reg[63:55] >= 9'd510) offset_bad_reg <= 1'b1;
+        if (req_kind == EZ_BAD_INIT && next_bits[63:55] >= 9'd510) offset_bad_reg <= 1'b1;
       end
     end
   end

@@ -466,6 +466,67 @@ module tb_dec;
       .data   ({wr_bytes, wr_last, wr_data})
   );
 
+  // BIN LOOP COVERAGE
+  // Counted at the engine's request port from the testbench's own view of
+  // the handshakes. Every counter must be reached by the default and P and B
+  // runs.
+  wire loop_fire = u_dec.u_bad.req_valid && u_dec.u_bad.req_ready;
+  wire loop_paired = loop_fire && u_dec.u_bad.pair_done;
+  wire loop_b_regular = !u_dec.u_bad.pair_bypass[u_dec.u_bad.bin];
+  wire [8:0] loop_b_ctx = u_dec.u_bad.bin ? u_dec.u_bad.pair_ctx1 : u_dec.u_bad.pair_ctx0;
+  wire [3:0] loop_resid_state = u_dec.u_parse.u_mb_resid.u_resid.state_reg;
+  wire [5:0] loop_parse_state = 6'(u_dec.u_parse.state_reg);
+  logic loop_paired_q = 1'b0;
+  logic loop_b_written_q = 1'b0;
+  logic [8:0] loop_b_ctx_q = '0;
+  logic [6:0] loop_used_q = '0;
+  logic [3:0] loop_resid_state_q = '0;
+  logic [5:0] loop_parse_state_q = '0;
+  int cover_boundary = 0;  // a pair, then at once a request of another element
+  int cover_forward = 0;  // a context written by a pair, read by the next request
+  int cover_full_pairs = 0;  // pairs in consecutive cycles using 14 bits or more together
+  int cover_tight_pair = 0;  // a pair taken with 14 to 20 bits in the buffer
+  int cover_end_phase[8] = '{default: 0};  // end_of_slice_flag by bit phase
+  int cover_end_in_pair = 0;  // input ending under a pair request
+
+  always @(posedge clk) begin
+    if (loop_fire) begin
+      if (loop_paired_q && (loop_resid_state_q != loop_resid_state || loop_parse_state_q != loop_parse_state))
+        cover_boundary++;
+      if (loop_b_written_q && (u_dec.u_bad.req_ctx == loop_b_ctx_q ||
+          (u_dec.u_bad.pair_valid != 2'b00 && (u_dec.u_bad.pair_ctx0 == loop_b_ctx_q ||
+          u_dec.u_bad.pair_ctx1 == loop_b_ctx_q))))
+        cover_forward++;
+      if (loop_paired && loop_paired_q && loop_used_q + u_dec.u_bad.used >= 7'd14) cover_full_pairs++;
+      if (loop_paired && u_dec.u_bad.count_reg <= 7'd20) cover_tight_pair++;
+      if (u_dec.u_bad.req_kind == 3'd2 && u_dec.u_bad.term_bin) cover_end_phase[u_dec.u_bad.phase_reg]++;
+    end
+    if (u_dec.u_bad.req_valid && u_dec.u_bad.in_end_reg && u_dec.u_bad.pair_valid != 2'b00 &&
+        u_dec.u_bad.count_reg < 7'd14)
+      cover_end_in_pair++;
+    loop_paired_q <= loop_paired;
+    loop_b_written_q <= loop_paired && loop_b_regular;
+    loop_b_ctx_q <= loop_b_ctx;
+    loop_used_q <= loop_fire ? u_dec.u_bad.used : 7'd0;
+    loop_resid_state_q <= loop_resid_state;
+    loop_parse_state_q <= loop_parse_state;
+  end
+
+  task automatic check_loop_cover(input string name);
+    $display("bin loop: %0d pairs at an element boundary, %0d pair writes read at once, %0d full pair runs, %0d pairs on 14 to 20 bits, %0d pair requests at the input end",
+             cover_boundary, cover_forward, cover_full_pairs, cover_tight_pair, cover_end_in_pair);
+    $display("end_of_slice_flag by bit phase: %0d %0d %0d %0d %0d %0d %0d %0d", cover_end_phase[0],
+             cover_end_phase[1], cover_end_phase[2], cover_end_phase[3], cover_end_phase[4], cover_end_phase[5],
+             cover_end_phase[6], cover_end_phase[7]);
+    check(cover_boundary > 0, name, "no pair was followed at once by another element");
+    check(cover_forward > 0, name, "no context written by a pair was read by the next request");
+    check(cover_full_pairs > 0, name, "no pairs used 14 bits in consecutive cycles");
+    check(cover_tight_pair > 0, name, "no pair was taken with 14 to 20 bits in the buffer");
+    check(cover_end_in_pair > 0, name, "no input ended under a pair request");
+    for (int p = 0; p < 8; p++)
+      check(cover_end_phase[p] > 0, name, $sformatf("no slice ended at bit phase %0d", p));
+  endtask
+
   // JOB HELPERS
   typedef struct {
     string name;
@@ -1042,6 +1103,8 @@ module tb_dec;
         automatic int st = t % 2;
         automatic int n0 = (t % 5 == 0) ? 0 : (s * 7) % 16;
         automatic int n1 = (t % 7 == 0) ? 0 : (s * 11) % 16;
+        // Every tenth slice has a starved input.
+        gap_pct = (t % 10 == 9) ? 80 : 10;
         run_model(s, w, w * (2 + t % 3), (t % 3) * w / 2, 6 + t % 11, (t / 2) % 2, (t / 4) % 2,
                   10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 20 : 3, (t % 9) == 8 ? 1 + t % 60 : 0,
                   st, n0, n1, (t / 3) % 2, t % 3);
@@ -1050,6 +1113,7 @@ module tb_dec;
         $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
       $display("context banks compared after %0d MBs", ctx_compared);
       check(ctx_compared > 0, "model_pb", "no context bank was compared");
+      check_loop_cover("model_pb");
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
@@ -1106,6 +1170,14 @@ module tb_dec;
       j = ok_job($sformatf("heavy_%0d", t), base_seed * 3000 + t, 4, 0, 8, 1, t % 2, 1);
       run_job(j);
     end
+
+    // A starved input leaves the bit buffer near the 14 bits a pair needs.
+    gap_pct = 80;
+    for (int t = 0; t < 3; t++) begin
+      j = ok_job($sformatf("starved_%0d", t), base_seed * 3000 + 10 + t, 3, 0, 4, 1, t % 2, 1);
+      run_job(j);
+    end
+    gap_pct = 10;
 
     // ERROR CASES
     dec_knobs(5, 30, 40, 2, 0);
@@ -1244,6 +1316,7 @@ module tb_dec;
       run_pair(j, b, PAIR_PLAIN);
     end
 
+    check_loop_cover("bin_loop");
     if (total_cycles > 0)
       $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
     $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
