@@ -168,10 +168,17 @@ window load is a six-way choice per slot by category, with the bank's two
 pending writes compared against the chosen ctxIdx. Every window update is
 also written back to the bank, which keeps its ctxIdx order.
 
+The residual block parser drives the engine from registers. The request
+being decoded has seven outcomes: not taken, taken alone with a first bin
+of 0 or 1, or paired with any two bins. For each outcome the next state
+and the request that follows it are formed from registers, together with
+the window states of that request, and a window slot written in the same
+cycle is forwarded by a slot compare. The bins select one outcome.
+
 transIdxLPS is read from ``ez_trans_lps_rom`` for every state a bin can
-start from: the first bin's state, both successors of the first bin, the
-window states of both second-bin candidates and the bank reads. The bins
-then only select among the looked-up states.
+start from: the first bin's state and both of its successors, the window
+states of both second-bin candidates and the bank slot as it loads. The
+bins then only select among the looked-up states.
 
 Internal interfaces
 -------------------

@@ -47,6 +47,8 @@ rtl/ez_dec_parse.v
 rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_sig.v
+rtl/ez_dec_resid_step.v
+rtl/ez_dec_resid_request.v
 rtl/ez_dec_resid_emit.v
 rtl/ez_dec_resid_window.v
 rtl/ez_dma.v

@@ -57,18 +57,18 @@ module ez_dec_resid (
   input wire [3:0] index;
   input wire cbf_coded;
   input wire [EZ_CTX_IDX_W-1:0] cbf_ctx;
-  output reg eng_valid;
+  output wire eng_valid;
   input wire eng_ready;
-  output reg [2:0] eng_kind;
-  output reg [EZ_CTX_IDX_W-1:0] eng_ctx;
-  output reg [1:0] pair_valid;
-  output reg [1:0] pair_bypass;
-  output reg [EZ_CTX_IDX_W-1:0] pair_ctx0;
-  output reg [EZ_CTX_IDX_W-1:0] pair_ctx1;
+  output wire [2:0] eng_kind;
+  output wire [EZ_CTX_IDX_W-1:0] eng_ctx;
+  output wire [1:0] pair_valid;
+  output wire [1:0] pair_bypass;
+  output wire [EZ_CTX_IDX_W-1:0] pair_ctx0;
+  output wire [EZ_CTX_IDX_W-1:0] pair_ctx1;
   input wire eng_bin;
-  output reg local_a;
+  output wire local_a;
   output wire [EZ_CTX_STATE_W-1:0] local_state_a;
-  output reg local_b;
+  output wire local_b;
   output wire [EZ_CTX_STATE_W-1:0] local_state_b0;
   output wire [EZ_CTX_STATE_W-1:0] local_state_b1;
   input wire [EZ_CTX_STATE_W-1:0] new_state_a;
@@ -93,59 +93,51 @@ module ez_dec_resid (
   output wire error;
 
   localparam [2:0] EZ_BAD_REGULAR = 3'd0;
-  localparam [2:0] EZ_BAD_BYPASS = 3'd1;
 
   localparam [3:0] R_IDLE = 4'd0;
   localparam [3:0] R_CBF = 4'd1;
-  localparam [3:0] R_SIG = 4'd2;
-  localparam [3:0] R_LAST = 4'd3;
-  localparam [3:0] R_PREFIX = 4'd4;
-  localparam [3:0] R_EG_PREFIX = 4'd5;
-  localparam [3:0] R_EG_SUFFIX = 4'd6;
-  localparam [3:0] R_SIGN = 4'd7;
-  localparam [3:0] R_HANDOFF = 4'd8;
 
   localparam integer MAX_COEFF = 64;
 
-  // WINDOW SLOTS AND BANK READS
+  // WINDOW SLOTS
   localparam [5:0] LAST_SLOT = 6'd15;
   localparam [5:0] LEVEL_SLOT = 6'd30;
-  localparam [5:0] CBF_SLOT = 6'd40;
+
   // DECODE STATE
-  reg [             3:0] state_reg;
-  reg [             3:0] state_next;
-  reg [             3:0] cat_reg;
-  reg [             3:0] index_reg;
-  reg [EZ_CTX_IDX_W-1:0] cbf_ctx_reg;
-  reg [             5:0] pos_reg;
-  reg [             5:0] pos_next;
-  reg [             1:0] pos_step;  // positions the map moves on
-  reg [   MAX_COEFF-1:0] sig_reg;
-  reg [   MAX_COEFF-1:0] sig_next;
-  reg [             6:0] count_reg;
-  reg [             6:0] count_next;
-  reg [             6:0] level_index_reg;
-  reg [             6:0] level_index_next;
-  reg [             2:0] eq1_reg;  // saturates at 4
-  reg [             2:0] eq1_next;
-  reg [             2:0] gt1_reg;  // saturates at 4
-  reg [             2:0] gt1_next;
-  reg [             3:0] prefix_reg;
-  reg [             3:0] prefix_next;
-  reg [             3:0] eg_order_reg;
-  reg [             3:0] eg_order_next;
-  reg [            16:0] abs_reg;  // coeff_abs_level_minus1
-  reg [            16:0] abs_next;
-  reg                    abs_zero_reg;  // abs_reg is zero
-  reg                    abs_zero_next;
-  reg                    bank_reg;  // level bank being decoded
+  reg  [             3:0] state_reg;
+  wire [             3:0] state_next;
+  reg  [             3:0] cat_reg;
+  reg  [             3:0] index_reg;
+  reg  [EZ_CTX_IDX_W-1:0] cbf_ctx_reg;
+  reg  [             5:0] pos_reg;
+  wire [             5:0] pos_next;
+  wire [             1:0] pos_step;  // positions the map moves on
+  reg  [   MAX_COEFF-1:0] sig_reg;
+  wire [   MAX_COEFF-1:0] sig_next;
+  reg  [             6:0] count_reg;
+  wire [             6:0] count_next;
+  reg  [             6:0] level_index_reg;
+  wire [             6:0] level_index_next;
+  reg  [             2:0] eq1_reg;  // saturates at 4
+  wire [             2:0] eq1_next;
+  reg  [             2:0] gt1_reg;  // saturates at 4
+  wire [             2:0] gt1_next;
+  reg  [             3:0] prefix_reg;
+  wire [             3:0] prefix_next;
+  reg  [             3:0] eg_order_reg;
+  wire [             3:0] eg_order_next;
+  reg  [            16:0] abs_reg;  // coeff_abs_level_minus1
+  wire [            16:0] abs_next;
+  reg                     abs_zero_reg;  // abs_reg is zero
+  wire                    abs_zero_next;
+  reg                     bank_reg;  // level bank being decoded
 
   // CATEGORY CONSTANTS
   // They are taken when a block starts, so the bin loop sees registers only.
-  reg [             5:0] start_last_pos;
-  reg [EZ_CTX_IDX_W-1:0] start_sig_base;
-  reg [EZ_CTX_IDX_W-1:0] start_last_base;
-  reg [EZ_CTX_IDX_W-1:0] start_abs_base;
+  reg  [             5:0] start_last_pos;
+  reg  [EZ_CTX_IDX_W-1:0] start_sig_base;
+  reg  [EZ_CTX_IDX_W-1:0] start_last_base;
+  reg  [EZ_CTX_IDX_W-1:0] start_abs_base;
   always @(*) begin
     case (cat)
       EZ_CAT_LUMA_DC: begin
@@ -209,18 +201,11 @@ module ez_dec_resid (
   // A cycle leaves the level counts as they were, counts one level of 1 or
   // one above 1, or clears them for a new block. The prefix contexts of all
   // four outcomes are formed from registers, and the bins pick one.
-  reg [EZ_CTX_IDX_W-1:0] first_ctx_reg;  // first prefix bin of the next level
-  reg [EZ_CTX_IDX_W-1:0] later_ctx_reg;  // later prefix bins
-  reg [EZ_CTX_IDX_W-1:0] after_ctx_reg;  // first bin of the level after the one in abs_reg
   reg [2:0] eq1_option[0:3];
   reg [2:0] gt1_option[0:3];
   reg [3:0] first_inc_option[0:3];
   reg [3:0] later_inc_option[0:3];
   reg [3:0] after_inc_option[0:7];
-  reg [1:0] count_choice;  // 0 same, 1 one more level of 1, 2 one more above 1, 3 cleared
-  reg [5:0] first_slot_reg;
-  reg [5:0] later_slot_reg;
-  reg [5:0] after_slot_reg;
   reg [EZ_CTX_IDX_W-1:0] first_ctx_option[0:3];
   reg [EZ_CTX_IDX_W-1:0] later_ctx_option[0:3];
   reg [EZ_CTX_IDX_W-1:0] after_ctx_option[0:7];
@@ -262,10 +247,6 @@ module ez_dec_resid (
     end
   end
 
-  wire [EZ_CTX_IDX_W-1:0] prefix_ctx = (prefix_reg == 4'd0) ? first_ctx_reg : later_ctx_reg;
-
-  wire [5:0] pos_plus1 = pos_reg + 6'd1;
-
   // CONTEXT WINDOW
   // The significance, last and level contexts of the block are copied into
   // a window when it starts and updated there, so the bin loop never reads
@@ -300,331 +281,358 @@ module ez_dec_resid (
       .last_slot_ahead(last_slot_ahead)
   );
 
-  wire more_levels = level_index_reg + 7'd1 != count_reg;
-
   // ENGINE REQUEST
-  reg [5:0] slot_a;
-  reg [5:0] slot_b0;
-  reg [5:0] slot_b1;
-  always @(*) begin
-    eng_valid   = 1'b0;
-    eng_kind    = EZ_BAD_REGULAR;
-    eng_ctx     = cbf_ctx_reg;
-    pair_valid  = 2'b00;
-    pair_bypass = 2'b00;
-    pair_ctx0   = sig_ctx1_reg;
-    pair_ctx1   = sig_ctx0_reg;
-    local_a     = 1'b1;
-    local_b     = 1'b1;
-    slot_a      = sig_slot0_reg;
-    slot_b0     = sig_slot1_reg;
-    slot_b1     = sig_slot0_reg;
-    case (state_reg)
-      R_CBF: begin
-        eng_valid  = 1'b1;
-        slot_a     = CBF_SLOT;
-        pair_valid = 2'b10;
-      end
-      R_SIG: begin
-        eng_valid  = 1'b1;
-        eng_ctx    = sig_ctx0_reg;
-        pair_ctx1  = last_ctx0_reg;
-        slot_b1    = last_slot0_reg;
-        pair_valid = {1'b1, pos_plus1 != last_pos_reg};
-      end
-      R_LAST: begin
-        eng_valid  = 1'b1;
-        eng_ctx    = last_ctx0_reg;
-        slot_a     = last_slot0_reg;
-        pair_valid = {1'b0, pos_plus1 != last_pos_reg};
-      end
-      R_PREFIX: begin
-        eng_valid   = 1'b1;
-        eng_ctx     = prefix_ctx;
-        slot_a      = (prefix_reg == 4'd0) ? first_slot_reg : later_slot_reg;
-        pair_ctx1   = later_ctx_reg;
-        slot_b1     = later_slot_reg;
-        pair_bypass = 2'b01;
-        pair_valid  = {prefix_reg != 4'd13, 1'b1};
-      end
-      R_SIGN: begin
-        eng_valid  = 1'b1;
-        eng_kind   = EZ_BAD_BYPASS;
-        pair_ctx0  = after_ctx_reg;
-        pair_ctx1  = pair_ctx0;
-        slot_b0    = after_slot_reg;
-        slot_b1    = after_slot_reg;
-        pair_valid = {2{more_levels}};
-      end
-      R_EG_PREFIX, R_EG_SUFFIX: begin
-        eng_valid = 1'b1;
-        eng_kind  = EZ_BAD_BYPASS;
-      end
-      default: ;
-    endcase
-  end
+  // The request of the next cycle, with its window states, is formed for
+  // every outcome of this cycle's request from registers, and the bins only
+  // select one, so the engine sees a request straight from registers.
+  localparam integer OUTCOMES = 8;
+  localparam integer FIELDS_W = 1 + 3 + 3 * EZ_CTX_IDX_W + 2 + 2 + 3 * 6;
+  localparam integer F_SLOT_B1 = 0;
+  localparam integer F_SLOT_B0 = 6;
+  localparam integer F_SLOT_A = 12;
+  localparam integer F_CTX1 = 18;
+  localparam integer F_CTX0 = F_CTX1 + EZ_CTX_IDX_W;
+  localparam integer F_BYPASS = F_CTX0 + EZ_CTX_IDX_W;
+  localparam integer F_PAIRS = F_BYPASS + 2;
+  localparam integer F_CTX = F_PAIRS + 2;
+  localparam integer F_KIND = F_CTX + EZ_CTX_IDX_W;
+  localparam integer F_VALID = F_KIND + 3;
 
-  // The window is read at every candidate slot straight from registers, and
-  // the state only picks among the reads.
-  wire [EZ_CTX_STATE_W-1:0] sig0_state = window[sig_slot0_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  wire [EZ_CTX_STATE_W-1:0] sig1_state = window[sig_slot1_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  wire [EZ_CTX_STATE_W-1:0] last0_state = window[last_slot0_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  wire [EZ_CTX_STATE_W-1:0] first_state = window[first_slot_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  wire [EZ_CTX_STATE_W-1:0] later_state = window[later_slot_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  wire [EZ_CTX_STATE_W-1:0] after_state = window[after_slot_reg*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  wire [EZ_CTX_STATE_W-1:0] cbf_state = window[CBF_SLOT*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-  reg  [EZ_CTX_STATE_W-1:0] read_a;
-  reg  [EZ_CTX_STATE_W-1:0] read_b0;
-  reg  [EZ_CTX_STATE_W-1:0] read_b1;
-  always @(*) begin
-    read_a  = sig0_state;
-    read_b0 = sig1_state;
-    read_b1 = sig0_state;
-    case (state_reg)
-      R_CBF:   read_a = cbf_state;
-      R_SIG:   read_b1 = last0_state;
-      R_LAST:  read_a = last0_state;
-      R_PREFIX: begin
-        read_a  = (prefix_reg == 4'd0) ? first_state : later_state;
-        read_b1 = later_state;
-      end
-      R_SIGN: begin
-        read_b0 = after_state;
-        read_b1 = after_state;
-      end
-      default: ;
-    endcase
-  end
-  assign local_state_a  = read_a;
-  assign local_state_b0 = read_b0;
-  assign local_state_b1 = read_b1;
+  // A window slot as the next cycle sees it, with this cycle's load or
+  // writes. The second bin follows the first, so its write wins.
+  function [EZ_CTX_STATE_W-1:0] slot_state;
+    input [5:0] slot;
+    input load;
+    input [WINDOW_SLOTS*EZ_CTX_STATE_W-1:0] loaded;
+    input [WINDOW_SLOTS*EZ_CTX_STATE_W-1:0] states;
+    input write_a;
+    input [5:0] write_slot_a;
+    input [EZ_CTX_STATE_W-1:0] write_state_a;
+    input write_b;
+    input [5:0] write_slot_b;
+    input [EZ_CTX_STATE_W-1:0] write_state_b;
+    begin
+      if (load) slot_state = loaded[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+      else if (write_b && write_slot_b == slot) slot_state = write_state_b;
+      else if (write_a && write_slot_a == slot) slot_state = write_state_a;
+      else slot_state = states[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+    end
+  endfunction
 
-  wire        fire = eng_valid & eng_ready & ~kill;
-  wire        paired = fire & pair_done;
+  reg eng_valid_reg;
+  reg [2:0] eng_kind_reg;
+  reg [EZ_CTX_IDX_W-1:0] eng_ctx_reg;
+  reg [1:0] pair_valid_reg;
+  reg [1:0] pair_bypass_reg;
+  reg [EZ_CTX_IDX_W-1:0] pair_ctx0_reg;
+  reg [EZ_CTX_IDX_W-1:0] pair_ctx1_reg;
+  reg [5:0] slot_a_reg;
+  reg [5:0] slot_b0_reg;
+  reg [5:0] slot_b1_reg;
+  reg [EZ_CTX_STATE_W-1:0] state_a_reg;
+  reg [EZ_CTX_STATE_W-1:0] state_b0_reg;
+  reg [EZ_CTX_STATE_W-1:0] state_b1_reg;
+
+  assign eng_valid = eng_valid_reg;
+  assign eng_kind = eng_kind_reg;
+  assign eng_ctx = eng_ctx_reg;
+  assign pair_valid = pair_valid_reg;
+  assign pair_bypass = pair_bypass_reg;
+  assign pair_ctx0 = pair_ctx0_reg;
+  assign pair_ctx1 = pair_ctx1_reg;
+  assign local_a = 1'b1;
+  assign local_b = 1'b1;
+  assign local_state_a = state_a_reg;
+  assign local_state_b0 = state_b0_reg;
+  assign local_state_b1 = state_b1_reg;
+
+  wire fire = eng_valid & eng_ready & ~kill;
+  wire paired = fire & pair_done;
 
   // LEVEL VALUE OF A FINISHED LEVEL
-  reg  [16:0] level_abs;  // coeff_abs_level_minus1 of the level finished this cycle
-  reg         level_sign;
-  reg         level_store;
-  wire [16:0] abs_plus = level_abs + 17'd1;
-  wire        level_bad = (abs_plus > 17'd32768) || (abs_plus == 17'd32768 && !level_sign);
-  wire [15:0] level_value = level_sign ? 16'd0 - abs_plus[15:0] : abs_plus[15:0];
-  wire [ 5:0] level_slot = count_reg[5:0] - 6'd1 - level_index_reg[5:0];
-  wire        last_level = level_index_reg + 7'd1 == count_reg;
-  wire        emit_free;
-  wire        emit_busy;
-  reg         block_end;
+  wire [15:0] level_abs;  // coeff_abs_level_minus1 of a level stored this cycle
+  wire level_sign;
+  wire level_store;
+  wire [15:0] abs_plus = level_abs + 16'd1;
+  wire [15:0] level_value = level_sign ? 16'd0 - abs_plus : abs_plus;
+  wire [5:0] level_slot = count_reg[5:0] - 6'd1 - level_index_reg[5:0];
+  wire emit_free;
+  wire emit_busy;
+  wire block_end;
 
-  // NEXT STATE
-  always @(*) begin
-    state_next = state_reg;
-    pos_next = pos_reg;
-    pos_step = 2'd0;
-    sig_next = sig_reg;
-    count_next = count_reg;
-    level_index_next = level_index_reg;
-    eq1_next = eq1_reg;
-    gt1_next = gt1_reg;
-    prefix_next = prefix_reg;
-    eg_order_next = eg_order_reg;
-    abs_next = abs_reg;
-    abs_zero_next = abs_zero_reg;
-    count_choice = 2'd0;
-    level_abs = abs_reg;
-    level_sign = eng_bin;
-    level_store = 1'b0;
-    block_end = 1'b0;
-    case (state_reg)
-      R_IDLE: begin
-        if (start) begin
-          pos_next   = 6'd0;
-          sig_next   = {MAX_COEFF{1'b0}};
-          count_next = 7'd0;
-          state_next = cbf_coded ? R_CBF : R_SIG;
+  // NEXT STATE OF EVERY OUTCOME
+  // Outcome {paired, first bin, second bin} when paired, else
+  // {1'b0, first bin, taken}.
+  wire [3:0] outcome_state[0:OUTCOMES-1];
+  wire [5:0] outcome_pos[0:OUTCOMES-1];
+  wire [1:0] outcome_pos_step[0:OUTCOMES-1];
+  wire outcome_clear_sig[0:OUTCOMES-1];
+  wire outcome_set_pos[0:OUTCOMES-1];
+  wire outcome_set_next[0:OUTCOMES-1];
+  wire outcome_set_last[0:OUTCOMES-1];
+  wire [6:0] outcome_count[0:OUTCOMES-1];
+  wire [6:0] outcome_level_index[0:OUTCOMES-1];
+  wire [2:0] outcome_eq1[0:OUTCOMES-1];
+  wire [2:0] outcome_gt1[0:OUTCOMES-1];
+  wire [3:0] outcome_prefix[0:OUTCOMES-1];
+  wire [3:0] outcome_eg_order[0:OUTCOMES-1];
+  wire [16:0] outcome_abs[0:OUTCOMES-1];
+  wire outcome_abs_zero[0:OUTCOMES-1];
+  wire [1:0] outcome_count_choice[0:OUTCOMES-1];
+  wire outcome_level_store[0:OUTCOMES-1];
+  wire [16:0] outcome_level_abs[0:OUTCOMES-1];
+  wire outcome_level_sign[0:OUTCOMES-1];
+  wire outcome_block_end[0:OUTCOMES-1];
+  wire outcome_error[0:OUTCOMES-1];
+  wire [FIELDS_W-1:0] outcome_request[0:OUTCOMES-1];
+  wire [EZ_CTX_STATE_W*3-1:0] outcome_states[0:OUTCOMES-1];
+
+  wire block_start = state_reg == R_IDLE && start;
+  wire [WINDOW_SLOTS*EZ_CTX_STATE_W-1:0] window_loaded;
+  wire write_a_now = local_a && eng_kind == EZ_BAD_REGULAR;
+
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin : g_outcome
+      localparam [2:0] CODE = outcome;
+      localparam OUT_PAIRED = CODE[2];
+      localparam OUT_FIRST = CODE[1];
+      localparam OUT_FIRE = CODE[2] | CODE[0];
+      localparam OUT_SECOND = CODE[2] & CODE[0];
+
+      ez_dec_resid_step u_step (
+          .fire            (OUT_FIRE),
+          .first_bin       (OUT_FIRST),
+          .paired          (OUT_PAIRED),
+          .second_bin      (OUT_SECOND),
+          .start           (start),
+          .cbf_coded       (cbf_coded),
+          .emit_free       (emit_free),
+          .state           (state_reg),
+          .pos             (pos_reg),
+          .last_pos        (last_pos_reg),
+          .count           (count_reg),
+          .level_index     (level_index_reg),
+          .eq1             (eq1_reg),
+          .gt1             (gt1_reg),
+          .prefix          (prefix_reg),
+          .eg_order        (eg_order_reg),
+          .abs_value       (abs_reg),
+          .abs_zero        (abs_zero_reg),
+          .state_next      (outcome_state[outcome]),
+          .pos_next        (outcome_pos[outcome]),
+          .pos_step        (outcome_pos_step[outcome]),
+          .clear_sig       (outcome_clear_sig[outcome]),
+          .set_pos         (outcome_set_pos[outcome]),
+          .set_next        (outcome_set_next[outcome]),
+          .set_last        (outcome_set_last[outcome]),
+          .count_next      (outcome_count[outcome]),
+          .level_index_next(outcome_level_index[outcome]),
+          .eq1_next        (outcome_eq1[outcome]),
+          .gt1_next        (outcome_gt1[outcome]),
+          .prefix_next     (outcome_prefix[outcome]),
+          .eg_order_next   (outcome_eg_order[outcome]),
+          .abs_next        (outcome_abs[outcome]),
+          .abs_zero_next   (outcome_abs_zero[outcome]),
+          .count_choice    (outcome_count_choice[outcome]),
+          .level_store     (outcome_level_store[outcome]),
+          .level_abs       (outcome_level_abs[outcome]),
+          .level_sign      (outcome_level_sign[outcome]),
+          .block_end       (outcome_block_end[outcome]),
+          .error           (outcome_error[outcome])
+      );
+
+      // registers of the next cycle
+      reg  [             3:0] state;
+      reg  [             5:0] last_pos;
+      reg  [EZ_CTX_IDX_W-1:0] block_cbf_ctx;
+      reg  [EZ_CTX_IDX_W-1:0] sig_ctx0;
+      reg  [EZ_CTX_IDX_W-1:0] sig_ctx1;
+      reg  [EZ_CTX_IDX_W-1:0] last_ctx0;
+      reg  [             5:0] sig_slot0;
+      reg  [             5:0] sig_slot1;
+      reg  [             5:0] last_slot0;
+      wire [             1:0] choice = outcome_count_choice[outcome];
+      always @(*) begin
+        state = outcome_error[outcome] ? R_IDLE : outcome_state[outcome];
+        last_pos = block_start ? start_last_pos : last_pos_reg;
+        block_cbf_ctx = block_start ? cbf_ctx : cbf_ctx_reg;
+        sig_ctx0 = sig_ctx0_reg;
+        sig_ctx1 = sig_ctx1_reg;
+        last_ctx0 = last_ctx0_reg;
+        sig_slot0 = sig_slot0_reg;
+        sig_slot1 = sig_slot1_reg;
+        last_slot0 = last_slot0_reg;
+        if (block_start) begin
+          sig_ctx0   = start_sig_base;
+          sig_ctx1   = start_sig_base + 9'd1;
+          last_ctx0  = start_last_base;
+          sig_slot0  = 6'd0;
+          sig_slot1  = 6'd1;
+          last_slot0 = LAST_SLOT;
+        end else if (outcome_pos_step[outcome] == 2'd2) begin
+          sig_ctx0   = sig_ahead[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+          sig_ctx1   = sig_ahead[2*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+          last_ctx0  = last_ahead[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+          sig_slot0  = sig_slot_ahead[1*6+:6];
+          sig_slot1  = sig_slot_ahead[2*6+:6];
+          last_slot0 = last_slot_ahead[1*6+:6];
+        end else if (outcome_pos_step[outcome] == 2'd1) begin
+          sig_ctx0   = sig_ahead[0*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+          sig_ctx1   = sig_ahead[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+          last_ctx0  = last_ahead[0*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+          sig_slot0  = sig_slot_ahead[0*6+:6];
+          sig_slot1  = sig_slot_ahead[1*6+:6];
+          last_slot0 = last_slot_ahead[0*6+:6];
         end
       end
 
-      R_CBF: begin
-        if (fire) begin
-          if (!eng_bin) state_next = R_IDLE;
-          else if (!paired) state_next = R_SIG;
-          else if (pair_bin) begin
-            sig_next[0] = 1'b1;
-            count_next  = 7'd1;
-            state_next  = R_LAST;
-          end else begin
-            pos_step   = 2'd1;
-            state_next = R_SIG;
-          end
-        end
-      end
+      wire                    request_valid;
+      wire [             2:0] request_kind;
+      wire [EZ_CTX_IDX_W-1:0] request_ctx;
+      wire [             1:0] request_pairs;
+      wire [             1:0] request_bypass;
+      wire [EZ_CTX_IDX_W-1:0] request_ctx0;
+      wire [EZ_CTX_IDX_W-1:0] request_ctx1;
+      wire [             5:0] read_a;
+      wire [             5:0] read_b0;
+      wire [             5:0] read_b1;
 
-      // SIGNIFICANCE MAP
-      R_SIG: begin
-        if (fire) begin
-          if (eng_bin) begin
-            sig_next[pos_reg] = 1'b1;
-            count_next = count_reg + 7'd1;
-            if (!paired) state_next = R_LAST;
-            else if (pair_bin) state_next = R_PREFIX;
-            else if (pos_plus1 == last_pos_reg) begin
-              sig_next[last_pos_reg] = 1'b1;
-              count_next = count_reg + 7'd2;
-              state_next = R_PREFIX;
-            end else pos_step = 2'd1;
-          end else if (paired) begin
-            if (pair_bin) begin
-              sig_next[pos_plus1] = 1'b1;
-              count_next = count_reg + 7'd1;
-              pos_step = 2'd1;
-              state_next = R_LAST;
-            end else if (pos_reg + 6'd2 == last_pos_reg) begin
-              sig_next[last_pos_reg] = 1'b1;
-              count_next = count_reg + 7'd1;
-              state_next = R_PREFIX;
-            end else pos_step = 2'd2;
-          end else if (pos_plus1 == last_pos_reg) begin
-            sig_next[last_pos_reg] = 1'b1;
-            count_next = count_reg + 7'd1;
-            state_next = R_PREFIX;
-          end else pos_step = 2'd1;
-        end
-      end
+      ez_dec_resid_request u_request (
+          .state        (state),
+          .prefix       (outcome_prefix[outcome]),
+          .sig_pair     (outcome_pos[outcome] + 6'd1 != last_pos),
+          .more         (outcome_level_index[outcome] + 7'd1 != outcome_count[outcome]),
+          .block_cbf_ctx(block_cbf_ctx),
+          .sig_ctx0     (sig_ctx0),
+          .sig_ctx1     (sig_ctx1),
+          .last_ctx0    (last_ctx0),
+          .first_ctx    (first_ctx_option[choice]),
+          .later_ctx    (later_ctx_option[choice]),
+          .after_ctx    (after_ctx_option[{choice, outcome_abs_zero[outcome]}]),
+          .sig_slot0    (sig_slot0),
+          .sig_slot1    (sig_slot1),
+          .last_slot0   (last_slot0),
+          .first_slot   (first_slot_option[choice]),
+          .later_slot   (later_slot_option[choice]),
+          .after_slot   (after_slot_option[{choice, outcome_abs_zero[outcome]}]),
+          .valid        (request_valid),
+          .kind         (request_kind),
+          .ctx          (request_ctx),
+          .pairs        (request_pairs),
+          .bypass       (request_bypass),
+          .ctx0         (request_ctx0),
+          .ctx1         (request_ctx1),
+          .slot_first   (read_a),
+          .slot_zero    (read_b0),
+          .slot_one     (read_b1)
+      );
 
-      R_LAST: begin
-        if (fire) begin
-          if (eng_bin) state_next = R_PREFIX;
-          else if (paired) begin
-            if (pair_bin) begin
-              sig_next[pos_plus1] = 1'b1;
-              count_next = count_reg + 7'd1;
-              pos_step = 2'd1;
-            end else if (pos_reg + 6'd2 == last_pos_reg) begin
-              sig_next[last_pos_reg] = 1'b1;
-              count_next = count_reg + 7'd1;
-              state_next = R_PREFIX;
-            end else begin
-              pos_step   = 2'd2;
-              state_next = R_SIG;
-            end
-          end else if (pos_plus1 == last_pos_reg) begin
-            sig_next[last_pos_reg] = 1'b1;
-            count_next = count_reg + 7'd1;
-            state_next = R_PREFIX;
-          end else begin
-            pos_step   = 2'd1;
-            state_next = R_SIG;
-          end
-        end
-      end
+      assign outcome_request[outcome] = {
+        request_valid,
+        request_kind,
+        request_ctx,
+        request_pairs,
+        request_bypass,
+        request_ctx0,
+        request_ctx1,
+        read_a,
+        read_b0,
+        read_b1
+      };
 
-      // LEVELS
-      R_PREFIX: begin
-        if (fire) begin
-          if (!eng_bin) begin
-            abs_next = {13'd0, prefix_reg};
-            abs_zero_next = prefix_reg == 4'd0;
-            if (paired) begin
-              level_abs   = {13'd0, prefix_reg};
-              level_sign  = pair_bin;
-              level_store = 1'b1;
-            end else state_next = R_SIGN;
-          end else if (prefix_reg == 4'd13) begin
-            abs_next = 17'd14;
-            abs_zero_next = 1'b0;
-            eg_order_next = 4'd0;
-            state_next = R_EG_PREFIX;
-          end else if (paired) begin
-            if (!pair_bin) begin
-              abs_next = {13'd0, prefix_reg} + 17'd1;
-              abs_zero_next = 1'b0;
-              state_next = R_SIGN;
-            end else if (prefix_reg == 4'd12) begin
-              abs_next = 17'd14;
-              abs_zero_next = 1'b0;
-              eg_order_next = 4'd0;
-              state_next = R_EG_PREFIX;
-            end else prefix_next = prefix_reg + 4'd2;
-          end else prefix_next = prefix_reg + 4'd1;
-        end
-      end
-
-      R_EG_PREFIX: begin
-        if (fire) begin
-          if (eng_bin) begin
-            abs_next = abs_reg + (17'd1 << eg_order_reg);
-            eg_order_next = eg_order_reg + 4'd1;
-            if (eg_order_reg == 4'd15) state_next = R_IDLE;
-          end else if (eg_order_reg == 4'd0) state_next = R_SIGN;
-          else state_next = R_EG_SUFFIX;
-        end
-      end
-
-      R_EG_SUFFIX: begin
-        if (fire) begin
-          if (eng_bin) abs_next = abs_reg + (17'd1 << (eg_order_reg - 4'd1));
-          eg_order_next = eg_order_reg - 4'd1;
-          if (eg_order_reg == 4'd1) state_next = R_SIGN;
-        end
-      end
-
-      R_SIGN: begin
-        if (fire) begin
-          level_store = 1'b1;
-          if (paired) begin
-            abs_next = 17'd0;
-            abs_zero_next = 1'b1;
-            prefix_next = 4'd1;
-            if (pair_bin) state_next = R_PREFIX;
-          end
-        end
-      end
-
-      R_HANDOFF: begin
-        if (emit_free) begin
-          block_end  = 1'b1;
-          state_next = R_IDLE;
-        end
-      end
-
-      default: state_next = R_IDLE;
-    endcase
-
-    if (pos_step != 2'd0) pos_next = pos_reg + {4'd0, pos_step};
-
-    // A stored level moves the block on to its next level or to its end.
-    if (level_store) begin
-      if (state_reg == R_PREFIX ? prefix_reg == 4'd0 : abs_zero_reg) begin
-        count_choice = 2'd1;
-        eq1_next = eq1_option[1];
-      end else begin
-        count_choice = 2'd2;
-        gt1_next = gt1_option[2];
-      end
-      level_index_next = level_index_reg + 7'd1;
-      if (last_level) begin
-        if (emit_free) begin
-          block_end  = 1'b1;
-          state_next = R_IDLE;
-        end else state_next = R_HANDOFF;
-      end else if (state_reg == R_PREFIX) begin
-        prefix_next = 4'd0;
-      end else if (!paired) begin
-        prefix_next = 4'd0;
-        state_next  = R_PREFIX;
-      end else if (!pair_bin) begin
-        state_next = R_SIGN;
-      end
+      // window states of the next request
+      wire write_a = OUT_FIRE && write_a_now;
+      wire write_b = OUT_PAIRED && !pair_bypass_reg[OUT_FIRST];
+      wire [5:0] write_slot_b = OUT_FIRST ? slot_b1_reg : slot_b0_reg;
+      assign outcome_states[outcome] = {
+        slot_state(
+            read_a,
+            block_start,
+            window_loaded,
+            window,
+            write_a,
+            slot_a_reg,
+            new_state_a,
+            write_b,
+            write_slot_b,
+            new_state_b
+        ),
+        slot_state(
+            read_b0,
+            block_start,
+            window_loaded,
+            window,
+            write_a,
+            slot_a_reg,
+            new_state_a,
+            write_b,
+            write_slot_b,
+            new_state_b
+        ),
+        slot_state(
+            read_b1,
+            block_start,
+            window_loaded,
+            window,
+            write_a,
+            slot_a_reg,
+            new_state_a,
+            write_b,
+            write_slot_b,
+            new_state_b
+        )
+      };
     end
-    if (state_reg != R_PREFIX && state_next == R_PREFIX && state_reg != R_SIGN) begin
-      prefix_next = 4'd0;
-      level_index_next = 7'd0;
-      eq1_next = 3'd0;
-      gt1_next = 3'd0;
-      count_choice = 2'd3;
+  endgenerate
+
+  // SELECT THE OUTCOME
+  wire [2:0] outcome_now = {paired, eng_bin, paired ? pair_bin : fire};
+  assign state_next = outcome_state[outcome_now];
+  assign pos_next = outcome_pos[outcome_now];
+  assign pos_step = outcome_pos_step[outcome_now];
+  assign count_next = outcome_count[outcome_now];
+  assign level_index_next = outcome_level_index[outcome_now];
+  assign eq1_next = outcome_eq1[outcome_now];
+  assign gt1_next = outcome_gt1[outcome_now];
+  assign prefix_next = outcome_prefix[outcome_now];
+  assign eg_order_next = outcome_eg_order[outcome_now];
+  assign abs_next = outcome_abs[outcome_now];
+  assign abs_zero_next = outcome_abs_zero[outcome_now];
+  assign level_store = outcome_level_store[outcome_now];
+  assign level_abs = outcome_level_abs[outcome_now][15:0];
+  assign level_sign = outcome_level_sign[outcome_now];
+  assign block_end = outcome_block_end[outcome_now];
+  assign error = outcome_error[outcome_now];
+
+  wire [MAX_COEFF-1:0] sig_set =
+      ({{(MAX_COEFF - 1) {1'b0}}, outcome_set_pos[outcome_now]} << pos_reg) |
+      ({{(MAX_COEFF - 1) {1'b0}}, outcome_set_next[outcome_now]} << (pos_reg + 6'd1)) |
+      ({{(MAX_COEFF - 1) {1'b0}}, outcome_set_last[outcome_now]} << last_pos_reg);
+  assign sig_next = outcome_clear_sig[outcome_now] ? {MAX_COEFF{1'b0}} : sig_reg | sig_set;
+
+  always @(posedge clk) begin
+    if (!aresetn || kill) begin
+      eng_valid_reg  <= 1'b0;
+      pair_valid_reg <= 2'b00;
+    end else begin
+      eng_valid_reg  <= outcome_request[outcome_now][F_VALID];
+      pair_valid_reg <= outcome_request[outcome_now][F_PAIRS+:2];
     end
-    // A level out of range ends the block without releasing it.
-    if (level_store && level_bad) block_end = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    eng_kind_reg    <= outcome_request[outcome_now][F_KIND+:3];
+    eng_ctx_reg     <= outcome_request[outcome_now][F_CTX+:EZ_CTX_IDX_W];
+    pair_bypass_reg <= outcome_request[outcome_now][F_BYPASS+:2];
+    pair_ctx0_reg   <= outcome_request[outcome_now][F_CTX0+:EZ_CTX_IDX_W];
+    pair_ctx1_reg   <= outcome_request[outcome_now][F_CTX1+:EZ_CTX_IDX_W];
+    slot_a_reg      <= outcome_request[outcome_now][F_SLOT_A+:6];
+    slot_b0_reg     <= outcome_request[outcome_now][F_SLOT_B0+:6];
+    slot_b1_reg     <= outcome_request[outcome_now][F_SLOT_B1+:6];
+    state_a_reg     <= outcome_states[outcome_now][3*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
+    state_b0_reg    <= outcome_states[outcome_now][2*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
+    state_b1_reg    <= outcome_states[outcome_now][EZ_CTX_STATE_W-1:0];
   end
 
   // EMITTER
@@ -654,8 +662,6 @@ module ez_dec_resid (
   assign coeff_count = count_reg;
   assign sig_map = sig_reg;
   assign emitting = emit_busy;
-  assign error = (level_store && level_bad) ||
-      (state_reg == R_EG_PREFIX && fire && eng_bin && eg_order_reg == 4'd15);
 
   // REGISTERS
   always @(posedge clk) begin
@@ -687,12 +693,6 @@ module ez_dec_resid (
       eg_order_reg <= 4'd0;
       abs_reg <= 17'd0;
       abs_zero_reg <= 1'b1;
-      first_ctx_reg <= {EZ_CTX_IDX_W{1'b0}};
-      later_ctx_reg <= {EZ_CTX_IDX_W{1'b0}};
-      after_ctx_reg <= {EZ_CTX_IDX_W{1'b0}};
-      first_slot_reg <= 6'd0;
-      later_slot_reg <= 6'd0;
-      after_slot_reg <= 6'd0;
       sig_slot0_reg <= 6'd0;
       sig_slot1_reg <= 6'd0;
       last_slot0_reg <= 6'd0;
@@ -740,24 +740,17 @@ module ez_dec_resid (
       eg_order_reg <= eg_order_next;
       abs_reg <= abs_next;
       abs_zero_reg <= abs_zero_next;
-      first_ctx_reg <= first_ctx_option[count_choice];
-      later_ctx_reg <= later_ctx_option[count_choice];
-      after_ctx_reg <= after_ctx_option[{count_choice, abs_zero_next}];
-      first_slot_reg <= first_slot_option[count_choice];
-      later_slot_reg <= later_slot_option[count_choice];
-      after_slot_reg <= after_slot_option[{count_choice, abs_zero_next}];
       if (block_end) bank_reg <= !bank_reg;
     end
   end
 
   // WINDOW LOAD AND UPDATE
-  wire window_load = state_reg == R_IDLE && start;
-  wire window_write_a = fire && local_a && eng_kind == EZ_BAD_REGULAR;
+  wire window_write_a = fire && write_a_now;
   wire window_write_b = paired && !pair_bypass[eng_bin];
 
   ez_dec_resid_window u_window (
       .clk         (clk),
-      .load        (window_load),
+      .load        (block_start),
       .load_cat    (cat),
       .load_cbf_ctx(cbf_ctx),
       .dec_state   (dec_state),
@@ -767,14 +760,15 @@ module ez_dec_resid (
       .wr_addr1    (wr_addr1),
       .wr_data1    (wr_data1),
       .write_a     (window_write_a),
-      .slot_a      (slot_a),
+      .slot_a      (slot_a_reg),
       .state_a     (new_state_a),
       .write_b     (window_write_b),
       .b_second    (eng_bin),
-      .slot_b0     (slot_b0),
-      .slot_b1     (slot_b1),
+      .slot_b0     (slot_b0_reg),
+      .slot_b1     (slot_b1_reg),
       .state_b     (new_state_b),
-      .window      (window)
+      .window      (window),
+      .loaded      (window_loaded)
   );
 
 endmodule

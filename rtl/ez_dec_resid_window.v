@@ -18,7 +18,8 @@ module ez_dec_resid_window (
     slot_b0,
     slot_b1,
     state_b,
-    window
+    window,
+    loaded
 );
 
   // Only part of the shared definitions is used here.
@@ -61,6 +62,7 @@ module ez_dec_resid_window (
   input wire [5:0] slot_b1;
   input wire [EZ_CTX_STATE_W-1:0] state_b;
   output wire [SLOTS*EZ_CTX_STATE_W-1:0] window;
+  output wire [SLOTS*EZ_CTX_STATE_W-1:0] loaded;  // the slots as a load sets them
 
   // GROUP MAP
   // Slot s of category c always holds the same context, so a load is a
@@ -209,10 +211,13 @@ module ez_dec_resid_window (
       end
 
       assign window[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] = state_reg;
+      assign loaded[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] = load_value;
     end
 
     if (SLOTS > USED_SLOTS) begin : g_spare
       assign window[SLOTS*EZ_CTX_STATE_W-1:USED_SLOTS*EZ_CTX_STATE_W] =
+          {((SLOTS - USED_SLOTS) * EZ_CTX_STATE_W) {1'b0}};
+      assign loaded[SLOTS*EZ_CTX_STATE_W-1:USED_SLOTS*EZ_CTX_STATE_W] =
           {((SLOTS - USED_SLOTS) * EZ_CTX_STATE_W) {1'b0}};
     end
   endgenerate
