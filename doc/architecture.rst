@@ -154,9 +154,9 @@ it takes one more cycle. The bank is never read by context index inside the
 bin loop.
 
 The bit buffer drops the bits a request used one cycle late. The used count
-is registered, and the buffer is shifted by it at the start of the next
-cycle, in parallel with the request, so the bin loop ends at the used count
-and no longer at the 64-bit buffer.
+is registered, and at the start of the next cycle the buffer is shifted by
+it and the count of valid bits and the bit phase take it off, in parallel
+with the request. The bin loop therefore ends at the used count.
 
 The residual block parser keeps the contexts of the block it decodes in a
 window of 64 slots, so its bins never read the bank by context index. Slots

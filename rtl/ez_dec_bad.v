@@ -101,11 +101,11 @@ module ez_dec_bad (
   // STATE
   reg  [63:0] buf_reg;  // bits used last cycle on top, then the next bit
   reg  [ 5:0] pend_reg;  // bits used last cycle
-  reg  [ 6:0] count_reg;
+  reg  [ 6:0] count_reg;  // valid bits in buf_reg, those used last cycle included
   reg         in_end_reg;
   reg  [ 8:0] range_reg;
   reg  [ 8:0] offset_reg;
-  reg  [ 2:0] phase_reg;
+  reg  [ 2:0] phase_reg;  // bit phase of the top of buf_reg
   reg         trunc_reg;
   reg         offset_bad_reg;
   reg  [ 1:0] wr_valid_reg;
@@ -115,6 +115,8 @@ module ez_dec_bad (
   reg  [ 6:0] wr_data1_reg;
 
   wire [63:0] next_bits = buf_reg << pend_reg;  // next bit in bit 63
+  wire [ 6:0] avail = count_reg - {1'b0, pend_reg};  // valid bits in next_bits
+  wire [ 2:0] phase_now = phase_reg + pend_reg[2:0];
 
   // TABLES
   function [2:0] norm_shift;
@@ -429,7 +431,7 @@ module ez_dec_bad (
   end
 
   wire pair_kind_ok = (a_regular && local_a) || a_bypass;
-  assign pair_done = pair_kind_ok && pair_valid[bin_a] && b_ok[bin_a] && count_reg >= PAIR_BITS &&
+  assign pair_done = pair_kind_ok && pair_valid[bin_a] && b_ok[bin_a] && avail >= PAIR_BITS &&
       !in_end_reg;
   wire              b_bypass = pair_bypass[bin_a];
   wire [STEP_W-1:0] step_sel = step_b[bin_a];
@@ -494,14 +496,14 @@ module ez_dec_bad (
   end
 
   // The use of a bank-served bin is known once its slot is loaded.
-  wire short = !bank_wait && used > count_reg;
+  wire short = !bank_wait && used > avail;
 
   // At the end of the input, with fewer bits left than a request may use, a
   // request waits one cycle while its use is checked, so readiness never
   // depends on the bins. One that would read past the end is held and
   // flagged, and the parser never acts on a bin made of padding.
   reg  checked_reg;
-  assign req_ready = ~flush & ~bank_wait & ((count_reg >= need) | (in_end_reg & checked_reg));
+  assign req_ready = ~flush & ~bank_wait & ((avail >= need) | (in_end_reg & checked_reg));
   wire fire = req_valid & req_ready;
   always @(posedge clk) begin
     if (!aresetn || flush) checked_reg <= 1'b0;
@@ -527,18 +529,19 @@ module ez_dec_bad (
   // BIT BUFFER
   // A new word is placed behind the valid bits before the bins are known.
   // The bits used are dropped one cycle late, by the shift at the start of
-  // the next cycle, so the bin loop ends at the used count.
-  assign rbsp_ready = ~flush & ~in_end_reg & (count_reg <= 7'd32);
+  // the next cycle, and the count and bit phase take them off then too, so
+  // the bin loop ends at the used count.
+  assign rbsp_ready = ~flush & ~in_end_reg & (avail <= 7'd32);
   wire take = rbsp_valid & rbsp_ready;
   wire [6:0] word_bits = rbsp_last ? {1'b0, rbsp_bits} : 7'd32;
   wire [31:0] word_mask = (word_bits >= 7'd32) ? 32'hffff_ffff : ~(32'hffff_ffff >> word_bits[4:0]);
-  wire [95:0] word_placed = {rbsp_data & word_mask, 64'd0} >> count_reg;
+  wire [95:0] word_placed = {rbsp_data & word_mask, 64'd0} >> avail;
   // The low word only holds the zeros behind the buffer.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [95:0] merged = {next_bits, 32'd0} | (take ? word_placed : 96'd0);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [6:0] count_used = fire ? used : 7'd0;
-  wire [6:0] count_next = count_reg - count_used + (take ? word_bits : 7'd0);
+  wire [5:0] count_used = fire ? used[5:0] : 6'd0;
+  wire [6:0] count_next = avail + (take ? word_bits : 7'd0);
 
   always @(posedge clk) begin
     if (!aresetn || flush) begin
@@ -553,12 +556,12 @@ module ez_dec_bad (
       offset_bad_reg <= 1'b0;
     end else begin
       buf_reg   <= merged[95:32];
-      pend_reg  <= count_used[5:0];
+      pend_reg  <= count_used;
       count_reg <= count_next;
+      phase_reg <= phase_now;
       if (take && rbsp_last) in_end_reg <= 1'b1;
       if (req_valid && in_end_reg && short) trunc_reg <= 1'b1;
       if (fire) begin
-        phase_reg  <= phase_reg + used[2:0];
         range_reg  <= next_range;
         offset_reg <= next_offset;
         // The offset must start below 510.
@@ -591,7 +594,7 @@ module ez_dec_bad (
   assign dec_wr_addr1 = wr_addr1_reg;
   assign dec_wr_data1 = wr_data1_reg;
 
-  assign bit_phase = phase_reg;
+  assign bit_phase = phase_now;
   assign in_end = in_end_reg;
   assign trunc = trunc_reg;
   // The bin that runs past the input still counts as decoded.

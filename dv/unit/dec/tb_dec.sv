@@ -498,11 +498,11 @@ module tb_dec;
           u_dec.u_bad.pair_ctx1 == loop_b_ctx_q))))
         cover_forward++;
       if (loop_paired && loop_paired_q && loop_used_q + u_dec.u_bad.used >= 7'd14) cover_full_pairs++;
-      if (loop_paired && u_dec.u_bad.count_reg <= 7'd20) cover_tight_pair++;
-      if (u_dec.u_bad.req_kind == 3'd2 && u_dec.u_bad.term_bin) cover_end_phase[u_dec.u_bad.phase_reg]++;
+      if (loop_paired && u_dec.u_bad.avail <= 7'd20) cover_tight_pair++;
+      if (u_dec.u_bad.req_kind == 3'd2 && u_dec.u_bad.term_bin) cover_end_phase[u_dec.u_bad.bit_phase]++;
     end
     if (u_dec.u_bad.req_valid && u_dec.u_bad.in_end_reg && u_dec.u_bad.pair_valid != 2'b00 &&
-        u_dec.u_bad.count_reg < 7'd14)
+        u_dec.u_bad.avail < 7'd14)
       cover_end_in_pair++;
     loop_paired_q <= loop_paired;
     loop_b_written_q <= loop_paired && loop_b_regular;
