@@ -173,7 +173,10 @@ being decoded has seven outcomes: not taken, taken alone with a first bin
 of 0 or 1, or paired with any two bins. For each outcome the next state
 and the request that follows it are formed from registers, together with
 the window states of that request, and a window slot written in the same
-cycle is forwarded by a slot compare. The bins select one outcome.
+cycle is forwarded by a slot compare. The bins select one outcome. The
+states that the bins write are formed in the parser from its registered
+request states, for every bin value, and a bound checker compares them
+with the arithmetic decoder's.
 
 transIdxLPS is read from ``ez_trans_lps_rom`` for every state a bin can
 start from: the first bin's state and both of its successors, the window

@@ -71,8 +71,11 @@ module ez_dec_resid (
   output wire local_b;
   output wire [EZ_CTX_STATE_W-1:0] local_state_b0;
   output wire [EZ_CTX_STATE_W-1:0] local_state_b1;
+  // The engine's new states are checked against the parser's own.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EZ_CTX_STATE_W-1:0] new_state_a;
   input wire [EZ_CTX_STATE_W-1:0] new_state_b;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [EZ_CTX_BANK_W-1:0] dec_state;
   input wire [1:0] wr_en;  // context writes not yet in the bank
   input wire [EZ_CTX_IDX_W-1:0] wr_addr0;
@@ -360,6 +363,75 @@ module ez_dec_resid (
   wire emit_busy;
   wire block_end;
 
+  // STATES THE BINS WRITE
+  // The state each bin leaves behind is formed from the registered request
+  // states for every bin value, so a write forwarded to the next request
+  // never waits for the engine.
+  function [EZ_CTX_STATE_W-1:0] successor;
+    input [EZ_CTX_STATE_W-1:0] state;
+    input [5:0] lps_state;  // transIdxLPS of the state
+    input bin;
+    begin
+      if (bin != state[0]) successor = {lps_state, (state[6:1] == 6'd0) ? ~state[0] : state[0]};
+      else successor = {(state[6:1] < 6'd62) ? state[6:1] + 6'd1 : state[6:1], state[0]};
+    end
+  endfunction
+
+  wire [5:0] a_mps = (state_a_reg[6:1] < 6'd62) ? state_a_reg[6:1] + 6'd1 : state_a_reg[6:1];
+  wire [5:0] lps_a;
+  wire [5:0] lps_a_mps;  // of the state after an MPS
+  wire [5:0] lps_a_lps;  // of the state after an LPS
+  wire [5:0] lps_b0;
+  wire [5:0] lps_b1;
+
+  ez_trans_lps_rom u_trans_a (
+      .state     (state_a_reg[6:1]),
+      .next_state(lps_a)
+  );
+
+  ez_trans_lps_rom u_trans_a_mps (
+      .state     (a_mps),
+      .next_state(lps_a_mps)
+  );
+
+  ez_trans_lps_rom u_trans_a_lps (
+      .state     (lps_a),
+      .next_state(lps_a_lps)
+  );
+
+  ez_trans_lps_rom u_trans_b0 (
+      .state     (state_b0_reg[6:1]),
+      .next_state(lps_b0)
+  );
+
+  ez_trans_lps_rom u_trans_b1 (
+      .state     (state_b1_reg[6:1]),
+      .next_state(lps_b1)
+  );
+
+  reg [EZ_CTX_STATE_W-1:0] written_a[0:1];  // by first-bin value
+  reg [EZ_CTX_STATE_W-1:0] written_b[0:3];  // by {first bin, second bin}
+  reg [EZ_CTX_STATE_W-1:0] start_b;
+  reg [5:0] lps_start_b;
+  reg shared;
+  integer first;
+  always @(*) begin
+    for (first = 0; first < 2; first = first + 1) begin
+      written_a[first] = successor(state_a_reg, lps_a, first[0]);
+      shared = eng_kind_reg == EZ_BAD_REGULAR &&
+          ((first == 1) ? pair_ctx1_reg : pair_ctx0_reg) == eng_ctx_reg;
+      if (shared) begin
+        start_b = written_a[first];
+        lps_start_b = (first[0] != state_a_reg[0]) ? lps_a_lps : lps_a_mps;
+      end else begin
+        start_b = (first == 1) ? state_b1_reg : state_b0_reg;
+        lps_start_b = (first == 1) ? lps_b1 : lps_b0;
+      end
+      written_b[2*first]   = successor(start_b, lps_start_b, 1'b0);
+      written_b[2*first+1] = successor(start_b, lps_start_b, 1'b1);
+    end
+  end
+
   // NEXT STATE OF EVERY OUTCOME
   // Outcome {paired, first bin, second bin} when paired, else
   // {1'b0, first bin, taken}.
@@ -395,10 +467,10 @@ module ez_dec_resid (
   generate
     for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin : g_outcome
       localparam [2:0] CODE = outcome;
-      localparam OUT_PAIRED = CODE[2];
-      localparam OUT_FIRST = CODE[1];
-      localparam OUT_FIRE = CODE[2] | CODE[0];
-      localparam OUT_SECOND = CODE[2] & CODE[0];
+      localparam [0:0] OUT_PAIRED = CODE[2];
+      localparam [0:0] OUT_FIRST = CODE[1];
+      localparam [0:0] OUT_FIRE = CODE[2] | CODE[0];
+      localparam [0:0] OUT_SECOND = CODE[2] & CODE[0];
 
       ez_dec_resid_step u_step (
           .fire            (OUT_FIRE),
@@ -553,10 +625,12 @@ module ez_dec_resid (
             window,
             write_a,
             slot_a_reg,
-            new_state_a,
+            written_a[OUT_FIRST],
             write_b,
             write_slot_b,
-            new_state_b
+            written_b[{
+              OUT_FIRST, OUT_SECOND
+            }]
         ),
         slot_state(
             read_b0,
@@ -565,10 +639,12 @@ module ez_dec_resid (
             window,
             write_a,
             slot_a_reg,
-            new_state_a,
+            written_a[OUT_FIRST],
             write_b,
             write_slot_b,
-            new_state_b
+            written_b[{
+              OUT_FIRST, OUT_SECOND
+            }]
         ),
         slot_state(
             read_b1,
@@ -577,10 +653,12 @@ module ez_dec_resid (
             window,
             write_a,
             slot_a_reg,
-            new_state_a,
+            written_a[OUT_FIRST],
             write_b,
             write_slot_b,
-            new_state_b
+            written_b[{
+              OUT_FIRST, OUT_SECOND
+            }]
         )
       };
     end
@@ -747,6 +825,8 @@ module ez_dec_resid (
   // WINDOW LOAD AND UPDATE
   wire window_write_a = fire && write_a_now;
   wire window_write_b = paired && !pair_bypass[eng_bin];
+  wire [EZ_CTX_STATE_W-1:0] write_state_a = written_a[eng_bin];
+  wire [EZ_CTX_STATE_W-1:0] write_state_b = written_b[{eng_bin, pair_bin}];
 
   ez_dec_resid_window u_window (
       .clk         (clk),
@@ -761,12 +841,12 @@ module ez_dec_resid (
       .wr_data1    (wr_data1),
       .write_a     (window_write_a),
       .slot_a      (slot_a_reg),
-      .state_a     (new_state_a),
+      .state_a     (write_state_a),
       .write_b     (window_write_b),
       .b_second    (eng_bin),
       .slot_b0     (slot_b0_reg),
       .slot_b1     (slot_b1_reg),
-      .state_b     (new_state_b),
+      .state_b     (write_state_b),
       .window      (window),
       .loaded      (window_loaded)
   );

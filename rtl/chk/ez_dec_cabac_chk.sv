@@ -14,6 +14,12 @@ module ez_dec_cabac_chk (
     input wire [  1:0] dec_wr_en,
     input wire [  6:0] dec_wr_data0,
     input wire [  6:0] dec_wr_data1,
+    input wire         resid_write_a,
+    input wire         resid_write_b,
+    input wire [  6:0] resid_state_a,
+    input wire [  6:0] resid_state_b,
+    input wire [  6:0] engine_state_a,
+    input wire [  6:0] engine_state_b,
     input wire         job_valid,
     input wire         job_ready,
     input wire         done_valid,
@@ -109,6 +115,16 @@ module ez_dec_cabac_chk (
   assert property (@(posedge clk) disable iff (!aresetn) bin_fire |-> mb_open_reg)
   else $error("a bin fires outside an MB's neighbor request and update");
 
+  // The residual parser forms the states its bins write from its own
+  // registers, and they must match the engine's.
+  resid_first_state :
+  assert property (@(posedge clk) disable iff (!aresetn) resid_write_a |-> resid_state_a == engine_state_a)
+  else $error("residual window state of the first bin differs from the engine's");
+
+  resid_second_state :
+  assert property (@(posedge clk) disable iff (!aresetn) resid_write_b |-> resid_state_b == engine_state_b)
+  else $error("residual window state of the second bin differs from the engine's");
+
   // JOBS
   one_done_per_job :
   assert property (@(posedge clk) disable iff (!aresetn) done_valid |-> jobs_open_reg != 2'd0)
@@ -176,6 +192,12 @@ bind ez_dec_cabac ez_dec_cabac_chk u_dec_cabac_chk (
     .dec_wr_en      (dec_wr_en),
     .dec_wr_data0   (dec_wr_data0),
     .dec_wr_data1   (dec_wr_data1),
+    .resid_write_a  (u_parse.u_mb_resid.u_resid.window_write_a),
+    .resid_write_b  (u_parse.u_mb_resid.u_resid.window_write_b),
+    .resid_state_a  (u_parse.u_mb_resid.u_resid.write_state_a),
+    .resid_state_b  (u_parse.u_mb_resid.u_resid.write_state_b),
+    .engine_state_a (new_state_a),
+    .engine_state_b (new_state_b),
     .job_valid      (job_valid),
     .job_ready      (job_ready),
     .done_valid     (done_valid),
