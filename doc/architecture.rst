@@ -150,8 +150,10 @@ parallel, so the bins only select a row.
 A request is served from the decode bank only when the requester holds no
 window for it. Such a bin decodes alone, from a slot that the engine loads
 in the cycle before with the state, its rLPS row and its LPS successor, so
-it takes one more cycle. The bank is never read by context index inside the
-bin loop.
+it takes one more cycle. Because a requester holds its request until it is
+taken, readiness only checks that the slot was loaded and compares no
+context indices, and a bound checker asserts that the slot's context is the
+request's. The bank is never read by context index inside the bin loop.
 
 The bit buffer drops the bits a request used one cycle late. The used count
 is registered, and at the start of the next cycle the buffer is shifted by

@@ -240,8 +240,10 @@ module ez_dec_bad (
   // A first bin served by the bank decodes from a slot loaded in the cycle
   // before, with its rLPS row and LPS successor, so the bank is never read
   // by context index inside the bin loop. The request waits one cycle while
-  // the slot is loaded. Any request taken may write the context, so a taken
-  // request empties the slot.
+  // the slot is loaded. A request is held until it is taken, so readiness
+  // only checks that the slot was loaded in the cycle before and never
+  // compares context indices. Any request taken may write the context, so a
+  // taken request empties the slot.
   wire a_regular = req_kind == EZ_BAD_REGULAR;
   wire a_bypass = req_kind == EZ_BAD_BYPASS;
   wire [6:0] load_state = context_state(
@@ -250,7 +252,10 @@ module ez_dec_bad (
   wire [31:0] load_row;
   wire [5:0] load_lps;
   reg slot_valid_reg;
+  // The slot's context is only read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [8:0] slot_ctx_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [6:0] slot_state_reg;
   reg [31:0] slot_row_reg;
   reg [5:0] slot_lps_reg;
@@ -266,7 +271,7 @@ module ez_dec_bad (
   );
 
   wire bank_regular = a_regular && !local_a;
-  wire bank_wait = bank_regular && !(slot_valid_reg && slot_ctx_reg == req_ctx);
+  wire bank_wait = bank_regular && !slot_valid_reg;
 
   // FIRST BIN, BOTH OUTCOMES
   wire [6:0] state_a = local_state_a;
@@ -512,7 +517,7 @@ module ez_dec_bad (
 
   always @(posedge clk) begin
     if (!aresetn || flush) slot_valid_reg <= 1'b0;
-    else slot_valid_reg <= req_valid && !fire;
+    else slot_valid_reg <= req_valid && bank_regular && !fire;
   end
 
   always @(posedge clk) begin

@@ -20,6 +20,8 @@ module ez_dec_cabac_chk (
     input wire [  6:0] resid_state_b,
     input wire [  6:0] engine_state_a,
     input wire [  6:0] engine_state_b,
+    input wire         bank_fire,
+    input wire [  8:0] bank_slot_ctx,
     input wire         job_valid,
     input wire         job_ready,
     input wire         done_valid,
@@ -125,6 +127,12 @@ module ez_dec_cabac_chk (
   assert property (@(posedge clk) disable iff (!aresetn) resid_write_b |-> resid_state_b == engine_state_b)
   else $error("residual window state of the second bin differs from the engine's");
 
+  // A bank-served bin decodes from the slot loaded for its own context,
+  // which holds as long as a request is kept until it is taken.
+  bank_slot_context :
+  assert property (@(posedge clk) disable iff (!aresetn) bank_fire |-> bank_slot_ctx == eng_ctx)
+  else $error("bank-served bin taken with the slot of another context");
+
   // JOBS
   one_done_per_job :
   assert property (@(posedge clk) disable iff (!aresetn) done_valid |-> jobs_open_reg != 2'd0)
@@ -198,6 +206,8 @@ bind ez_dec_cabac ez_dec_cabac_chk u_dec_cabac_chk (
     .resid_state_b  (u_parse.u_mb_resid.u_resid.write_state_b),
     .engine_state_a (new_state_a),
     .engine_state_b (new_state_b),
+    .bank_fire      (u_bad.fire && u_bad.bank_regular),
+    .bank_slot_ctx  (u_bad.slot_ctx_reg),
     .job_valid      (job_valid),
     .job_ready      (job_ready),
     .done_valid     (done_valid),
