@@ -453,13 +453,13 @@ module ez_dec_bad (
 
   reg  [       8:0] next_range;
   reg  [       8:0] next_offset;
-  reg  [       6:0] used;
+  reg  [       5:0] used;
   reg  [       6:0] need;
   reg               sel_bin;
   always @(*) begin
     next_range  = range_reg;
     next_offset = offset_reg;
-    used        = 7'd0;
+    used        = 6'd0;
     need        = 7'd7;
     sel_bin     = bin_a;
     case (req_kind)
@@ -467,41 +467,57 @@ module ez_dec_bad (
         if (bank_regular) begin
           next_range = bank_step[17:9];
           next_offset = bank_step[8:0];
-          used = {4'd0, bank_step[20:18]};
+          used = {3'd0, bank_step[20:18]};
           sel_bin = bank_step[STEP_W-1];
         end else if (pair_done) begin
           next_range = b_bypass ? after_range[bin_a] : step_sel[17:9];
           next_offset = b_bypass ? byp_sel[8:0] : step_sel[8:0];
-          used = {4'd0, after_used[bin_a]} + (b_bypass ? 7'd1 : {4'd0, step_sel[20:18]});
+          used = {3'd0, after_used[bin_a]} + (b_bypass ? 6'd1 : {3'd0, step_sel[20:18]});
         end else begin
           next_range  = after_range[bin_a];
           next_offset = after_offset[bin_a];
-          used        = {4'd0, after_used[bin_a]};
+          used        = {3'd0, after_used[bin_a]};
         end
         if (a_bypass) need = 7'd1;
       end
       EZ_BAD_TERMINATE: begin
         next_range  = term_range << term_shift;
         next_offset = term_wide[15:7];
-        used        = {4'd0, term_shift};
+        used        = {3'd0, term_shift};
         sel_bin     = term_bin;
       end
       EZ_BAD_INIT: begin
         next_range  = 9'd510;
         next_offset = next_bits[63:55];
-        used        = 7'd9;
+        used        = 6'd9;
         need        = 7'd9;
       end
       EZ_BAD_RAW: begin
-        used = {1'b0, req_len};
+        used = req_len;
         need = {1'b0, req_len};
       end
       default: ;
     endcase
   end
 
-  // The use of a bank-served bin is known once its slot is loaded.
-  wire short = !bank_wait && used > avail;
+  // A request that would run past the input is only looked for at its end,
+  // where no second bin is decoded, so the bits it uses are compared for
+  // both first-bin values before the bin selects one. The use of a
+  // bank-served bin is known once its slot is loaded.
+  wire short_zero = {4'd0, after_used[0]} > avail;
+  wire short_one = {4'd0, after_used[1]} > avail;
+  reg  short_use;
+  always @(*) begin
+    case (req_kind)
+      EZ_BAD_REGULAR, EZ_BAD_BYPASS:
+      short_use = bank_regular ? {4'd0, bank_step[20:18]} > avail : (bin_a ? short_one : short_zero);
+      EZ_BAD_TERMINATE: short_use = {4'd0, term_shift} > avail;
+      EZ_BAD_INIT: short_use = 7'd9 > avail;
+      EZ_BAD_RAW: short_use = {1'b0, req_len} > avail;
+      default: short_use = 1'b0;
+    endcase
+  end
+  wire short = !bank_wait && short_use;
 
   // At the end of the input, with fewer bits left than a request may use, a
   // request waits one cycle while its use is checked, so readiness never
@@ -545,7 +561,7 @@ module ez_dec_bad (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [95:0] merged = {next_bits, 32'd0} | (take ? word_placed : 96'd0);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] count_used = fire ? used[5:0] : 6'd0;
+  wire [5:0] count_used = fire ? used : 6'd0;
   wire [6:0] count_next = avail + (take ? word_bits : 7'd0);
 
   always @(posedge clk) begin
