@@ -689,28 +689,53 @@ module ez_dec_resid (
       ({{(MAX_COEFF - 1) {1'b0}}, outcome_set_last[outcome_now]} << last_pos_reg);
   assign sig_next = outcome_clear_sig[outcome_now] ? {MAX_COEFF{1'b0}} : sig_reg | sig_set;
 
+  // NEXT REQUEST
+  // The second bin arrives last, so the request is chosen by the taken
+  // flag first, then by the first bin, whether the bins paired and the
+  // second bin.
+  localparam integer NEXT_W = FIELDS_W + 3 * EZ_CTX_STATE_W;
+  wire [NEXT_W-1:0] outcome_next[0:OUTCOMES-1];
+  genvar choice_index;
+  generate
+    for (choice_index = 0; choice_index < OUTCOMES; choice_index = choice_index + 1) begin : g_next
+      assign outcome_next[choice_index] = {
+        outcome_request[choice_index], outcome_states[choice_index]
+      };
+    end
+  endgenerate
+  wire [NEXT_W-1:0] next_alone_zero = fire ? outcome_next[1] : outcome_next[0];
+  wire [NEXT_W-1:0] next_alone_one = fire ? outcome_next[3] : outcome_next[2];
+  wire [NEXT_W-1:0] next_alone = eng_bin ? next_alone_one : next_alone_zero;
+  wire [NEXT_W-1:0] next_second_zero = eng_bin ? outcome_next[6] : outcome_next[4];
+  wire [NEXT_W-1:0] next_second_one = eng_bin ? outcome_next[7] : outcome_next[5];
+  wire [NEXT_W-1:0] next_if_zero = paired ? next_second_zero : next_alone;
+  wire [NEXT_W-1:0] next_if_one = paired ? next_second_one : next_alone;
+  wire [NEXT_W-1:0] next_request = pair_bin ? next_if_one : next_if_zero;
+  wire [FIELDS_W-1:0] request_next = next_request[NEXT_W-1-:FIELDS_W];
+  wire [3*EZ_CTX_STATE_W-1:0] states_next = next_request[3*EZ_CTX_STATE_W-1:0];
+
   always @(posedge clk) begin
     if (!aresetn || kill) begin
       eng_valid_reg  <= 1'b0;
       pair_valid_reg <= 2'b00;
     end else begin
-      eng_valid_reg  <= outcome_request[outcome_now][F_VALID];
-      pair_valid_reg <= outcome_request[outcome_now][F_PAIRS+:2];
+      eng_valid_reg  <= request_next[F_VALID];
+      pair_valid_reg <= request_next[F_PAIRS+:2];
     end
   end
 
   always @(posedge clk) begin
-    eng_kind_reg    <= outcome_request[outcome_now][F_KIND+:3];
-    eng_ctx_reg     <= outcome_request[outcome_now][F_CTX+:EZ_CTX_IDX_W];
-    pair_bypass_reg <= outcome_request[outcome_now][F_BYPASS+:2];
-    pair_ctx0_reg   <= outcome_request[outcome_now][F_CTX0+:EZ_CTX_IDX_W];
-    pair_ctx1_reg   <= outcome_request[outcome_now][F_CTX1+:EZ_CTX_IDX_W];
-    slot_a_reg      <= outcome_request[outcome_now][F_SLOT_A+:6];
-    slot_b0_reg     <= outcome_request[outcome_now][F_SLOT_B0+:6];
-    slot_b1_reg     <= outcome_request[outcome_now][F_SLOT_B1+:6];
-    state_a_reg     <= outcome_states[outcome_now][3*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
-    state_b0_reg    <= outcome_states[outcome_now][2*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
-    state_b1_reg    <= outcome_states[outcome_now][EZ_CTX_STATE_W-1:0];
+    eng_kind_reg    <= request_next[F_KIND+:3];
+    eng_ctx_reg     <= request_next[F_CTX+:EZ_CTX_IDX_W];
+    pair_bypass_reg <= request_next[F_BYPASS+:2];
+    pair_ctx0_reg   <= request_next[F_CTX0+:EZ_CTX_IDX_W];
+    pair_ctx1_reg   <= request_next[F_CTX1+:EZ_CTX_IDX_W];
+    slot_a_reg      <= request_next[F_SLOT_A+:6];
+    slot_b0_reg     <= request_next[F_SLOT_B0+:6];
+    slot_b1_reg     <= request_next[F_SLOT_B1+:6];
+    state_a_reg     <= states_next[3*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
+    state_b0_reg    <= states_next[2*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
+    state_b1_reg    <= states_next[EZ_CTX_STATE_W-1:0];
   end
 
   // EMITTER
