@@ -15,7 +15,7 @@ these.
      - Reason and figure
    * - Slice gap counted at the ports above 100 cycles
      - Throughput meets its targets (lowest slice 2.12 bins per cycle on
-       encode, 1.63 on decode), but the gap between slices of different
+       encode, 1.59 on decode), but the gap between slices of different
        queues does not. The lookahead reads the next slice's input long
        before the gap, so the gap is the time to code that slice's first
        output. On encode, the write client issues the first burst a few
@@ -24,7 +24,7 @@ these.
        that beat arrives. On decode, the first record waits for the whole
        first MB, about 0.6 cycles per bin of that MB, which gives up to 584
        cycles on 6-MB slices, whether the records go to ``m_axis`` or to
-       memory, and 2,093 on heavy slices. ``gap``, ``perf_enc``,
+       memory, and 2,155 on heavy slices. ``gap``, ``perf_enc``,
        ``perf_enc_p``, ``perf_dec`` and ``perf_dec_p`` fail on the gap
        alone.
    * - est_bits saturates at about 2 MB of slice data
@@ -49,6 +49,16 @@ these.
      - The arithmetic decoder reads rangeTabLPS and transIdxLPS from the
        shared ROM modules, but the encoder's context stage still holds its
        own copy of the transIdxLPS table.
+   * - Bank-served decode bins take two cycles
+     - A bin whose context is in no requester's window waits one cycle
+       while the arithmetic decoder loads it into a slot, so that the bank
+       is never read inside the bin loop, and a second bin that would need
+       the bank is not paired (the first mb_type bin after mb_skip_flag in
+       P and B slices). This costs 1% to 7% of the decode rate. The lowest
+       slice of ``perf_dec`` and ``perf_dec_p`` falls from 1.63 to 1.59 bins
+       per cycle, and the heavy I-slice fixtures from 1.81 to 1.70.
+       Loading the slot a cycle earlier needs the parser to form its next
+       bank request one cycle ahead.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
@@ -69,13 +79,14 @@ these.
      - Synthesis before wires should leave every path 10% of the period
        (208 ps). The two-bin decode loop does not, and pipelining it would
        lose the bin pairs that the 1.4 bins per cycle target needs. In
-       ``make synth`` the decode engine's worst slack is -438 ps,
-       from the inter unit's ``prefix_reg`` through the request, both bins
-       and the bits used into the arithmetic decoder's ``count_reg`` and
-       ``buf_reg``, and the layout estimate of that run misses the clock
-       by 137 ps on the same loop. The residual and inter context windows
-       follow at -286 ps and -260 ps, and the CAVLC decoder's bit window
-       at -229 ps.
+       ``make synth`` the decode engine's worst slack is -472 ps, from the
+       inter unit's ``prefix_reg`` through the request, both bins and the
+       parser's handling of them into the residual block parser's registered
+       request states (``state_b1_reg``), and the layout estimate of that run
+       misses the clock by 1 ps on the same loop. The window slots do not
+       hold their rLPS rows, so the arithmetic decoder still reads rangeTabLPS
+       after the parser's request multiplexer. Holding them needs request
+       ports through the parser.
    * - Full design misses 480 MHz by the layout estimate
      - ``make synth`` gives 317,792 cells, 56,608 registers and 60,196 um2,
        and its estimate of the layout misses the 2,083 ps clock by 63 ps on
