@@ -52,6 +52,7 @@ module ez_dec_inter (
   // Only part of the shared definitions is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ez_defs.vh"
+  `include "ez_dec_inter_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer MVD_EDGE_W = 4 * 2 * 2 * EZ_N_MVD_W;
@@ -104,39 +105,13 @@ module ez_dec_inter (
   output wire [MVD_EDGE_W-1:0] right_mvd;
   output wire [MVD_EDGE_W-1:0] bottom_mvd;
 
-  localparam [2:0] EZ_BAD_REGULAR = 3'd0;
-  localparam [2:0] EZ_BAD_BYPASS = 3'd1;
-
-  localparam [3:0] I_IDLE = 4'd0;
-  localparam [3:0] I_SUB = 4'd1;
-  localparam [3:0] I_PLAN = 4'd2;
-  localparam [3:0] I_REF = 4'd3;
-  localparam [3:0] I_BEAT = 4'd4;
-  localparam [3:0] I_PREFIX = 4'd5;
-  localparam [3:0] I_TAIL = 4'd6;
-  localparam [3:0] I_END = 4'd7;
-  localparam [3:0] I_CONTEXT = 4'd8;
-  localparam [3:0] I_REF_CONTEXT = 4'd9;
-
-  localparam [1:0] TAIL_ONES = 2'd0;
-  localparam [1:0] TAIL_SUFFIX = 2'd1;
-  localparam [1:0] TAIL_SIGN = 2'd2;
-
   localparam [1:0] SHAPE_16X16 = 2'd0;  // also 8x8 inside a sub-macroblock
   localparam [1:0] SHAPE_16X8 = 2'd1;  // also 8x4
   localparam [1:0] SHAPE_8X16 = 2'd2;  // also 4x8
 
-  localparam [8:0] CTX_SUB_P = 9'd21;
-  localparam [8:0] CTX_SUB_B = 9'd36;
-  localparam [8:0] CTX_MVD_X = 9'd40;
-  localparam [8:0] CTX_MVD_Y = 9'd47;
-  localparam [8:0] CTX_REF = 9'd54;
-
   localparam integer WINDOW = 32;  // 27 contexts, the rest read only past them
   localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
 
-  localparam [4:0] EG_ORDER = 5'd3;
-  localparam [4:0] EG_ORDER_LIMIT = 5'd15;  // twelve prefix ones
   localparam [16:0] MVD_ABS_MAX = 17'd32768;
 
   // luma4x4BlkIdx of a 4x4 column and row
@@ -151,13 +126,6 @@ module ez_dec_inter (
   // CONTEXT WINDOW
   // Slots 0 to 2 hold the P sub_mb_type contexts, 3 to 26 the B sub_mb_type,
   // mvd and ref_idx contexts (36 to 59).
-  function [4:0] slot_of;
-    input [8:0] ctx;
-    begin
-      slot_of = (ctx < 9'd36) ? ctx[4:0] - 5'd21 : ctx[4:0] - 5'd1;
-    end
-  endfunction
-
   function [8:0] ctx_of_slot;
     input integer slot;
     begin
@@ -183,73 +151,6 @@ module ez_dec_inter (
   endfunction
 
   reg [EZ_CTX_STATE_W-1:0] window_reg[0:WINDOW-1];
-
-  // SUB_MB_TYPE BIN STRINGS
-  function [8:0] sub_ctx;
-    input is_b;
-    input [2:0] length;
-    input last_bin;
-    begin
-      if (!is_b) sub_ctx = CTX_SUB_P + {6'd0, length};
-      else if (length <= 3'd1) sub_ctx = CTX_SUB_B + {6'd0, length};
-      else if (length == 3'd2) sub_ctx = last_bin ? CTX_SUB_B + 9'd2 : CTX_SUB_B + 9'd3;
-      else sub_ctx = CTX_SUB_B + 9'd3;
-    end
-  endfunction
-
-  // {complete, value} of a bin string, the first bin in the MSB of its length
-  function [4:0] sub_value;
-    input is_b;
-    input [2:0] length;
-    input [5:0] code;
-    begin
-      sub_value = 5'd0;
-      if (!is_b) begin
-        case ({
-          length, code[2:0]
-        })
-          {3'd1, 3'b001} : sub_value = {1'b1, 4'd0};
-          {3'd2, 3'b000} : sub_value = {1'b1, 4'd1};
-          {3'd3, 3'b011} : sub_value = {1'b1, 4'd2};
-          {3'd3, 3'b010} : sub_value = {1'b1, 4'd3};
-          default: sub_value = 5'd0;
-        endcase
-      end else begin
-        case (length)
-          3'd1: if (code[0] == 1'b0) sub_value = {1'b1, 4'd0};
-          3'd3: if (code[2:1] == 2'b10) sub_value = {1'b1, 3'd0, code[0]} + 5'd1;
-          3'd5: begin
-            if (code[4:2] == 3'b110) sub_value = {1'b1, 2'd0, code[1:0]} + 5'd3;
-            else if (code[4:1] == 4'b1111) sub_value = {1'b1, 3'd0, code[0]} + 5'd11;
-          end
-          3'd6: if (code[5:2] == 4'b1110) sub_value = {1'b1, 2'd0, code[1:0]} + 5'd7;
-          default: sub_value = 5'd0;
-        endcase
-      end
-    end
-  endfunction
-
-  // MVD PREFIX CONTEXT
-  function [8:0] mvd_ctx;
-    input [8:0] base;
-    input [1:0] inc;
-    input [3:0] bin;
-    begin
-      if (bin == 4'd0) mvd_ctx = base + {7'd0, inc};
-      else if (bin >= 4'd4) mvd_ctx = base + 9'd6;
-      else mvd_ctx = base + 9'd2 + {5'd0, bin};
-    end
-  endfunction
-
-  function [8:0] ref_ctx;
-    input [8:0] first;
-    input [5:0] bin;
-    begin
-      if (bin == 6'd0) ref_ctx = first;
-      else if (bin == 6'd1) ref_ctx = CTX_REF + 9'd4;
-      else ref_ctx = CTX_REF + 9'd5;
-    end
-  endfunction
 
   // JOB AND MB STATE
   reg [3:0] state_reg;
@@ -433,17 +334,6 @@ module ez_dec_inter (
   wire [1:0] mvd_inc = (mvd_sum < 7'd3) ? 2'd0 : (mvd_sum > 7'd32) ? 2'd2 : 2'd1;
   wire [8:0] mvd_base = comp_reg ? CTX_MVD_Y : CTX_MVD_X;
 
-  // SUB_MB_TYPE CANDIDATES
-  wire [5:0] code0 = {code_reg, 1'b0};
-  wire [5:0] code1 = {code_reg, 1'b1};
-  wire [2:0] length1 = code_length_reg + 3'd1;
-  wire [4:0] sub_after0 = sub_value(slice_b, length1, code0);
-  wire [4:0] sub_after1 = sub_value(slice_b, length1, code1);
-  wire [4:0] sub_pair00 = sub_value(slice_b, length1 + 3'd1, {code0[4:0], 1'b0});
-  wire [4:0] sub_pair01 = sub_value(slice_b, length1 + 3'd1, {code0[4:0], 1'b1});
-  wire [4:0] sub_pair10 = sub_value(slice_b, length1 + 3'd1, {code1[4:0], 1'b0});
-  wire [4:0] sub_pair11 = sub_value(slice_b, length1 + 3'd1, {code1[4:0], 1'b1});
-
   // A mvd beat about to be full waits for the beat buffer, and no bin fires
   // while a finished component that may be out of range is checked.
   wire beat_busy = beat_full_reg || (end_valid_reg && end_flush_reg);
@@ -451,134 +341,24 @@ module ez_dec_inter (
       (end_valid_reg && end_long_reg && end_ones_reg == EG_ORDER_LIMIT - 5'd1);
 
   // ENGINE REQUEST
-  wire tail_last = tail_reg == TAIL_SIGN;
+  // The request is registered. Each outcome of the current bins has its next
+  // request formed a cycle early, and the bins only pick one of them.
+  reg req_active_reg;
+  reg req_mvd_reg;
+  reg [4:0] slot_a_reg;
+  reg [4:0] slot_b0_reg;
+  reg [4:0] slot_b1_reg;
+
   always @(*) begin
-    eng_valid = 1'b0;
-    eng_kind = EZ_BAD_REGULAR;
-    eng_ctx = CTX_REF;
-    pair_valid = 2'b00;
-    pair_bypass = 2'b00;
-    pair_ctx0 = CTX_REF;
-    pair_ctx1 = CTX_REF;
-    case (state_reg)
-      I_SUB: begin
-        eng_valid  = 1'b1;
-        eng_ctx    = sub_ctx(slice_b, code_length_reg, code_reg[0]);
-        pair_ctx0  = sub_ctx(slice_b, length1, 1'b0);
-        pair_ctx1  = sub_ctx(slice_b, length1, 1'b1);
-        pair_valid = {!sub_after1[4], !sub_after0[4]};
-      end
-      I_REF: begin
-        eng_valid  = 1'b1;
-        eng_ctx    = ref_ctx(ref_first_ctx_reg, count_reg);
-        pair_ctx1  = ref_ctx(ref_first_ctx_reg, count_reg + 6'd1);
-        pair_valid = {count_reg < {1'b0, ref_limit}, 1'b0};
-      end
-      I_PREFIX: begin
-        eng_valid = !mvd_hold;
-        eng_ctx = (prefix_reg == 4'd0) ? first_ctx_reg : mvd_ctx(mvd_base, 2'd0, prefix_reg);
-        pair_ctx0 = eng_ctx;
-        pair_ctx1 = mvd_ctx(mvd_base, 2'd0, prefix_reg + 4'd1);
-        pair_valid = {1'b1, prefix_reg != 4'd0};
-        pair_bypass = {prefix_reg == 4'd8, 1'b1};
-      end
-      I_TAIL: begin
-        eng_valid = !mvd_hold;
-        eng_kind = EZ_BAD_BYPASS;
-        pair_valid = {2{!tail_last}};
-        pair_bypass = 2'b11;
-        // A pair stops short of the prefix one that would be out of range.
-        if (tail_reg == TAIL_ONES && order_reg >= EG_ORDER_LIMIT - 5'd2) pair_valid[1] = 1'b0;
-      end
-      default: ;
-    endcase
+    eng_valid = req_active_reg && !(req_mvd_reg && mvd_hold);
   end
 
-  assign local_state_a  = window_reg[slot_of(eng_ctx)];
-  assign local_state_b0 = window_reg[slot_of(pair_ctx0)];
-  assign local_state_b1 = window_reg[slot_of(pair_ctx1)];
+  assign local_state_a  = window_reg[slot_a_reg];
+  assign local_state_b0 = window_reg[slot_b0_reg];
+  assign local_state_b1 = window_reg[slot_b1_reg];
 
   wire fire = eng_valid & eng_ready & ~kill;
   wire paired = fire & pair_done;
-
-  // EXP-GOLOMB TAIL OF A MVD
-  // Each step takes one bypass bin: prefix ones, suffix bits, then the sign.
-  // The ones only raise the order, since their sum is 2^k - 8.
-  function [29:0] tail_step;  // {sign seen, negative, tail, order, ones order, suffix}
-    input [1:0] tail;
-    input [4:0] order;
-    input [4:0] ones_order;
-    input [15:0] suffix;
-    input bin;
-    reg [1:0] tail_next;
-    reg [4:0] order_next;
-    reg [4:0] ones_next;
-    reg [15:0] suffix_next;
-    reg sign_seen;
-    reg negative;
-    begin
-      tail_next = tail;
-      order_next = order;
-      ones_next = ones_order;
-      suffix_next = suffix;
-      sign_seen = 1'b0;
-      negative = 1'b0;
-      case (tail)
-        TAIL_ONES: begin
-          if (bin) order_next = order + 5'd1;
-          else begin
-            ones_next = order;
-            tail_next = TAIL_SUFFIX;
-          end
-        end
-        TAIL_SUFFIX: begin
-          suffix_next = suffix | ({15'd0, bin} << (order - 5'd1));
-          order_next  = order - 5'd1;
-          if (order == 5'd1) tail_next = TAIL_SIGN;
-        end
-        default: begin
-          sign_seen = 1'b1;
-          negative  = bin;
-        end
-      endcase
-      tail_step = {sign_seen, negative, tail_next, order_next, ones_next, suffix_next};
-    end
-  endfunction
-
-  wire [29:0] tail_first = tail_step(tail_reg, order_reg, ones_order_reg, suffix_reg, eng_bin);
-  wire [29:0] tail_second = tail_step(
-      tail_first[27:26], tail_first[25:21], tail_first[20:16], tail_first[15:0], pair_bin
-  );
-  wire [29:0] tail_taken = paired ? tail_second : tail_first;
-  wire tail_ones_error = tail_reg == TAIL_ONES && eng_bin && order_reg == EG_ORDER_LIMIT - 5'd1;
-
-  // From the last prefix bin the pair's second bin is the first of the suffix.
-  wire [1:0] entry_tail = pair_bin ? TAIL_ONES : TAIL_SUFFIX;
-  wire [4:0] entry_order = pair_bin ? EG_ORDER + 5'd1 : EG_ORDER;
-  wire [4:0] entry_ones = pair_bin ? 5'd0 : EG_ORDER;
-
-  // COMPONENT END
-  reg comp_done;
-  reg comp_long;
-  reg comp_negative;
-  always @(*) begin
-    comp_done = 1'b0;
-    comp_long = 1'b0;
-    comp_negative = 1'b0;
-    if (state_reg == I_PREFIX && fire) begin
-      if (!eng_bin && prefix_reg == 4'd0) begin
-        comp_done = 1'b1;
-      end else if (!eng_bin && paired) begin
-        comp_done = 1'b1;
-        comp_negative = pair_bin;
-      end
-    end else if (state_reg == I_TAIL && fire && tail_taken[29]) begin
-      comp_done = 1'b1;
-      comp_negative = tail_taken[28];
-      comp_long = !(ones_order_reg == 5'd0 && tail_reg == TAIL_SIGN);
-    end
-  end
-  wire [3:0] comp_small = (state_reg == I_PREFIX) ? prefix_reg : small_abs_reg;
 
   // COMPONENT VALUE
   wire [16:0] end_abs = end_long_reg ?
@@ -586,12 +366,196 @@ module ez_dec_inter (
   wire end_range_bad = end_valid_reg && (end_abs > MVD_ABS_MAX ||
       (end_abs == MVD_ABS_MAX && !end_negative_reg));
   wire [15:0] end_value = end_negative_reg ? 16'd0 - end_abs[15:0] : end_abs[15:0];
-  wire ref_error = state_reg == I_REF && fire && eng_bin &&
-      (count_reg >= {1'b0, ref_limit} || (paired && pair_bin && count_reg + 6'd1 >= {1'b0, ref_limit}));
-  assign error = ref_error || end_range_bad || (state_reg == I_TAIL && fire && tail_ones_error);
 
   wire beat_free = !beat_full_reg || beat_ready;
-  wire pair_end = comp_done && comp_reg;
+  wire [8:0] context_ctx = mvd_base + {7'd0, mvd_inc};
+
+  // NEXT STATE FOR THE BINS SEEN
+  wire [3:0] state_next;
+  wire [1:0] part_next;
+  wire [2:0] code_length_next;
+  wire [4:0] code_next;
+  wire [5:0] count_next;
+  wire [3:0] prefix_next;
+  wire [1:0] tail_next;
+  wire [4:0] order_next;
+  wire [4:0] ones_order_next;
+  wire [15:0] suffix_next;
+  wire [3:0] small_abs_next;
+  wire [EZ_CTX_IDX_W-1:0] first_ctx_next;
+  wire [EZ_CTX_IDX_W-1:0] ref_first_ctx_next;
+  wire sub_done;
+  wire [3:0] sub_value;
+  wire ref_done;
+  wire [4:0] ref_value;
+  wire comp_done;
+  wire comp_long;
+  wire comp_negative;
+  wire [3:0] comp_small;
+  wire [4:0] tail_ones;
+  wire [15:0] tail_suffix;
+
+  // The request of the seen bins comes from the candidates below.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ez_dec_inter_step u_step (
+      .state             (state_reg),
+      .start             (start),
+      .slice_b           (slice_b),
+      .mb_type           (mb_type),
+      .part              (part_reg),
+      .code_length       (code_length_reg),
+      .code              (code_reg),
+      .count             (count_reg),
+      .prefix            (prefix_reg),
+      .tail              (tail_reg),
+      .order             (order_reg),
+      .ones_order        (ones_order_reg),
+      .suffix            (suffix_reg),
+      .small_abs         (small_abs_reg),
+      .comp              (comp_reg),
+      .first_ctx         (first_ctx_reg),
+      .context_ctx       (context_ctx),
+      .ref_first_ctx     (ref_first_ctx_reg),
+      .ref_context_ctx   (ref_first_ctx),
+      .ref_limit         (ref_limit),
+      .ref_any           (ref_plan != 8'd0),
+      .ref_more          (ref_more),
+      .mvd_any           (mvd_mask_reg != 32'd0),
+      .mvd_more          (mvd_more),
+      .beat_free         (beat_free),
+      .end_valid         (end_valid_reg),
+      .range_bad         (end_range_bad),
+      .fire              (fire),
+      .bin_a             (eng_bin),
+      .paired            (paired),
+      .bin_b             (pair_bin),
+      .state_next        (state_next),
+      .part_next         (part_next),
+      .code_length_next  (code_length_next),
+      .code_next         (code_next),
+      .count_next        (count_next),
+      .prefix_next       (prefix_next),
+      .tail_next         (tail_next),
+      .order_next        (order_next),
+      .ones_order_next   (ones_order_next),
+      .suffix_next       (suffix_next),
+      .small_abs_next    (small_abs_next),
+      .first_ctx_next    (first_ctx_next),
+      .ref_first_ctx_next(ref_first_ctx_next),
+      .sub_done          (sub_done),
+      .sub_value         (sub_value),
+      .ref_done          (ref_done),
+      .ref_value         (ref_value),
+      .comp_done         (comp_done),
+      .comp_long         (comp_long),
+      .comp_negative     (comp_negative),
+      .comp_small        (comp_small),
+      .tail_ones         (tail_ones),
+      .tail_suffix       (tail_suffix),
+      .error             (error),
+      .request           ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // NEXT REQUEST FOR EVERY OUTCOME
+  // Outcome 0 is no bin, 1 and 2 a first bin of 0 or 1 alone, 3 to 6 a pair
+  // with the bins {first, second} = 0 to 3.
+  wire [INTER_REQ_W-1:0] request_of[0:6];
+
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < 7; outcome = outcome + 1) begin : g_outcome
+      localparam [0:0] OUTCOME_FIRE = outcome != 0;
+      localparam [0:0] OUTCOME_PAIRED = outcome >= 3;
+      localparam [0:0] OUTCOME_BIN_A = (outcome == 2) || (outcome >= 5);
+      localparam [0:0] OUTCOME_BIN_B = (outcome == 4) || (outcome == 6);
+      /* verilator lint_off PINCONNECTEMPTY */
+      ez_dec_inter_step u_step (
+          .state             (state_reg),
+          .start             (start),
+          .slice_b           (slice_b),
+          .mb_type           (mb_type),
+          .part              (part_reg),
+          .code_length       (code_length_reg),
+          .code              (code_reg),
+          .count             (count_reg),
+          .prefix            (prefix_reg),
+          .tail              (tail_reg),
+          .order             (order_reg),
+          .ones_order        (ones_order_reg),
+          .suffix            (suffix_reg),
+          .small_abs         (small_abs_reg),
+          .comp              (comp_reg),
+          .first_ctx         (first_ctx_reg),
+          .context_ctx       (context_ctx),
+          .ref_first_ctx     (ref_first_ctx_reg),
+          .ref_context_ctx   (ref_first_ctx),
+          .ref_limit         (ref_limit),
+          .ref_any           (ref_plan != 8'd0),
+          .ref_more          (ref_more),
+          .mvd_any           (mvd_mask_reg != 32'd0),
+          .mvd_more          (mvd_more),
+          .beat_free         (beat_free),
+          .end_valid         (end_valid_reg),
+          .range_bad         (end_range_bad),
+          .fire              (OUTCOME_FIRE),
+          .bin_a             (OUTCOME_BIN_A),
+          .paired            (OUTCOME_PAIRED),
+          .bin_b             (OUTCOME_BIN_B),
+          .state_next        (),
+          .part_next         (),
+          .code_length_next  (),
+          .code_next         (),
+          .count_next        (),
+          .prefix_next       (),
+          .tail_next         (),
+          .order_next        (),
+          .ones_order_next   (),
+          .suffix_next       (),
+          .small_abs_next    (),
+          .first_ctx_next    (),
+          .ref_first_ctx_next(),
+          .sub_done          (),
+          .sub_value         (),
+          .ref_done          (),
+          .ref_value         (),
+          .comp_done         (),
+          .comp_long         (),
+          .comp_negative     (),
+          .comp_small        (),
+          .tail_ones         (),
+          .tail_suffix       (),
+          .error             (),
+          .request           (request_of[outcome])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  wire [INTER_REQ_W-1:0] request_single = eng_bin ? request_of[2] : request_of[1];
+  wire [INTER_REQ_W-1:0] request_pair = request_of[{1'b0, eng_bin, pair_bin}+3'd3];
+  wire [INTER_REQ_W-1:0] request_next = !fire ? request_of[0] :
+      pair_done ? request_pair : request_single;
+
+  always @(posedge clk) begin
+    if (!aresetn || kill) begin
+      req_active_reg <= 1'b0;
+      req_mvd_reg <= 1'b0;
+      eng_kind <= EZ_BAD_REGULAR;
+      eng_ctx <= CTX_REF;
+      pair_valid <= 2'b00;
+      pair_bypass <= 2'b00;
+      pair_ctx0 <= CTX_REF;
+      pair_ctx1 <= CTX_REF;
+      slot_a_reg <= 5'd0;
+      slot_b0_reg <= 5'd0;
+      slot_b1_reg <= 5'd0;
+    end else begin
+      {req_active_reg, req_mvd_reg, eng_kind, eng_ctx, pair_valid, pair_bypass, pair_ctx0,
+       pair_ctx1, slot_a_reg, slot_b0_reg, slot_b1_reg} <= request_next;
+    end
+  end
+
   wire end_pair = end_valid_reg && end_comp_reg;
   wire [EZ_DATA_W-1:0] mvd_merged = mvd_data_reg |
       ({{(EZ_DATA_W - 32) {1'b0}}, end_value, mvd_x_reg} << {end_slot_reg, 5'd0});
@@ -611,68 +575,9 @@ module ez_dec_inter (
   assign busy = state_reg != I_IDLE;
 
   // SEQUENCE
-  wire [5:0] ref_value_a = count_reg + 6'd1;
   always @(posedge clk) begin
-    if (!aresetn || kill) begin
-      state_reg <= I_IDLE;
-    end else if (error) begin
-      state_reg <= I_IDLE;
-    end else begin
-      case (state_reg)
-        I_IDLE: begin
-          if (start)
-            state_reg <= (!slice_b && mb_type >= 6'd3) || (slice_b && mb_type == 6'd22) ?
-              I_SUB : I_PLAN;
-        end
-
-        I_SUB: begin
-          if (fire && (paired ? (eng_bin ? (pair_bin ? sub_pair11[4] : sub_pair10[4]) :
-                                 (pair_bin ? sub_pair01[4] : sub_pair00[4])) :
-                                (eng_bin ? sub_after1[4] : sub_after0[4])) && part_reg == 2'd3)
-            state_reg <= I_PLAN;
-        end
-
-        I_PLAN: begin
-          state_reg <= (ref_plan != 8'd0) ? I_REF_CONTEXT : I_BEAT;
-        end
-
-        I_REF_CONTEXT: begin
-          state_reg <= I_REF;
-        end
-
-        I_REF: begin
-          if (fire && (!eng_bin || (paired && !pair_bin)))
-            state_reg <= ref_more ? I_REF_CONTEXT : I_BEAT;
-        end
-
-        I_BEAT: begin
-          if (beat_free) state_reg <= (mvd_mask_reg != 32'd0) ? I_CONTEXT : I_END;
-        end
-
-        I_CONTEXT: begin
-          state_reg <= I_PREFIX;
-        end
-
-        I_PREFIX: begin
-          if (comp_done) begin
-            state_reg <= (pair_end && !mvd_more) ? I_END : I_CONTEXT;
-          end else if (fire) begin
-            if (!eng_bin) state_reg <= I_TAIL;
-            else if (prefix_reg == 4'd8) state_reg <= I_TAIL;
-            else if (paired && !pair_bin) state_reg <= I_TAIL;
-            else if (paired && prefix_reg == 4'd7) state_reg <= I_TAIL;
-          end
-        end
-
-        I_TAIL: begin
-          if (comp_done) state_reg <= (pair_end && !mvd_more) ? I_END : I_CONTEXT;
-        end
-
-        default: begin
-          if (!end_valid_reg && beat_free) state_reg <= I_IDLE;
-        end
-      endcase
-    end
+    if (!aresetn || kill) state_reg <= I_IDLE;
+    else state_reg <= state_next;
   end
 
   always @(posedge clk) begin
@@ -713,37 +618,31 @@ module ez_dec_inter (
       pair_slot_reg <= 2'd0;
       mvd_data_reg <= {EZ_DATA_W{1'b0}};
     end else begin
+      part_reg <= part_next;
+      code_length_reg <= code_length_next;
+      code_reg <= code_next;
+      count_reg <= count_next;
+      prefix_reg <= prefix_next;
+      tail_reg <= tail_next;
+      order_reg <= order_next;
+      ones_order_reg <= ones_order_next;
+      suffix_reg <= suffix_next;
+      small_abs_reg <= small_abs_next;
+      first_ctx_reg <= first_ctx_next;
+      ref_first_ctx_reg <= ref_first_ctx_next;
+
       if (state_reg == I_IDLE && start) begin
         mb_type_reg <= mb_type;
         sub_reg <= 16'd0;
         ref0_reg <= 20'd0;
         ref1_reg <= 20'd0;
         comp_reg <= 1'b0;
-        part_reg <= 2'd0;
-        code_length_reg <= 3'd0;
-        code_reg <= 5'd0;
-        count_reg <= 6'd0;
-        prefix_reg <= 4'd0;
         pair_slot_reg <= 2'd0;
         mvd_data_reg <= {EZ_DATA_W{1'b0}};
       end
 
       // SUB_MB_TYPE
-      if (state_reg == I_SUB && fire) begin
-        code_length_reg <= paired ? length1 + 3'd1 : length1;
-        code_reg <= paired ? {code_reg[2:0], eng_bin, pair_bin} : {code_reg[3:0], eng_bin};
-        if (paired ? (eng_bin ? (pair_bin ? sub_pair11[4] : sub_pair10[4]) :
-                      (pair_bin ? sub_pair01[4] : sub_pair00[4])) :
-                     (eng_bin ? sub_after1[4] : sub_after0[4])) begin
-          sub_reg[4*part_reg+:4] <= paired ?
-              (eng_bin ? (pair_bin ? sub_pair11[3:0] : sub_pair10[3:0]) :
-                         (pair_bin ? sub_pair01[3:0] : sub_pair00[3:0])) :
-              (eng_bin ? sub_after1[3:0] : sub_after0[3:0]);
-          part_reg <= part_reg + 2'd1;
-          code_length_reg <= 3'd0;
-          code_reg <= 5'd0;
-        end
-      end
+      if (sub_done) sub_reg[4*part_reg+:4] <= sub_value;
 
       // PLAN
       if (state_reg == I_PLAN) begin
@@ -751,60 +650,15 @@ module ez_dec_inter (
         mvd_mask_reg <= mvd_plan;
         ref_unit_reg <= ref_first;
         mvd_unit_reg <= mvd_first;
-        count_reg <= 6'd0;
       end
 
       // REF_IDX
-      if (state_reg == I_REF && fire) begin
-        if (!eng_bin || (paired && !pair_bin)) begin
-          if (ref_list) ref1_reg[5*ref_part+:5] <= eng_bin ? ref_value_a[4:0] : count_reg[4:0];
-          else ref0_reg[5*ref_part+:5] <= eng_bin ? ref_value_a[4:0] : count_reg[4:0];
-          ref_mask_reg[ref_unit_reg] <= 1'b0;
-          ref_unit_reg <= ref_next;
-          count_reg <= 6'd0;
-        end else begin
-          count_reg <= paired ? count_reg + 6'd2 : ref_value_a;
-        end
+      if (ref_done) begin
+        if (ref_list) ref1_reg[5*ref_part+:5] <= ref_value;
+        else ref0_reg[5*ref_part+:5] <= ref_value;
+        ref_mask_reg[ref_unit_reg] <= 1'b0;
+        ref_unit_reg <= ref_next;
       end
-
-      // MVD PREFIX
-      if (state_reg == I_PREFIX && fire && !comp_done) begin
-        if (!eng_bin) begin
-          small_abs_reg <= prefix_reg;
-          tail_reg <= TAIL_SIGN;
-          ones_order_reg <= 5'd0;
-        end else if (prefix_reg == 4'd8) begin
-          tail_reg <= paired ? entry_tail : TAIL_ONES;
-          order_reg <= paired ? entry_order : EG_ORDER;
-          ones_order_reg <= paired ? entry_ones : 5'd0;
-          suffix_reg <= 16'd0;
-        end else if (paired && !pair_bin) begin
-          small_abs_reg <= prefix_reg + 4'd1;
-          tail_reg <= TAIL_SIGN;
-          ones_order_reg <= 5'd0;
-        end else if (paired && prefix_reg == 4'd7) begin
-          tail_reg <= TAIL_ONES;
-          order_reg <= EG_ORDER;
-          ones_order_reg <= 5'd0;
-          suffix_reg <= 16'd0;
-        end else begin
-          prefix_reg <= paired ? prefix_reg + 4'd2 : prefix_reg + 4'd1;
-        end
-      end
-
-      // MVD TAIL
-      if (state_reg == I_TAIL && fire && !comp_done) begin
-        tail_reg <= tail_taken[27:26];
-        order_reg <= tail_taken[25:21];
-        ones_order_reg <= tail_taken[20:16];
-        suffix_reg <= tail_taken[15:0];
-      end
-
-      // CONTEXT OF THE NEXT REF_IDX
-      if (state_reg == I_REF_CONTEXT) ref_first_ctx_reg <= ref_first_ctx;
-
-      // MVD CONTEXT OF THE NEXT COMPONENT
-      if (state_reg == I_CONTEXT) first_ctx_reg <= mvd_ctx(mvd_base, mvd_inc, 4'd0);
 
       // MVD COMPONENT END
       end_valid_reg <= comp_done && !kill;
@@ -812,14 +666,13 @@ module ez_dec_inter (
         end_long_reg <= comp_long;
         end_negative_reg <= comp_negative;
         end_small_reg <= comp_small;
-        end_ones_reg <= tail_taken[20:16];
-        end_suffix_reg <= tail_taken[15:0];
+        end_ones_reg <= tail_ones;
+        end_suffix_reg <= tail_suffix;
         end_mask_reg <= unit_mask;
         end_list_reg <= mvd_list;
         end_comp_reg <= comp_reg;
         end_flush_reg <= comp_reg && (pair_slot_reg == 2'd3 || !mvd_more);
         end_slot_reg <= pair_slot_reg;
-        prefix_reg <= 4'd0;
         comp_reg <= !comp_reg;
         if (comp_reg) begin
           mvd_mask_reg[mvd_unit_reg] <= 1'b0;
@@ -863,9 +716,9 @@ module ez_dec_inter (
           dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, ctx_of_slot(slot)
       );
     end else begin
-      if (fire && eng_kind == EZ_BAD_REGULAR) window_reg[slot_of(eng_ctx)] <= new_state_a;
+      if (fire && eng_kind == EZ_BAD_REGULAR) window_reg[slot_a_reg] <= new_state_a;
       if (paired && !pair_bypass[eng_bin])
-        window_reg[slot_of(eng_bin?pair_ctx1 : pair_ctx0)] <= new_state_b;
+        window_reg[eng_bin?slot_b1_reg : slot_b0_reg] <= new_state_b;
     end
   end
 

@@ -7,9 +7,12 @@ rtl/ez_trans_lps_rom.v
 rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
 rtl/ez_dec_inter_plan.v
+rtl/ez_dec_inter_step.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v
 rtl/ez_dec_parse.v
+rtl/ez_dec_parse_step.v
+rtl/ez_dec_type_window.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_emit.v
 rtl/ez_dec_rec.v
