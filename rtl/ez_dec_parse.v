@@ -368,6 +368,8 @@ module ez_dec_parse (
   wire [EZ_CTX_STATE_W-1:0] type_state_b0;
   wire [EZ_CTX_STATE_W-1:0] type_state_b1;
 
+  wire halted = state_reg == P_HALT;
+
   // The alignment of I_PCM follows the engine's bit phase of the same cycle.
   wire [2:0] align_bits = 3'd0 - bit_phase;
 
@@ -386,7 +388,7 @@ module ez_dec_parse (
     local_state_b0 = type_state_b0;
     local_state_b1 = type_state_b1;
     if (src_resid_reg) begin
-      eng_valid = resid_eng_valid;
+      eng_valid = resid_eng_valid && !halted;
       eng_kind = resid_eng_kind;
       eng_ctx = resid_eng_ctx;
       pair_valid = resid_pair_valid;
@@ -399,7 +401,7 @@ module ez_dec_parse (
       local_state_b0 = resid_state_b0;
       local_state_b1 = resid_state_b1;
     end else if (src_inter_reg) begin
-      eng_valid = inter_eng_valid;
+      eng_valid = inter_eng_valid && !halted;
       eng_kind = inter_eng_kind;
       eng_ctx = inter_eng_ctx;
       pair_valid = inter_pair_valid;
@@ -652,7 +654,9 @@ module ez_dec_parse (
 
   // NEXT REQUEST FOR EVERY OUTCOME
   // Outcome 0 is no bin, 1 and 2 a first bin of 0 or 1 alone, 3 to 6 a pair
-  // with the bins {first, second} = 0 to 3.
+  // with the bins {first, second} = 0 to 3. The errors of the residual and
+  // inter units come from their bins and are left out here, because they only
+  // turn P_RESID or P_INTER into P_HALT, where no request of theirs passes.
   wire [PARSE_REQ_W-1:0] request_of[0:6];
 
   genvar outcome;
@@ -709,10 +713,10 @@ module ez_dec_parse (
           .bit_phase        (bit_phase),
           .eng_raw          (eng_raw),
           .resid_done       (resid_done),
-          .resid_error      (resid_error),
+          .resid_error      (1'b0),
           .inter_start      (inter_start_reg),
           .inter_busy       (inter_busy),
-          .inter_error      (inter_error),
+          .inter_error      (1'b0),
           .inter_no_small   (inter_no_small),
           .fire             (OUTCOME_FIRE),
           .eng_bin          (OUTCOME_BIN_A),
