@@ -82,7 +82,10 @@ module ez_dec_inter (
   input wire eng_bin;
   input wire pair_done;
   input wire pair_bin;
+  // Only the window's contexts of the bank are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EZ_CTX_BANK_W-1:0] dec_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] wr_en;  // context writes not yet in the bank
   input wire [EZ_CTX_IDX_W-1:0] wr_addr0;
   input wire [EZ_CTX_STATE_W-1:0] wr_data0;
@@ -110,7 +113,6 @@ module ez_dec_inter (
   localparam [1:0] SHAPE_8X16 = 2'd2;  // also 4x8
 
   localparam integer WINDOW = 32;  // 27 contexts, the rest read only past them
-  localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
 
   localparam [16:0] MVD_ABS_MAX = 17'd32768;
 
@@ -126,31 +128,22 @@ module ez_dec_inter (
   // CONTEXT WINDOW
   // Slots 0 to 2 hold the P sub_mb_type contexts, 3 to 26 the B sub_mb_type,
   // mvd and ref_idx contexts (36 to 59).
-  function [8:0] ctx_of_slot;
-    input integer slot;
-    begin
-      ctx_of_slot = (slot < 3) ? CTX_SUB_P + slot[8:0] : 9'd33 + slot[8:0];
-    end
-  endfunction
+  reg  [EZ_CTX_STATE_W-1:0] window_reg [0:WINDOW-1];
+  wire [EZ_CTX_STATE_W-1:0] window_load[0:WINDOW-1];
 
-  function [EZ_CTX_STATE_W-1:0] bank_state;
-    input [EZ_CTX_BANK_W-1:0] bank;
-    input [1:0] pending;
-    input [8:0] addr0;
-    input [6:0] data0;
-    input [8:0] addr1;
-    input [6:0] data1;
-    input [8:0] ctx;
-    reg [PADDED_W-1:0] padded;
-    begin
-      padded = {{(PADDED_W - EZ_CTX_BANK_W) {1'b0}}, bank};
-      if (pending[1] && addr1 == ctx) bank_state = data1;
-      else if (pending[0] && addr0 == ctx) bank_state = data0;
-      else bank_state = padded[ctx*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+  // Each slot reads one constant context of the bank, with the two writes
+  // still pending forwarded, so the load is a group read and not an indexed one.
+  genvar load_slot;
+  generate
+    for (load_slot = 0; load_slot < WINDOW; load_slot = load_slot + 1) begin : g_load
+      localparam integer SLOT_CTX = (load_slot < 3) ? 21 + load_slot : 33 + load_slot;
+      localparam [8:0] SLOT_ADDR = SLOT_CTX[8:0];
+      assign window_load[load_slot] = (wr_en[1] && wr_addr1 == SLOT_ADDR) ? wr_data1 :
+          (wr_en[0] && wr_addr0 == SLOT_ADDR) ? wr_data0 :
+          dec_state[SLOT_CTX*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
     end
-  endfunction
+  endgenerate
 
-  reg [EZ_CTX_STATE_W-1:0] window_reg[0:WINDOW-1];
 
   // JOB AND MB STATE
   reg [3:0] state_reg;
@@ -711,10 +704,7 @@ module ez_dec_inter (
   integer slot;
   always @(posedge clk) begin
     if (state_reg == I_IDLE && start) begin
-      for (slot = 0; slot < WINDOW; slot = slot + 1)
-      window_reg[slot] <= bank_state(
-          dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, ctx_of_slot(slot)
-      );
+      for (slot = 0; slot < WINDOW; slot = slot + 1) window_reg[slot] <= window_load[slot];
     end else begin
       if (fire && eng_kind == EZ_BAD_REGULAR) window_reg[slot_a_reg] <= new_state_a;
       if (paired && !pair_bypass[eng_bin])

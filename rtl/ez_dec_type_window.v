@@ -30,7 +30,10 @@ module ez_dec_type_window (
   input wire clk;
   input wire load;  // the neighbors of the next MB arrive
   input wire slice_b;
+  // Only the window's contexts of the bank are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EZ_CTX_BANK_W-1:0] dec_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] wr_en;  // context writes not yet in the bank
   input wire [EZ_CTX_IDX_W-1:0] wr_addr0;
   input wire [EZ_CTX_STATE_W-1:0] wr_data0;
@@ -48,52 +51,82 @@ module ez_dec_type_window (
   output wire [EZ_CTX_STATE_W-1:0] state_b0;
   output wire [EZ_CTX_STATE_W-1:0] state_b1;
 
-  localparam [8:0] CTX_SKIP_P = 9'd11;
-  localparam [8:0] CTX_SKIP_B = 9'd24;
-  localparam [8:0] CTX_LATER_P = 9'd15;
-  localparam [8:0] CTX_LATER_B = 9'd30;
-  localparam integer PADDED_W = (1 << EZ_CTX_IDX_W) * EZ_CTX_STATE_W;
+  localparam integer CTX_SKIP_P = 11;
+  localparam integer CTX_SKIP_B = 24;
+  localparam integer CTX_LATER_P = 15;
+  localparam integer CTX_LATER_B = 30;
 
-  // Group read of three consecutive contexts with the writes still pending.
-  function [3*EZ_CTX_STATE_W-1:0] group_state;
-    input [EZ_CTX_BANK_W-1:0] bank;
+  // GROUP READ
+  // Each slot reads one constant context of the bank for either slice type,
+  // with the two writes still pending forwarded.
+  wire [EZ_CTX_STATE_W-1:0] skip_load [0:2];
+  wire [EZ_CTX_STATE_W-1:0] later_load[0:2];
+
+  function [EZ_CTX_STATE_W-1:0] forwarded;
+    input [EZ_CTX_STATE_W-1:0] bank_value;
     input [1:0] pending;
     input [8:0] addr0;
     input [6:0] data0;
     input [8:0] addr1;
     input [6:0] data1;
-    input [8:0] base;
-    reg [PADDED_W-1:0] padded;
-    reg [8:0] ctx;
-    integer index;
+    input [8:0] ctx;
     begin
-      padded = {{(PADDED_W - EZ_CTX_BANK_W) {1'b0}}, bank};
-      for (index = 0; index < 3; index = index + 1) begin
-        ctx = base + index[8:0];
-        if (pending[1] && addr1 == ctx) group_state[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W] = data1;
-        else if (pending[0] && addr0 == ctx)
-          group_state[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W] = data0;
-        else
-          group_state[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W] = padded[ctx*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-      end
+      if (pending[1] && addr1 == ctx) forwarded = data1;
+      else if (pending[0] && addr0 == ctx) forwarded = data0;
+      else forwarded = bank_value;
     end
   endfunction
 
-  wire [3*EZ_CTX_STATE_W-1:0] skip_p = group_state(
-      dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, CTX_SKIP_P
-  );
-  wire [3*EZ_CTX_STATE_W-1:0] skip_b = group_state(
-      dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, CTX_SKIP_B
-  );
-  wire [3*EZ_CTX_STATE_W-1:0] later_p = group_state(
-      dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, CTX_LATER_P
-  );
-  wire [3*EZ_CTX_STATE_W-1:0] later_b = group_state(
-      dec_state, wr_en, wr_addr0, wr_data0, wr_addr1, wr_data1, CTX_LATER_B
-  );
+  genvar load_slot;
+  generate
+    for (load_slot = 0; load_slot < 3; load_slot = load_slot + 1) begin : g_load
+      localparam integer SKIP_P = CTX_SKIP_P + load_slot;
+      localparam integer SKIP_B = CTX_SKIP_B + load_slot;
+      localparam integer LATER_P = CTX_LATER_P + load_slot;
+      localparam integer LATER_B = CTX_LATER_B + load_slot;
+      localparam [8:0] SKIP_P_ADDR = SKIP_P[8:0];
+      localparam [8:0] SKIP_B_ADDR = SKIP_B[8:0];
+      localparam [8:0] LATER_P_ADDR = LATER_P[8:0];
+      localparam [8:0] LATER_B_ADDR = LATER_B[8:0];
+      assign skip_load[load_slot] = slice_b ? forwarded(
+          dec_state[SKIP_B*EZ_CTX_STATE_W+:EZ_CTX_STATE_W],
+          wr_en,
+          wr_addr0,
+          wr_data0,
+          wr_addr1,
+          wr_data1,
+          SKIP_B_ADDR
+      ) : forwarded(
+          dec_state[SKIP_P*EZ_CTX_STATE_W+:EZ_CTX_STATE_W],
+          wr_en,
+          wr_addr0,
+          wr_data0,
+          wr_addr1,
+          wr_data1,
+          SKIP_P_ADDR
+      );
+      assign later_load[load_slot] = slice_b ? forwarded(
+          dec_state[LATER_B*EZ_CTX_STATE_W+:EZ_CTX_STATE_W],
+          wr_en,
+          wr_addr0,
+          wr_data0,
+          wr_addr1,
+          wr_data1,
+          LATER_B_ADDR
+      ) : forwarded(
+          dec_state[LATER_P*EZ_CTX_STATE_W+:EZ_CTX_STATE_W],
+          wr_en,
+          wr_addr0,
+          wr_data0,
+          wr_addr1,
+          wr_data1,
+          LATER_P_ADDR
+      );
+    end
+  endgenerate
 
   // WINDOW
-  reg [EZ_CTX_STATE_W-1:0] skip_state_reg[0:2];
+  reg [EZ_CTX_STATE_W-1:0] skip_state_reg [0:2];
   reg [EZ_CTX_STATE_W-1:0] later_state_reg[0:2];
 
   function [EZ_CTX_STATE_W-1:0] pick;
@@ -121,8 +154,8 @@ module ez_dec_type_window (
   always @(posedge clk) begin
     if (load) begin
       for (index = 0; index < 3; index = index + 1) begin
-        skip_state_reg[index]  <= slice_b ? skip_b[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W] : skip_p[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W];
-        later_state_reg[index] <= slice_b ? later_b[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W] : later_p[EZ_CTX_STATE_W*index+:EZ_CTX_STATE_W];
+        skip_state_reg[index]  <= skip_load[index];
+        later_state_reg[index] <= later_load[index];
       end
     end else if (update) begin
       for (index = 0; index < 3; index = index + 1) begin
