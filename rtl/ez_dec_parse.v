@@ -527,7 +527,7 @@ module ez_dec_parse (
   assign idle = state_reg == P_IDLE && !resid_busy && !resid_emitting && !inter_busy &&
       !inter_beat_valid;
 
-  // NEXT STATE FOR THE BINS SEEN
+  // NEXT STATE AND NEXT REQUEST
   wire [4:0] state_next;
   wire prev_qp_nz_next;
   wire [EZ_NBR_W-1:0] left_next;
@@ -559,9 +559,9 @@ module ez_dec_parse (
   wire inter_begin;
   wire [5:0] inter_type;
 
-  // The request of the seen bins comes from the candidates below.
-  /* verilator lint_off PINCONNECTEMPTY */
-  ez_dec_parse_step u_step (
+  wire [PARSE_REQ_W-1:0] request_next;
+
+  ez_dec_parse_next u_next (
       .start            (start),
       .kill             (kill),
       .pending          (pending),
@@ -617,6 +617,8 @@ module ez_dec_parse (
       .eng_bank_bin     (eng_bank_bin),
       .paired           (paired),
       .pair_bin         (pair_bin),
+      .own_local_a      (own_local_a_reg),
+      .pair_done        (pair_done),
       .state_next       (state_next),
       .prev_qp_nz_next  (prev_qp_nz_next),
       .left_next        (left_next),
@@ -648,124 +650,8 @@ module ez_dec_parse (
       .resid_start      (resid_start),
       .inter_begin      (inter_begin),
       .inter_type       (inter_type),
-      .request          ()
+      .request_next     (request_next)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // NEXT REQUEST FOR EVERY OUTCOME
-  // Outcome 0 is no bin, 1 and 2 a first bin of 0 or 1 alone, 3 to 6 a pair
-  // with the bins {first, second} = 0 to 3. The errors of the residual and
-  // inter units come from their bins and are left out here, because they only
-  // turn P_RESID or P_INTER into P_HALT, where no request of theirs passes.
-  wire [PARSE_REQ_W-1:0] request_of[0:6];
-
-  genvar outcome;
-  generate
-    for (outcome = 0; outcome < 7; outcome = outcome + 1) begin : g_outcome
-      localparam [0:0] OUTCOME_FIRE = outcome != 0;
-      localparam [0:0] OUTCOME_PAIRED = outcome >= 3;
-      localparam [0:0] OUTCOME_BIN_A = (outcome == 2) || (outcome >= 5);
-      localparam [0:0] OUTCOME_BIN_B = (outcome == 4) || (outcome == 6);
-      /* verilator lint_off PINCONNECTEMPTY */
-      ez_dec_parse_step u_step (
-          .start            (start),
-          .kill             (kill),
-          .pending          (pending),
-          .chroma           (chroma_reg),
-          .t8x8_mode        (t8x8_mode_reg),
-          .slice_type       (slice_type_reg),
-          .direct8x8        (direct8x8_reg),
-          .mb_addr          (mb_addr_reg),
-          .pic_size         (pic_size_reg),
-          .state            (state_reg),
-          .prev_qp_nz       (prev_qp_nz_reg),
-          .left             (left_reg),
-          .top              (top_reg),
-          .left_avail       (left_avail_reg),
-          .top_avail        (top_avail_reg),
-          .mb_type          (mb_type_reg),
-          .mb_intra         (mb_intra_reg),
-          .mb_skip          (mb_skip_reg),
-          .type_code        (type_code_reg),
-          .t8x8             (t8x8_reg),
-          .cbp_luma         (cbp_luma_reg),
-          .cbp_chroma       (cbp_chroma_reg),
-          .qp_delta         (qp_delta_reg),
-          .chroma_pred      (chroma_pred_reg),
-          .pcm_align        (pcm_align_reg),
-          .pred             (pred_reg),
-          .bin_index        (bin_index_reg),
-          .block            (block_reg),
-          .rem              (rem_reg),
-          .word             (word_reg),
-          .pcm_beat         (pcm_beat_reg),
-          .pcm_full         (pcm_full_reg),
-          .pcm_count        (pcm_count_reg),
-          .end_of_slice     (end_of_slice_reg),
-          .req_ready        (req_ready),
-          .rsp_valid        (rsp_valid),
-          .rsp_left_avail   (rsp_left_avail),
-          .rsp_top_avail    (rsp_top_avail),
-          .rsp_left         (rsp_left),
-          .rsp_top          (rsp_top),
-          .upd_ready        (upd_ready),
-          .own_beat_taken   (own_beat_taken),
-          .bit_phase        (bit_phase),
-          .eng_raw          (eng_raw),
-          .resid_done       (resid_done),
-          .resid_error      (1'b0),
-          .inter_start      (inter_start_reg),
-          .inter_busy       (inter_busy),
-          .inter_error      (1'b0),
-          .inter_no_small   (inter_no_small),
-          .fire             (OUTCOME_FIRE),
-          .eng_bin          (OUTCOME_BIN_A),
-          .eng_bank_bin     (OUTCOME_BIN_A),
-          .paired           (OUTCOME_PAIRED),
-          .pair_bin         (OUTCOME_BIN_B),
-          .state_next       (),
-          .prev_qp_nz_next  (),
-          .left_next        (),
-          .top_next         (),
-          .left_avail_next  (),
-          .top_avail_next   (),
-          .mb_type_next     (),
-          .mb_intra_next    (),
-          .mb_skip_next     (),
-          .type_code_next   (),
-          .t8x8_next        (),
-          .cbp_luma_next    (),
-          .cbp_chroma_next  (),
-          .qp_delta_next    (),
-          .chroma_pred_next (),
-          .pcm_align_next   (),
-          .pred_next        (),
-          .bin_index_next   (),
-          .block_next       (),
-          .rem_next         (),
-          .word_next        (),
-          .pcm_beat_next    (),
-          .pcm_full_next    (),
-          .pcm_count_next   (),
-          .end_of_slice_next(),
-          .slice_end_next   (),
-          .syntax_error_next(),
-          .overrun_next     (),
-          .resid_start      (),
-          .inter_begin      (),
-          .inter_type       (),
-          .request          (request_of[outcome])
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-    end
-  endgenerate
-
-  // A bank-served first bin comes on the engine's shorter bin output.
-  wire bin_first = own_local_a_reg ? eng_bin : eng_bank_bin;
-  wire [PARSE_REQ_W-1:0] request_single = bin_first ? request_of[2] : request_of[1];
-  wire [PARSE_REQ_W-1:0] request_pair = request_of[{1'b0, bin_first, pair_bin}+3'd3];
-  wire [PARSE_REQ_W-1:0] request_next = !fire ? request_of[0] :
-      pair_done ? request_pair : request_single;
 
   always @(posedge clk) begin
     if (!aresetn) begin

@@ -11,6 +11,8 @@ rtl/ez_dec_inter_step.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v
 rtl/ez_dec_parse.v
+rtl/ez_dec_parse_next.v
+rtl/ez_dec_parse_request.v
 rtl/ez_dec_parse_step.v
 rtl/ez_dec_type_window.v
 rtl/ez_dec_resid.v

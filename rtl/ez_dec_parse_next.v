@@ -1,0 +1,398 @@
+// Next state of the macroblock syntax parser for the bins seen, and its next request chosen among those of every outcome.
+module ez_dec_parse_next (
+    start,
+    kill,
+    pending,
+    chroma,
+    t8x8_mode,
+    slice_type,
+    direct8x8,
+    mb_addr,
+    pic_size,
+    state,
+    prev_qp_nz,
+    left,
+    top,
+    left_avail,
+    top_avail,
+    mb_type,
+    mb_intra,
+    mb_skip,
+    type_code,
+    t8x8,
+    cbp_luma,
+    cbp_chroma,
+    qp_delta,
+    chroma_pred,
+    pcm_align,
+    pred,
+    bin_index,
+    block,
+    rem,
+    word,
+    pcm_beat,
+    pcm_full,
+    pcm_count,
+    end_of_slice,
+    req_ready,
+    rsp_valid,
+    rsp_left_avail,
+    rsp_top_avail,
+    rsp_left,
+    rsp_top,
+    upd_ready,
+    own_beat_taken,
+    bit_phase,
+    eng_raw,
+    resid_done,
+    resid_error,
+    inter_start,
+    inter_busy,
+    inter_error,
+    inter_no_small,
+    fire,
+    eng_bin,
+    eng_bank_bin,
+    paired,
+    pair_bin,
+    own_local_a,
+    pair_done,
+    state_next,
+    prev_qp_nz_next,
+    left_next,
+    top_next,
+    left_avail_next,
+    top_avail_next,
+    mb_type_next,
+    mb_intra_next,
+    mb_skip_next,
+    type_code_next,
+    t8x8_next,
+    cbp_luma_next,
+    cbp_chroma_next,
+    qp_delta_next,
+    chroma_pred_next,
+    pcm_align_next,
+    pred_next,
+    bin_index_next,
+    block_next,
+    rem_next,
+    word_next,
+    pcm_beat_next,
+    pcm_full_next,
+    pcm_count_next,
+    end_of_slice_next,
+    slice_end_next,
+    syntax_error_next,
+    overrun_next,
+    resid_start,
+    inter_begin,
+    inter_type,
+    request_next
+);
+
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  `include "ez_dec_parse_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire start;
+  input wire kill;
+  input wire pending;
+  input wire chroma;
+  input wire t8x8_mode;
+  input wire [1:0] slice_type;
+  input wire direct8x8;
+  input wire [EZ_MB_ADDR_W-1:0] mb_addr;
+  input wire [EZ_MB_ADDR_W-1:0] pic_size;
+  input wire [4:0] state;
+  input wire prev_qp_nz;
+  input wire [EZ_NBR_W-1:0] left;
+  input wire [EZ_NBR_W-1:0] top;
+  input wire left_avail;
+  input wire top_avail;
+  input wire [5:0] mb_type;
+  input wire mb_intra;
+  input wire mb_skip;
+  input wire [3:0] type_code;
+  input wire t8x8;
+  input wire [3:0] cbp_luma;
+  input wire [1:0] cbp_chroma;
+  input wire [6:0] qp_delta;
+  input wire [1:0] chroma_pred;
+  input wire [6:0] pcm_align;
+  input wire [63:0] pred;
+  input wire [6:0] bin_index;
+  input wire [4:0] block;
+  input wire [1:0] rem;
+  input wire [1:0] word;
+  input wire [127:0] pcm_beat;
+  input wire pcm_full;
+  input wire [4:0] pcm_count;
+  input wire end_of_slice;
+  input wire req_ready;
+  input wire rsp_valid;
+  input wire rsp_left_avail;
+  input wire rsp_top_avail;
+  input wire [EZ_NBR_W-1:0] rsp_left;
+  input wire [EZ_NBR_W-1:0] rsp_top;
+  input wire upd_ready;
+  input wire own_beat_taken;
+  input wire [2:0] bit_phase;
+  input wire [31:0] eng_raw;
+  input wire resid_done;
+  input wire resid_error;
+  input wire inter_start;
+  input wire inter_busy;
+  input wire inter_error;
+  input wire inter_no_small;
+  input wire fire;
+  input wire eng_bin;
+  input wire eng_bank_bin;
+  input wire paired;
+  input wire pair_bin;
+  input wire own_local_a;  // the first bin of the current request comes from a window
+  input wire pair_done;
+  output wire [4:0] state_next;
+  output wire prev_qp_nz_next;
+  output wire [EZ_NBR_W-1:0] left_next;
+  output wire [EZ_NBR_W-1:0] top_next;
+  output wire left_avail_next;
+  output wire top_avail_next;
+  output wire [5:0] mb_type_next;
+  output wire mb_intra_next;
+  output wire mb_skip_next;
+  output wire [3:0] type_code_next;
+  output wire t8x8_next;
+  output wire [3:0] cbp_luma_next;
+  output wire [1:0] cbp_chroma_next;
+  output wire [6:0] qp_delta_next;
+  output wire [1:0] chroma_pred_next;
+  output wire [6:0] pcm_align_next;
+  output wire [63:0] pred_next;
+  output wire [6:0] bin_index_next;
+  output wire [4:0] block_next;
+  output wire [1:0] rem_next;
+  output wire [1:0] word_next;
+  output wire [127:0] pcm_beat_next;
+  output wire pcm_full_next;
+  output wire [4:0] pcm_count_next;
+  output wire end_of_slice_next;
+  output wire slice_end_next;
+  output wire syntax_error_next;
+  output wire overrun_next;
+  output wire resid_start;
+  output wire inter_begin;
+  output wire [5:0] inter_type;
+  output wire [PARSE_REQ_W-1:0] request_next;
+
+  // STEP FOR THE BINS SEEN
+  // The request of the seen bins comes from the candidates below.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ez_dec_parse_step u_step (
+      .start            (start),
+      .kill             (kill),
+      .pending          (pending),
+      .chroma           (chroma),
+      .t8x8_mode        (t8x8_mode),
+      .slice_type       (slice_type),
+      .direct8x8        (direct8x8),
+      .mb_addr          (mb_addr),
+      .pic_size         (pic_size),
+      .state            (state),
+      .prev_qp_nz       (prev_qp_nz),
+      .left             (left),
+      .top              (top),
+      .left_avail       (left_avail),
+      .top_avail        (top_avail),
+      .mb_type          (mb_type),
+      .mb_intra         (mb_intra),
+      .mb_skip          (mb_skip),
+      .type_code        (type_code),
+      .t8x8             (t8x8),
+      .cbp_luma         (cbp_luma),
+      .cbp_chroma       (cbp_chroma),
+      .qp_delta         (qp_delta),
+      .chroma_pred      (chroma_pred),
+      .pcm_align        (pcm_align),
+      .pred             (pred),
+      .bin_index        (bin_index),
+      .block            (block),
+      .rem              (rem),
+      .word             (word),
+      .pcm_beat         (pcm_beat),
+      .pcm_full         (pcm_full),
+      .pcm_count        (pcm_count),
+      .end_of_slice     (end_of_slice),
+      .req_ready        (req_ready),
+      .rsp_valid        (rsp_valid),
+      .rsp_left_avail   (rsp_left_avail),
+      .rsp_top_avail    (rsp_top_avail),
+      .rsp_left         (rsp_left),
+      .rsp_top          (rsp_top),
+      .upd_ready        (upd_ready),
+      .own_beat_taken   (own_beat_taken),
+      .bit_phase        (bit_phase),
+      .eng_raw          (eng_raw),
+      .resid_done       (resid_done),
+      .resid_error      (resid_error),
+      .inter_start      (inter_start),
+      .inter_busy       (inter_busy),
+      .inter_error      (inter_error),
+      .inter_no_small   (inter_no_small),
+      .fire             (fire),
+      .eng_bin          (eng_bin),
+      .eng_bank_bin     (eng_bank_bin),
+      .paired           (paired),
+      .pair_bin         (pair_bin),
+      .state_next       (state_next),
+      .prev_qp_nz_next  (prev_qp_nz_next),
+      .left_next        (left_next),
+      .top_next         (top_next),
+      .left_avail_next  (left_avail_next),
+      .top_avail_next   (top_avail_next),
+      .mb_type_next     (mb_type_next),
+      .mb_intra_next    (mb_intra_next),
+      .mb_skip_next     (mb_skip_next),
+      .type_code_next   (type_code_next),
+      .t8x8_next        (t8x8_next),
+      .cbp_luma_next    (cbp_luma_next),
+      .cbp_chroma_next  (cbp_chroma_next),
+      .qp_delta_next    (qp_delta_next),
+      .chroma_pred_next (chroma_pred_next),
+      .pcm_align_next   (pcm_align_next),
+      .pred_next        (pred_next),
+      .bin_index_next   (bin_index_next),
+      .block_next       (block_next),
+      .rem_next         (rem_next),
+      .word_next        (word_next),
+      .pcm_beat_next    (pcm_beat_next),
+      .pcm_full_next    (pcm_full_next),
+      .pcm_count_next   (pcm_count_next),
+      .end_of_slice_next(end_of_slice_next),
+      .slice_end_next   (slice_end_next),
+      .syntax_error_next(syntax_error_next),
+      .overrun_next     (overrun_next),
+      .resid_start      (resid_start),
+      .inter_begin      (inter_begin),
+      .inter_type       (inter_type),
+      .request          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // NEXT REQUEST FOR EVERY OUTCOME
+  // Outcome 0 is no bin, 1 and 2 a first bin of 0 or 1 alone, 3 to 6 a pair
+  // with the bins {first, second} = 0 to 3. The errors of the residual and
+  // inter units come from their bins and are left out here, because they only
+  // turn P_RESID or P_INTER into P_HALT, where no request of theirs passes.
+  wire [PARSE_REQ_W-1:0] request_of[0:6];
+
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < 7; outcome = outcome + 1) begin : g_outcome
+      localparam [0:0] OUTCOME_FIRE = outcome != 0;
+      localparam [0:0] OUTCOME_PAIRED = outcome >= 3;
+      localparam [0:0] OUTCOME_BIN_A = (outcome == 2) || (outcome >= 5);
+      localparam [0:0] OUTCOME_BIN_B = (outcome == 4) || (outcome == 6);
+      /* verilator lint_off PINCONNECTEMPTY */
+      ez_dec_parse_step u_step (
+          .start            (start),
+          .kill             (kill),
+          .pending          (pending),
+          .chroma           (chroma),
+          .t8x8_mode        (t8x8_mode),
+          .slice_type       (slice_type),
+          .direct8x8        (direct8x8),
+          .mb_addr          (mb_addr),
+          .pic_size         (pic_size),
+          .state            (state),
+          .prev_qp_nz       (prev_qp_nz),
+          .left             (left),
+          .top              (top),
+          .left_avail       (left_avail),
+          .top_avail        (top_avail),
+          .mb_type          (mb_type),
+          .mb_intra         (mb_intra),
+          .mb_skip          (mb_skip),
+          .type_code        (type_code),
+          .t8x8             (t8x8),
+          .cbp_luma         (cbp_luma),
+          .cbp_chroma       (cbp_chroma),
+          .qp_delta         (qp_delta),
+          .chroma_pred      (chroma_pred),
+          .pcm_align        (pcm_align),
+          .pred             (pred),
+          .bin_index        (bin_index),
+          .block            (block),
+          .rem              (rem),
+          .word             (word),
+          .pcm_beat         (pcm_beat),
+          .pcm_full         (pcm_full),
+          .pcm_count        (pcm_count),
+          .end_of_slice     (end_of_slice),
+          .req_ready        (req_ready),
+          .rsp_valid        (rsp_valid),
+          .rsp_left_avail   (rsp_left_avail),
+          .rsp_top_avail    (rsp_top_avail),
+          .rsp_left         (rsp_left),
+          .rsp_top          (rsp_top),
+          .upd_ready        (upd_ready),
+          .own_beat_taken   (own_beat_taken),
+          .bit_phase        (bit_phase),
+          .eng_raw          (eng_raw),
+          .resid_done       (resid_done),
+          .resid_error      (1'b0),
+          .inter_start      (inter_start),
+          .inter_busy       (inter_busy),
+          .inter_error      (1'b0),
+          .inter_no_small   (inter_no_small),
+          .fire             (OUTCOME_FIRE),
+          .eng_bin          (OUTCOME_BIN_A),
+          .eng_bank_bin     (OUTCOME_BIN_A),
+          .paired           (OUTCOME_PAIRED),
+          .pair_bin         (OUTCOME_BIN_B),
+          .state_next       (),
+          .prev_qp_nz_next  (),
+          .left_next        (),
+          .top_next         (),
+          .left_avail_next  (),
+          .top_avail_next   (),
+          .mb_type_next     (),
+          .mb_intra_next    (),
+          .mb_skip_next     (),
+          .type_code_next   (),
+          .t8x8_next        (),
+          .cbp_luma_next    (),
+          .cbp_chroma_next  (),
+          .qp_delta_next    (),
+          .chroma_pred_next (),
+          .pcm_align_next   (),
+          .pred_next        (),
+          .bin_index_next   (),
+          .block_next       (),
+          .rem_next         (),
+          .word_next        (),
+          .pcm_beat_next    (),
+          .pcm_full_next    (),
+          .pcm_count_next   (),
+          .end_of_slice_next(),
+          .slice_end_next   (),
+          .syntax_error_next(),
+          .overrun_next     (),
+          .resid_start      (),
+          .inter_begin      (),
+          .inter_type       (),
+          .request          (request_of[outcome])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // A bank-served first bin comes on the engine's shorter bin output.
+  wire bin_first = own_local_a ? eng_bin : eng_bank_bin;
+  wire [PARSE_REQ_W-1:0] request_single = bin_first ? request_of[2] : request_of[1];
+  wire [PARSE_REQ_W-1:0] request_pair = request_of[{1'b0, bin_first, pair_bin}+3'd3];
+  assign request_next = !fire ? request_of[0] : pair_done ? request_pair : request_single;
+
+endmodule
