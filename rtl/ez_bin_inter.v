@@ -85,111 +85,45 @@ module ez_bin_inter (
   localparam [8:0] CTX_MVD_Y = 9'd47;
   localparam [8:0] CTX_REF = 9'd54;
 
-  // PARTITIONS OF THE MB TYPE
-  reg [1:0] mb_shape;
-  reg [1:0] part_uses0;  // list 0 use of partitions 0 and 1
-  reg [1:0] part_uses1;
-  reg [3:0] pair_kind;  // (mb_type - 4) / 2
-
-  always @(*) begin
-    pair_kind = mb_type[4:1] - 4'd2;
-    if (!slice_b) begin
-      mb_shape   = (mb_type == 6'd0) ? SHAPE_16X16 : (mb_type == 6'd1) ? SHAPE_16X8 :
-          (mb_type == 6'd2) ? SHAPE_8X16 : SHAPE_8X8;
-      part_uses0 = 2'b11;
-      part_uses1 = 2'b00;
-    end else if (mb_type <= 6'd3) begin
-      mb_shape   = SHAPE_16X16;
-      part_uses0 = {2{mb_type != 6'd2}};
-      part_uses1 = {2{mb_type != 6'd1}};
-    end else if (mb_type == 6'd22) begin
-      mb_shape   = SHAPE_8X8;
-      part_uses0 = 2'b00;
-      part_uses1 = 2'b00;
-    end else begin
-      mb_shape = mb_type[0] ? SHAPE_8X16 : SHAPE_16X8;
-      // Table 7-14 pairs (L0 L0) (L1 L1) (L0 L1) (L1 L0) (L0 Bi) (L1 Bi)
-      // (Bi L0) (Bi L1) (Bi Bi), one per two types from 4
-      case (pair_kind)
-        4'd0: {part_uses1, part_uses0} = 4'b0011;
-        4'd1: {part_uses1, part_uses0} = 4'b1100;
-        4'd2: {part_uses1, part_uses0} = 4'b1001;
-        4'd3: {part_uses1, part_uses0} = 4'b0110;
-        4'd4: {part_uses1, part_uses0} = 4'b1011;
-        4'd5: {part_uses1, part_uses0} = 4'b1110;
-        4'd6: {part_uses1, part_uses0} = 4'b0111;
-        4'd7: {part_uses1, part_uses0} = 4'b1101;
-        default: {part_uses1, part_uses0} = 4'b1111;
-      endcase
-    end
-  end
-
   // INTER BEAT
-  reg [15:0] sub_reg;
-  reg [19:0] ref0_reg;
-  reg [19:0] ref1_reg;
+  reg  [15:0] sub_reg;
+  reg  [19:0] ref0_reg;
+  reg  [19:0] ref1_reg;
 
-  // sub-macroblock i: shape, lists and direct
-  reg [7:0] sub_shape;
-  reg [3:0] sub_uses0;
-  reg [3:0] sub_uses1;
-  reg [3:0] sub_direct;
-  reg [3:0] sub_value;
-  integer sub_index;
+  // PARTITIONS OF THE MB
+  wire [ 1:0] mb_shape;
+  wire [ 7:0] sub_shape;
+  wire [ 3:0] sub_direct;
+  wire [ 7:0] b8_part;
+  wire [ 3:0] b8_uses0;
+  wire [ 3:0] b8_uses1;
+  wire [ 3:0] ref_gt0_0;
+  wire [ 3:0] ref_gt0_1;
 
-  always @(*) begin
-    for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
-      sub_value = sub_reg[4*sub_index+:4];
-      if (!slice_b) begin
-        sub_shape[2*sub_index+:2] = sub_value[1:0];
-        sub_uses0[sub_index] = 1'b1;
-        sub_uses1[sub_index] = 1'b0;
-        sub_direct[sub_index] = 1'b0;
-      end else begin
-        sub_direct[sub_index] = (sub_value == 4'd0);
-        if (sub_value <= 4'd3) sub_shape[2*sub_index+:2] = SHAPE_16X16;
-        else if (sub_value >= 4'd10) sub_shape[2*sub_index+:2] = SHAPE_8X8;
-        else sub_shape[2*sub_index+:2] = sub_value[0] ? SHAPE_8X16 : SHAPE_16X8;
-        case (sub_value)
-          4'd1, 4'd4, 4'd5, 4'd10: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b01;
-          4'd2, 4'd6, 4'd7, 4'd11: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b10;
-          4'd0: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b00;
-          default: {sub_uses1[sub_index], sub_uses0[sub_index]} = 2'b11;
-        endcase
-      end
-    end
-  end
-
-  assign no_small = (mb_shape != SHAPE_8X8) ||
-      ((sub_shape == 8'd0) && (sub_direct == 4'd0 || direct_8x8));
-
-  // USE OF EACH 8x8 BLOCK
-  reg [3:0] b8_uses0;
-  reg [3:0] b8_uses1;
-  reg [3:0] ref_gt0_0;
-  reg [3:0] ref_gt0_1;
-  reg [1:0] b8_part[0:3];
-  integer b8;
-
-  always @(*) begin
-    for (b8 = 0; b8 < 4; b8 = b8 + 1) begin
-      case (mb_shape)
-        SHAPE_16X16: b8_part[b8] = 2'd0;
-        SHAPE_16X8: b8_part[b8] = {1'b0, b8[1]};
-        SHAPE_8X16: b8_part[b8] = {1'b0, b8[0]};
-        default: b8_part[b8] = b8[1:0];
-      endcase
-      if (mb_shape == SHAPE_8X8) begin
-        b8_uses0[b8] = sub_uses0[b8];
-        b8_uses1[b8] = sub_uses1[b8];
-      end else begin
-        b8_uses0[b8] = part_uses0[b8_part[b8][0]];
-        b8_uses1[b8] = part_uses1[b8_part[b8][0]];
-      end
-      ref_gt0_0[b8] = b8_uses0[b8] && (ref0_reg[5*b8_part[b8]+:5] != 5'd0);
-      ref_gt0_1[b8] = b8_uses1[b8] && (ref1_reg[5*b8_part[b8]+:5] != 5'd0);
-    end
-  end
+  // The element plan is the decoder's, and the binarizer walks its own.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ez_inter_plan u_plan (
+      .slice_b   (slice_b),
+      .direct_8x8(direct_8x8),
+      .mb_type   (mb_type),
+      .sub_types (sub_reg),
+      .ref0_coded(ref0_coded),
+      .ref1_coded(ref1_coded),
+      .ref0      (ref0_reg),
+      .ref1      (ref1_reg),
+      .mb_shape  (mb_shape),
+      .sub_shape (sub_shape),
+      .sub_direct(sub_direct),
+      .no_small  (no_small),
+      .b8_part   (b8_part),
+      .b8_uses0  (b8_uses0),
+      .b8_uses1  (b8_uses1),
+      .ref_gt0_0 (ref_gt0_0),
+      .ref_gt0_1 (ref_gt0_1),
+      .ref_plan  (),
+      .mvd_plan  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ITERATION OVER LISTS, PARTITIONS AND SUB-PARTITIONS
   reg [2:0] state_reg;
@@ -303,21 +237,31 @@ module ez_bin_inter (
   wire [3:0] cur_ref_gt0 = list_reg ? ref_gt0_1 : ref_gt0_0;
   wire ref_a = ref_b8[0] ? cur_ref_gt0[ref_b8-1'b1] : left_avail && left_ref[{list_reg, ref_b8[1]}];
   wire ref_b = ref_b8[1] ? cur_ref_gt0[ref_b8-2'd2] : top_avail && top_ref[{list_reg, ref_b8[0]}];
-  wire [4:0] ref_value = list_reg ? ref1_reg[5*b8_part[ref_b8]+:5] : ref0_reg[5*b8_part[ref_b8]+:5];
+  wire [4:0] ref_value = list_reg ? ref1_reg[5*b8_part[2*ref_b8+:2]+:5] : ref0_reg[5*b8_part[2*ref_b8+:2]+:5];
   wire [8:0] ref_ctx0 = CTX_REF + {8'd0, ref_a} + {7'd0, ref_b, 1'b0};
 
   // MVD
   reg [EZ_N_MVD_W-1:0] mvd_abs_reg[0:63];  // [list][comp][4x4 block]
-  wire [1:0] unit_x = {unit_blk[2], unit_blk[0]};
-  wire [1:0] unit_y = {unit_blk[3], unit_blk[1]};
-  wire [EZ_N_MVD_W-1:0] mvd_a = (unit_x != 2'd0) ? mvd_abs_reg[{list_reg, comp_reg, blk_at(
-      unit_x-1'b1, unit_y
-  )}] : left_avail ? left_mvd[EZ_N_MVD_W*{unit_y, list_reg, comp_reg}+:EZ_N_MVD_W] : 6'd0;
-  wire [EZ_N_MVD_W-1:0] mvd_b = (unit_y != 2'd0) ? mvd_abs_reg[{list_reg, comp_reg, blk_at(
-      unit_x, unit_y-1'b1
-  )}] : top_avail ? top_mvd[EZ_N_MVD_W*{unit_x, list_reg, comp_reg}+:EZ_N_MVD_W] : 6'd0;
-  wire [6:0] mvd_sum = {1'b0, mvd_a} + {1'b0, mvd_b};
-  wire [1:0] mvd_inc = (mvd_sum < 7'd3) ? 2'd0 : (mvd_sum > 7'd32) ? 2'd2 : 2'd1;
+  reg [64*EZ_N_MVD_W-1:0] mvd_abs_all;
+  wire [1:0] mvd_inc;
+  integer flat;
+
+  always @(*) begin
+    for (flat = 0; flat < 64; flat = flat + 1)
+    mvd_abs_all[EZ_N_MVD_W*flat+:EZ_N_MVD_W] = mvd_abs_reg[flat];
+  end
+
+  ez_mvd_ctx_inc u_mvd_inc (
+      .abs_mvd   (mvd_abs_all),
+      .list      (list_reg),
+      .comp      (comp_reg),
+      .unit_blk  (unit_blk),
+      .left_avail(left_avail),
+      .top_avail (top_avail),
+      .left_mvd  (left_mvd),
+      .top_mvd   (top_mvd),
+      .inc       (mvd_inc)
+  );
   wire [8:0] mvd_base = comp_reg ? CTX_MVD_Y : CTX_MVD_X;
 
   // the component of the current pair

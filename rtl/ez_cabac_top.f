@@ -40,7 +40,6 @@ rtl/ez_dec_cabac.v
 rtl/ez_dec_edge.v
 rtl/ez_dec_front.v
 rtl/ez_dec_inter.v
-rtl/ez_dec_inter_plan.v
 rtl/ez_dec_inter_step.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v
@@ -48,10 +47,10 @@ rtl/ez_dec_parse.v
 rtl/ez_dec_parse_next.v
 rtl/ez_dec_parse_request.v
 rtl/ez_dec_parse_step.v
-rtl/ez_dec_type_window.v
 rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_emit.v
+rtl/ez_dec_type_window.v
 rtl/ez_dma.v
 rtl/ez_dma_rd_client.v
 rtl/ez_dma_wr_client.v
@@ -60,6 +59,8 @@ rtl/ez_enc_bin.v
 rtl/ez_enc_rec.v
 rtl/ez_fifo.v
 rtl/ez_head_cache.v
+rtl/ez_inter_plan.v
+rtl/ez_mvd_ctx_inc.v
 rtl/ez_nbr_store.v
 rtl/ez_packer.v
 rtl/ez_packer_ep.v

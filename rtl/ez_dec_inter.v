@@ -201,7 +201,9 @@ module ez_dec_inter (
   wire [7:0] ref_plan;
   wire [31:0] mvd_plan;
 
-  ez_dec_inter_plan u_plan (
+  // The decoder reads no per-block uses of the plan.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ez_inter_plan u_plan (
       .slice_b   (slice_b),
       .direct_8x8(direct_8x8),
       .mb_type   (mb_type_reg),
@@ -212,12 +214,17 @@ module ez_dec_inter (
       .ref1      (ref1_reg),
       .mb_shape  (mb_shape),
       .sub_shape (sub_shape),
+      .sub_direct(),
       .no_small  (no_small),
+      .b8_part   (),
+      .b8_uses0  (),
+      .b8_uses1  (),
       .ref_gt0_0 (ref_gt0_0),
       .ref_gt0_1 (ref_gt0_1),
       .ref_plan  (ref_plan),
       .mvd_plan  (mvd_plan)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // First element of the plan, and the lowest pending one after the current one.
   reg [2:0] ref_first;
@@ -315,16 +322,26 @@ module ez_dec_inter (
 
   // MVD CONTEXT
   reg [EZ_N_MVD_W-1:0] mvd_abs_reg[0:63];  // [list][comp][4x4 block]
-  wire [1:0] unit_x = {unit_blk[2], unit_blk[0]};
-  wire [1:0] unit_y = {unit_blk[3], unit_blk[1]};
-  wire [EZ_N_MVD_W-1:0] mvd_a = (unit_x != 2'd0) ? mvd_abs_reg[{mvd_list, comp_reg, blk_at(
-      unit_x-2'd1, unit_y
-  )}] : left_avail ? left_mvd[EZ_N_MVD_W*{unit_y, mvd_list, comp_reg}+:EZ_N_MVD_W] : 6'd0;
-  wire [EZ_N_MVD_W-1:0] mvd_b = (unit_y != 2'd0) ? mvd_abs_reg[{mvd_list, comp_reg, blk_at(
-      unit_x, unit_y-2'd1
-  )}] : top_avail ? top_mvd[EZ_N_MVD_W*{unit_x, mvd_list, comp_reg}+:EZ_N_MVD_W] : 6'd0;
-  wire [6:0] mvd_sum = {1'b0, mvd_a} + {1'b0, mvd_b};
-  wire [1:0] mvd_inc = (mvd_sum < 7'd3) ? 2'd0 : (mvd_sum > 7'd32) ? 2'd2 : 2'd1;
+  reg [64*EZ_N_MVD_W-1:0] mvd_abs_all;
+  wire [1:0] mvd_inc;
+  integer flat;
+
+  always @(*) begin
+    for (flat = 0; flat < 64; flat = flat + 1)
+    mvd_abs_all[EZ_N_MVD_W*flat+:EZ_N_MVD_W] = mvd_abs_reg[flat];
+  end
+
+  ez_mvd_ctx_inc u_mvd_inc (
+      .abs_mvd   (mvd_abs_all),
+      .list      (mvd_list),
+      .comp      (comp_reg),
+      .unit_blk  (unit_blk),
+      .left_avail(left_avail),
+      .top_avail (top_avail),
+      .left_mvd  (left_mvd),
+      .top_mvd   (top_mvd),
+      .inc       (mvd_inc)
+  );
   wire [8:0] mvd_base = comp_reg ? CTX_MVD_Y : CTX_MVD_X;
 
   // A mvd beat about to be full waits for the beat buffer, and no bin fires

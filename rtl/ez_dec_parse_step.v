@@ -233,7 +233,7 @@ module ez_dec_parse_step (
       .skip_step  (skip_step)
   );
 
-  // MB_TYPE SUFFIX OF INTRA TYPES IN P AND B SLICES
+  // PREFIX BINS SO FAR
   wire [3:0] type_code_bin = {type_code[2:0], eng_bin};
 
   // An inter MB with prediction syntax starts the inter unit as its mb_type ends.

@@ -6,6 +6,8 @@ rtl/ez_bin_cbf.v
 rtl/ez_bin_ueg.v
 rtl/ez_bin_resid.v
 rtl/ez_bin_inter.v
+rtl/ez_inter_plan.v
+rtl/ez_mvd_ctx_inc.v
 rtl/ez_bin_type.v
 rtl/ez_bin_edge.v
 rtl/ez_bin_slot.v

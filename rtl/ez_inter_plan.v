@@ -1,5 +1,5 @@
-// Partitions of an inter macroblock in the CABAC decoder: shapes, list use and the ref_idx and mvd elements it codes.
-module ez_dec_inter_plan (
+// Partitions of an inter macroblock, shared by the CABAC binarizer and decoder: shapes, list use and the ref_idx and mvd elements it codes.
+module ez_inter_plan (
     slice_b,
     direct_8x8,
     mb_type,
@@ -10,7 +10,11 @@ module ez_dec_inter_plan (
     ref1,
     mb_shape,
     sub_shape,
+    sub_direct,
     no_small,
+    b8_part,
+    b8_uses0,
+    b8_uses1,
     ref_gt0_0,
     ref_gt0_1,
     ref_plan,
@@ -27,7 +31,11 @@ module ez_dec_inter_plan (
   input wire [19:0] ref1;
   output reg [1:0] mb_shape;
   output reg [7:0] sub_shape;
+  output reg [3:0] sub_direct;  // B_Direct_8x8 sub-macroblocks
   output wire no_small;  // no sub-macroblock partition below 8x8
+  output reg [7:0] b8_part;  // partition of each 8x8 block
+  output reg [3:0] b8_uses0;  // list 0 use of each 8x8 block
+  output reg [3:0] b8_uses1;
   output reg [3:0] ref_gt0_0;  // ref_idx_l0 above 0 in each 8x8 block
   output reg [3:0] ref_gt0_1;
   output reg [7:0] ref_plan;  // {list, partition} coded
@@ -41,7 +49,7 @@ module ez_dec_inter_plan (
   // PARTITIONS OF THE MB TYPE
   reg [1:0] part_uses0;
   reg [1:0] part_uses1;
-  reg [3:0] pair_kind;
+  reg [3:0] pair_kind;  // (mb_type - 4) / 2
 
   always @(*) begin
     pair_kind = mb_type[4:1] - 4'd2;
@@ -60,6 +68,8 @@ module ez_dec_inter_plan (
       part_uses1 = 2'b00;
     end else begin
       mb_shape = mb_type[0] ? SHAPE_8X16 : SHAPE_16X8;
+      // Table 7-14 pairs (L0 L0) (L1 L1) (L0 L1) (L1 L0) (L0 Bi) (L1 Bi)
+      // (Bi L0) (Bi L1) (Bi Bi), one per two types from 4
       case (pair_kind)
         4'd0: {part_uses1, part_uses0} = 4'b0011;
         4'd1: {part_uses1, part_uses0} = 4'b1100;
@@ -77,7 +87,6 @@ module ez_dec_inter_plan (
   // SUB-MACROBLOCKS
   reg [3:0] sub_uses0;
   reg [3:0] sub_uses1;
-  reg [3:0] sub_direct;
   reg [3:0] sub_value_of;
   integer sub_index;
 
@@ -108,28 +117,25 @@ module ez_dec_inter_plan (
       ((sub_shape == 8'd0) && (sub_direct == 4'd0 || direct_8x8));
 
   // USE OF EACH 8X8 BLOCK
-  reg [3:0] b8_uses0;
-  reg [3:0] b8_uses1;
-  reg [1:0] b8_part[0:3];
   integer b8;
 
   always @(*) begin
     for (b8 = 0; b8 < 4; b8 = b8 + 1) begin
       case (mb_shape)
-        SHAPE_16X16: b8_part[b8] = 2'd0;
-        SHAPE_16X8: b8_part[b8] = {1'b0, b8[1]};
-        SHAPE_8X16: b8_part[b8] = {1'b0, b8[0]};
-        default: b8_part[b8] = b8[1:0];
+        SHAPE_16X16: b8_part[2*b8+:2] = 2'd0;
+        SHAPE_16X8: b8_part[2*b8+:2] = {1'b0, b8[1]};
+        SHAPE_8X16: b8_part[2*b8+:2] = {1'b0, b8[0]};
+        default: b8_part[2*b8+:2] = b8[1:0];
       endcase
       if (mb_shape == SHAPE_8X8) begin
         b8_uses0[b8] = sub_uses0[b8];
         b8_uses1[b8] = sub_uses1[b8];
       end else begin
-        b8_uses0[b8] = part_uses0[b8_part[b8][0]];
-        b8_uses1[b8] = part_uses1[b8_part[b8][0]];
+        b8_uses0[b8] = part_uses0[b8_part[2*b8]];
+        b8_uses1[b8] = part_uses1[b8_part[2*b8]];
       end
-      ref_gt0_0[b8] = b8_uses0[b8] && (ref0[5*b8_part[b8]+:5] != 5'd0);
-      ref_gt0_1[b8] = b8_uses1[b8] && (ref1[5*b8_part[b8]+:5] != 5'd0);
+      ref_gt0_0[b8] = b8_uses0[b8] && (ref0[5*b8_part[2*b8+:2]+:5] != 5'd0);
+      ref_gt0_1[b8] = b8_uses1[b8] && (ref1[5*b8_part[2*b8+:2]+:5] != 5'd0);
     end
   end
 
