@@ -100,6 +100,62 @@ Units
      - Bit cost table, 16-lane query port over the snapshot bank, slice
        estimate from the bins the arithmetic encoder codes
 
+CABAC parser
+------------
+
+The decoder's parser (``ez_dec_parse``) reads the MB header itself and hands
+inter prediction to ``ez_dec_inter`` and the residual to ``ez_dec_mb_resid``.
+The parser and the inter unit drive the arithmetic decoder from registers.
+Their request names the kind, the context or window slot of the first bin and
+of both second-bin candidates, the pair enables and the bypass flags, and none
+of it is decoded from a state register in the cycle it is used. The one
+exception is the I_PCM alignment request, whose length and valid follow the
+engine's bit phase in the same cycle.
+
+We keep the sequence of each unit in a combinational step module
+(``ez_dec_parse_step``, ``ez_dec_inter_step``). One copy of the step takes the
+real bins and updates the unit's registers. Seven more copies take the
+outcomes of the current request as constants and each forms the request that
+would follow:
+
+- no bin
+- a first bin of 0 or of 1 alone
+- a pair, with each of the four values of its two bins
+
+The decoded bins only select one of the seven candidates into the request
+registers (``ez_dec_parse_next`` for the parser). Element boundaries,
+neighbor-based ctxIdxInc and reads of the context bank all happen in the
+copies, a cycle before the request is made. Registers also select the unit
+that drives the engine, which is the parser, the inter unit or the residual
+unit. The residual unit still forms its request from its own state in the
+cycle it is used.
+
+The errors of the residual and inter units are left out of the candidates.
+They come from the bins of those units and only move the parser from
+P_RESID or P_INTER to P_HALT, and a request of either unit is held back
+while the parser is halted.
+
+The pairs are those of the engine interface:
+
+- mb_skip_flag with the first mb_type bin
+- a later mb_type prefix bin, a sub_mb_type bin or a ref_idx bin with the next
+- an mvd prefix bin with the next prefix bin, the first suffix bin or the
+  sign
+- two bypass bins of an mvd suffix and sign
+
+The skip and later prefix contexts sit in a six-entry window
+(``ez_dec_type_window``) and the inter contexts in a 32-entry window. Each
+slot of a window reads one fixed context of the bank when the window is
+loaded, with the two pending writes forwarded, so no request indexes the
+460-entry bank.
+
+The inter unit and the binarizer's inter unit (``ez_bin_inter``) share two
+modules. ``ez_inter_plan`` gives the partition shapes, the list use of each
+partition and sub-macroblock, ref_idx above 0 in each 8x8 block and the
+ref_idx and mvd elements the MB codes. ``ez_mvd_ctx_inc`` gives the sum of
+absMvdComp of the left and top 4x4 blocks and the ctxIdxInc of the first mvd
+prefix bin.
+
 Jobs and lookahead
 ------------------
 
