@@ -368,7 +368,7 @@ module ez_dec_parse (
   wire [EZ_CTX_STATE_W-1:0] type_state_b0;
   wire [EZ_CTX_STATE_W-1:0] type_state_b1;
 
-  wire halted = state_reg == P_HALT;
+  reg halted_reg;  // state_reg is P_HALT
 
   // The alignment of I_PCM follows the engine's bit phase of the same cycle.
   wire [2:0] align_bits = 3'd0 - bit_phase;
@@ -388,7 +388,7 @@ module ez_dec_parse (
     local_state_b0 = type_state_b0;
     local_state_b1 = type_state_b1;
     if (src_resid_reg) begin
-      eng_valid = resid_eng_valid && !halted;
+      eng_valid = resid_eng_valid && !halted_reg;
       eng_kind = resid_eng_kind;
       eng_ctx = resid_eng_ctx;
       pair_valid = resid_pair_valid;
@@ -401,7 +401,7 @@ module ez_dec_parse (
       local_state_b0 = resid_state_b0;
       local_state_b1 = resid_state_b1;
     end else if (src_inter_reg) begin
-      eng_valid = inter_eng_valid && !halted;
+      eng_valid = inter_eng_valid && !halted_reg;
       eng_kind = inter_eng_kind;
       eng_ctx = inter_eng_ctx;
       pair_valid = inter_pair_valid;
@@ -683,6 +683,7 @@ module ez_dec_parse (
   always @(posedge clk) begin
     if (!aresetn) begin
       state_reg <= P_IDLE;
+      halted_reg <= 1'b0;
       mb_addr_reg <= {EZ_MB_ADDR_W{1'b0}};
       pic_size_reg <= {EZ_MB_ADDR_W{1'b0}};
       chroma_reg <= 1'b0;
@@ -720,6 +721,7 @@ module ez_dec_parse (
       overrun <= 1'b0;
     end else begin
       state_reg <= state_next;
+      halted_reg <= state_next == P_HALT;
       prev_qp_nz_reg <= prev_qp_nz_next;
       left_reg <= left_next;
       top_reg <= top_next;
