@@ -1,4 +1,4 @@
-// Next control state and engine request of the inter prediction parser for one outcome of its bin_string.
+// Next control state and engine request of the inter prediction parser for one outcome of its bins.
 module ez_dec_inter_step (
     state,
     start,
