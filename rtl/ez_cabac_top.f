@@ -40,6 +40,7 @@ rtl/ez_dec_cabac.v
 rtl/ez_dec_edge.v
 rtl/ez_dec_front.v
 rtl/ez_dec_inter.v
+rtl/ez_dec_inter_next.v
 rtl/ez_dec_inter_step.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v

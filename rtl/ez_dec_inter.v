@@ -468,77 +468,44 @@ module ez_dec_inter (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // NEXT REQUEST FOR EVERY OUTCOME
-  // Outcome 0 is no bin, 1 and 2 a first bin of 0 or 1 alone, 3 to 6 a pair
-  // with the bins {first, second} = 0 to 3.
-  wire [INTER_REQ_W-1:0] request_of[0:6];
+  wire [7*INTER_REQ_W-1:0] request_all;
+  wire [  INTER_REQ_W-1:0] request_of  [0:6];
+
+  ez_dec_inter_next u_next (
+      .state          (state_reg),
+      .start          (start),
+      .slice_b        (slice_b),
+      .mb_type        (mb_type),
+      .part           (part_reg),
+      .code_length    (code_length_reg),
+      .code           (code_reg),
+      .count          (count_reg),
+      .prefix         (prefix_reg),
+      .tail           (tail_reg),
+      .order          (order_reg),
+      .ones_order     (ones_order_reg),
+      .suffix         (suffix_reg),
+      .small_abs      (small_abs_reg),
+      .comp           (comp_reg),
+      .first_ctx      (first_ctx_reg),
+      .context_ctx    (context_ctx),
+      .ref_first_ctx  (ref_first_ctx_reg),
+      .ref_context_ctx(ref_first_ctx),
+      .ref_limit      (ref_limit),
+      .ref_any        (ref_plan != 8'd0),
+      .ref_more       (ref_more),
+      .mvd_any        (mvd_mask_reg != 32'd0),
+      .mvd_more       (mvd_more),
+      .beat_free      (beat_free),
+      .end_valid      (end_valid_reg),
+      .range_bad      (end_range_bad),
+      .request_of     (request_all)
+  );
 
   genvar outcome;
   generate
     for (outcome = 0; outcome < 7; outcome = outcome + 1) begin : g_outcome
-      localparam [0:0] OUTCOME_FIRE = outcome != 0;
-      localparam [0:0] OUTCOME_PAIRED = outcome >= 3;
-      localparam [0:0] OUTCOME_BIN_A = (outcome == 2) || (outcome >= 5);
-      localparam [0:0] OUTCOME_BIN_B = (outcome == 4) || (outcome == 6);
-      /* verilator lint_off PINCONNECTEMPTY */
-      ez_dec_inter_step u_step (
-          .state             (state_reg),
-          .start             (start),
-          .slice_b           (slice_b),
-          .mb_type           (mb_type),
-          .part              (part_reg),
-          .code_length       (code_length_reg),
-          .code              (code_reg),
-          .count             (count_reg),
-          .prefix            (prefix_reg),
-          .tail              (tail_reg),
-          .order             (order_reg),
-          .ones_order        (ones_order_reg),
-          .suffix            (suffix_reg),
-          .small_abs         (small_abs_reg),
-          .comp              (comp_reg),
-          .first_ctx         (first_ctx_reg),
-          .context_ctx       (context_ctx),
-          .ref_first_ctx     (ref_first_ctx_reg),
-          .ref_context_ctx   (ref_first_ctx),
-          .ref_limit         (ref_limit),
-          .ref_any           (ref_plan != 8'd0),
-          .ref_more          (ref_more),
-          .mvd_any           (mvd_mask_reg != 32'd0),
-          .mvd_more          (mvd_more),
-          .beat_free         (beat_free),
-          .end_valid         (end_valid_reg),
-          .range_bad         (end_range_bad),
-          .fire              (OUTCOME_FIRE),
-          .bin_a             (OUTCOME_BIN_A),
-          .paired            (OUTCOME_PAIRED),
-          .bin_b             (OUTCOME_BIN_B),
-          .state_next        (),
-          .part_next         (),
-          .code_length_next  (),
-          .code_next         (),
-          .count_next        (),
-          .prefix_next       (),
-          .tail_next         (),
-          .order_next        (),
-          .ones_order_next   (),
-          .suffix_next       (),
-          .small_abs_next    (),
-          .first_ctx_next    (),
-          .ref_first_ctx_next(),
-          .sub_done          (),
-          .sub_value         (),
-          .ref_done          (),
-          .ref_value         (),
-          .comp_done         (),
-          .comp_long         (),
-          .comp_negative     (),
-          .comp_small        (),
-          .tail_ones         (),
-          .tail_suffix       (),
-          .error             (),
-          .request           (request_of[outcome])
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
+      assign request_of[outcome] = request_all[INTER_REQ_W*outcome+:INTER_REQ_W];
     end
   endgenerate
 

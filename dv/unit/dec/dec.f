@@ -8,6 +8,7 @@ rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
 rtl/ez_inter_plan.v
 rtl/ez_mvd_ctx_inc.v
+rtl/ez_dec_inter_next.v
 rtl/ez_dec_inter_step.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v
