@@ -6,10 +6,17 @@ rtl/ez_rlps_rom.v
 rtl/ez_trans_lps_rom.v
 rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
-rtl/ez_dec_inter_plan.v
+rtl/ez_inter_plan.v
+rtl/ez_mvd_ctx_inc.v
+rtl/ez_dec_inter_next.v
+rtl/ez_dec_inter_step.v
 rtl/ez_dec_mb_resid.v
 rtl/ez_dec_mb_type.v
 rtl/ez_dec_parse.v
+rtl/ez_dec_parse_next.v
+rtl/ez_dec_parse_request.v
+rtl/ez_dec_parse_step.v
+rtl/ez_dec_type_window.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_sig.v
 rtl/ez_dec_resid_step.v
