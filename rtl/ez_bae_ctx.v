@@ -50,86 +50,15 @@ module ez_bae_ctx (
   localparam integer BANK_PAD_W = (1 << EZ_CTX_IDX_W) * SW;
 
   // STATE TRANSITIONS
-  function automatic [5:0] trans_lps;
-    input [5:0] state;
-    begin
-      case (state)
-        6'd0: trans_lps = 6'd0;
-        6'd1: trans_lps = 6'd0;
-        6'd2: trans_lps = 6'd1;
-        6'd3: trans_lps = 6'd2;
-        6'd4: trans_lps = 6'd2;
-        6'd5: trans_lps = 6'd4;
-        6'd6: trans_lps = 6'd4;
-        6'd7: trans_lps = 6'd5;
-        6'd8: trans_lps = 6'd6;
-        6'd9: trans_lps = 6'd7;
-        6'd10: trans_lps = 6'd8;
-        6'd11: trans_lps = 6'd9;
-        6'd12: trans_lps = 6'd9;
-        6'd13: trans_lps = 6'd11;
-        6'd14: trans_lps = 6'd11;
-        6'd15: trans_lps = 6'd12;
-        6'd16: trans_lps = 6'd13;
-        6'd17: trans_lps = 6'd13;
-        6'd18: trans_lps = 6'd15;
-        6'd19: trans_lps = 6'd15;
-        6'd20: trans_lps = 6'd16;
-        6'd21: trans_lps = 6'd16;
-        6'd22: trans_lps = 6'd18;
-        6'd23: trans_lps = 6'd18;
-        6'd24: trans_lps = 6'd19;
-        6'd25: trans_lps = 6'd19;
-        6'd26: trans_lps = 6'd21;
-        6'd27: trans_lps = 6'd21;
-        6'd28: trans_lps = 6'd22;
-        6'd29: trans_lps = 6'd22;
-        6'd30: trans_lps = 6'd23;
-        6'd31: trans_lps = 6'd24;
-        6'd32: trans_lps = 6'd24;
-        6'd33: trans_lps = 6'd25;
-        6'd34: trans_lps = 6'd26;
-        6'd35: trans_lps = 6'd26;
-        6'd36: trans_lps = 6'd27;
-        6'd37: trans_lps = 6'd27;
-        6'd38: trans_lps = 6'd28;
-        6'd39: trans_lps = 6'd29;
-        6'd40: trans_lps = 6'd29;
-        6'd41: trans_lps = 6'd30;
-        6'd42: trans_lps = 6'd30;
-        6'd43: trans_lps = 6'd30;
-        6'd44: trans_lps = 6'd31;
-        6'd45: trans_lps = 6'd32;
-        6'd46: trans_lps = 6'd32;
-        6'd47: trans_lps = 6'd33;
-        6'd48: trans_lps = 6'd33;
-        6'd49: trans_lps = 6'd33;
-        6'd50: trans_lps = 6'd34;
-        6'd51: trans_lps = 6'd34;
-        6'd52: trans_lps = 6'd35;
-        6'd53: trans_lps = 6'd35;
-        6'd54: trans_lps = 6'd35;
-        6'd55: trans_lps = 6'd36;
-        6'd56: trans_lps = 6'd36;
-        6'd57: trans_lps = 6'd36;
-        6'd58: trans_lps = 6'd37;
-        6'd59: trans_lps = 6'd37;
-        6'd60: trans_lps = 6'd37;
-        6'd61: trans_lps = 6'd38;
-        6'd62: trans_lps = 6'd38;
-        default: trans_lps = 6'd63;
-      endcase
-    end
-  endfunction
-
   function automatic [SW-1:0] next_state;
     input [SW-1:0] state;
     input bin;
+    input [5:0] lps_index;  // transIdxLPS of the state's index
     reg [5:0] index;
     begin
       index = state[SW-1:1];
       if (bin == state[0]) next_state = {(index < 6'd62) ? index + 6'd1 : index, state[0]};
-      else next_state = {trans_lps(index), (index == 6'd0) ? ~state[0] : state[0]};
+      else next_state = {lps_index, (index == 6'd0) ? ~state[0] : state[0]};
     end
   endfunction
 
@@ -212,9 +141,21 @@ module ez_bae_ctx (
   wire ctx_bin0 = is_bins && reg_count != 2'd0 && !s1_bnd_reg[EZ_B_REG0_TERM];
   wire ctx_bin1 = is_bins && reg_count == 2'd2 && !s1_bnd_reg[EZ_B_REG1_TERM];
   wire chain = ctx_bin0 && ctx1 == ctx0;
-  wire [SW-1:0] new0 = next_state(held0, bin0);
+  wire [5:0] lps_index0;
+  wire [5:0] lps_index1;
+  wire [SW-1:0] new0 = next_state(held0, bin0, lps_index0);
   wire [SW-1:0] state1 = chain ? new0 : held1;
-  wire [SW-1:0] new1 = next_state(state1, bin1);
+  wire [SW-1:0] new1 = next_state(state1, bin1, lps_index1);
+
+  ez_trans_lps_rom u_trans0 (
+      .state     (held0[SW-1:1]),
+      .next_state(lps_index0)
+  );
+
+  ez_trans_lps_rom u_trans1 (
+      .state     (state1[SW-1:1]),
+      .next_state(lps_index1)
+  );
 
   // WRITE BACK
   always @(posedge clk) begin
