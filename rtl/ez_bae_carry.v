@@ -106,6 +106,12 @@ module ez_bae_carry (
   wire        found = !trailing_ones[5] && (trailing_ones < count);
   wire [ 4:0] zero_index = trailing_ones[4:0];  // the last zero of the new bits
 
+  // The upper bits step by one at most, so their increment is formed from
+  // run_reg alone and chosen by the carry out of the low six bits.
+  wire [ 6:0] run_low_sum = {1'b0, run_reg[5:0]} + {1'b0, count};
+  wire [25:0] run_high_up = run_reg[31:6] + 26'd1;
+  wire [31:0] run_grown = {run_low_sum[6] ? run_high_up : run_reg[31:6], run_low_sum[5:0]};
+
   reg         lead_valid;
   reg         lead_bit;
   reg  [31:0] run_out;
@@ -146,7 +152,7 @@ module ez_bae_carry (
       held_next = 1'b0;
       run_next  = 32'd0;
     end else begin
-      run_next = run_reg + {26'd0, count};
+      run_next = run_grown;
     end
   end
 
