@@ -35,7 +35,7 @@ module ez_packer (
   input wire [EZ_DATA_W-1:0] hdr_data;
   input wire hdr_last;
   input wire tok_valid;
-  output reg tok_ready;
+  output wire tok_ready;
   input wire [EZ_TOK_W-1:0] tok;
   output wire wr_valid;
   input wire wr_ready;
@@ -104,12 +104,62 @@ module ez_packer (
   reg [EZ_LEN_W-1:0] run_left_next;
   reg run_left_final_reg;  // run_left_reg is at most one word
   reg run_left_final_next;
+  reg [LEN_W-1:0] run_len_reg;  // length of the run's next chunk
+  reg [LEN_W-1:0] run_len_next;
   reg [ACC_W-1:0] acc_reg;
   reg [ACC_W-1:0] acc_next;
   reg [FILL_W-1:0] fill_reg;
+  reg full_word_reg;  // fill_reg holds a whole word
+  reg [COUNT_W-1:0] word_count_reg;  // bytes of the word that fill_reg offers
   reg [FILL_W-1:0] fill_next;
 
   wire start = job_start && (phase_reg == PH_IDLE);
+
+  // TOKEN INPUT
+  // The tokens wait in a two-entry queue, so the take that the accumulator
+  // works out late in the cycle only moves its read pointer, and the
+  // encoders see a registered ready.
+  // Bit tokens are left-aligned on their way in, and run tokens bring their
+  // length compares, which keeps both off the path into the accumulator.
+  localparam integer HEAD_W = EZ_TOK_W + 2 + LEN_W;
+  localparam integer HEAD_SHORT = EZ_TOK_W;  // run of one word or less
+  localparam integer HEAD_MEDIUM = EZ_TOK_W + 1;  // run of two words or less
+  localparam integer HEAD_RUN_LEN = EZ_TOK_W + 2;  // length of the run's first chunk
+
+  wire [2:0] in_kind = tok[EZ_TOK_KIND+:3];
+  wire [LEN_W-1:0] in_len = tok[EZ_T_LEN+:LEN_W];
+  wire [CHUNK_W-1:0] in_left = tok[CHUNK_W-1:0] << (LEN_WORD - in_len);
+  wire in_short = tok[EZ_LEN_W-1:0] <= RUN_WORD;
+  wire in_medium = tok[EZ_LEN_W-1:0] <= RUN_TWO_WORDS;
+  wire [LEN_W-1:0] in_run_len = in_short ? tok[LEN_W-1:0] : LEN_WORD;
+
+  wire head_valid;
+  wire [HEAD_W-1:0] head;
+  reg head_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] queued;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ez_fifo #(
+      .WIDTH(HEAD_W),
+      .DEPTH(2)
+  ) u_tok_queue (
+      .clk(clk),
+      .aresetn(aresetn),
+      .in_valid(tok_valid),
+      .in_ready(tok_ready),
+      .in_data({
+        in_run_len,
+        in_medium,
+        in_short,
+        tok[EZ_TOK_W-1:CHUNK_W],
+        (in_kind == EZ_TOK_BITS) ? in_left : tok[CHUNK_W-1:0]
+      }),
+      .out_valid(head_valid),
+      .out_ready(head_take),
+      .out_data(head),
+      .count(queued)
+  );
 
   // BYTE ORDER
   // Memory byte order puts the first bit in bit 7 of byte 0, so a 32-bit
@@ -130,71 +180,82 @@ module ez_packer (
   wire [LEN_W-1:0] stop_len = LEN_BYTE - {3'd0, bit_phase};
 
   // TOKEN FIELDS
-  wire [2:0] tok_kind = tok[EZ_TOK_KIND+:3];
-  wire [LEN_W-1:0] tok_len = tok[EZ_T_LEN+:LEN_W];
-  wire tok_run_bit = tok[EZ_T_RUN_BIT];
-  wire [EZ_LEN_W-1:0] run_count = run_active_reg ? run_left_reg : tok[EZ_LEN_W-1:0];
+  wire [2:0] tok_kind = head[EZ_TOK_KIND+:3];
+  wire [LEN_W-1:0] tok_len = head[EZ_T_LEN+:LEN_W];
+  wire tok_run_bit = head[EZ_T_RUN_BIT];
+  wire [EZ_LEN_W-1:0] run_count = run_active_reg ? run_left_reg : head[EZ_LEN_W-1:0];
   // The compare on the remaining run is made a cycle early, which keeps it
   // off the path into the accumulator.
-  wire run_final = run_active_reg ? run_left_final_reg : (tok[EZ_LEN_W-1:0] <= RUN_WORD);
+  wire run_final = run_active_reg ? run_left_final_reg : head[HEAD_SHORT];
+  wire run_two_words = run_active_reg ? (run_left_reg <= RUN_TWO_WORDS) : head[HEAD_MEDIUM];
+  wire [LEN_W-1:0] run_len = run_active_reg ? run_len_reg : head[HEAD_RUN_LEN+:LEN_W];
+  wire [LEN_W-1:0] run_left_low = run_count[LEN_W-1:0] - LEN_WORD;
+
+  // The first len bits of a word.
+  function [CHUNK_W-1:0] lead_mask;
+    input [LEN_W-1:0] len;
+    begin
+      lead_mask = ~({CHUNK_W{1'b1}} >> len);
+    end
+  endfunction
 
   // CHUNK OF THE CURRENT ITEM
   reg chunk_valid;
-  reg [CHUNK_W-1:0] chunk_value;  // right-aligned
+  reg [CHUNK_W-1:0] chunk_left;  // left-aligned, zero after chunk_len bits
   reg [LEN_W-1:0] chunk_len;
 
   always @(*) begin
     chunk_valid = 1'b0;
-    chunk_value = {CHUNK_W{1'b0}};
+    chunk_left  = {CHUNK_W{1'b0}};
     chunk_len   = {LEN_W{1'b0}};
     case (phase_reg)
       PH_START: begin
         chunk_valid = 1'b1;
-        chunk_value = 32'h0000_0001;
+        chunk_left  = zero_byte_reg ? 32'h0000_0001 : 32'h0000_0100;
         chunk_len   = zero_byte_reg ? LEN_WORD : LEN_START;
       end
       PH_NAL: begin
         chunk_valid = 1'b1;
-        chunk_value = {24'd0, nal_byte_reg};
+        chunk_left  = {nal_byte_reg, 24'd0};
         chunk_len   = LEN_BYTE;
       end
       PH_HEADER: begin
         chunk_valid = hdr_valid;
         chunk_len = (hdr_left_reg >= {{(EZ_HDR_BITS_W - LEN_W) {1'b0}}, LEN_WORD}) ? LEN_WORD :
             hdr_left_reg[LEN_W-1:0];
-        chunk_value = beat_chunk(hdr_data, hdr_chunk_reg) >> (LEN_WORD - chunk_len);
+        chunk_left = beat_chunk(hdr_data, hdr_chunk_reg) & lead_mask(chunk_len);
       end
       PH_CABAC_ALIGN: begin
         chunk_valid = 1'b1;
-        chunk_value = {CHUNK_W{1'b1}};
+        chunk_left  = lead_mask(align_len);
         chunk_len   = align_len;
       end
       PH_TOKENS: begin
-        chunk_valid = tok_valid;
+        chunk_valid = head_valid;
         case (tok_kind)
           EZ_TOK_BITS: begin
-            chunk_value = tok[CHUNK_W-1:0];
-            chunk_len   = tok_len;
+            chunk_left = head[CHUNK_W-1:0];
+            chunk_len  = tok_len;
           end
           EZ_TOK_RUN: begin
-            chunk_value = {CHUNK_W{tok_run_bit}};
-            chunk_len   = run_final ? run_count[LEN_W-1:0] : LEN_WORD;
+            chunk_left = tok_run_bit ? lead_mask(run_len) : {CHUNK_W{1'b0}};
+            chunk_len  = run_len;
           end
           EZ_TOK_RAW: begin
-            chunk_value = beat_chunk(tok[EZ_DATA_W-1:0], raw_chunk_reg);
-            chunk_len   = LEN_WORD;
+            chunk_left = beat_chunk(head[EZ_DATA_W-1:0], raw_chunk_reg);
+            chunk_len  = LEN_WORD;
           end
           EZ_TOK_ALIGN: begin
-            chunk_value = {25'd0, tok[6:0]} >> (3'd7 - align_len[2:0]);
-            chunk_len   = align_len;
+            chunk_left = {head[6:0], 25'd0} & lead_mask(align_len);
+            chunk_len  = align_len;
           end
           EZ_TOK_END: begin
-            chunk_value = tok[0] ? (32'd1 << (stop_len - 1'b1)) : {CHUNK_W{1'b0}};
-            chunk_len   = tok[0] ? stop_len : align_len;
+            chunk_left = head[0] ? 32'h8000_0000 : {CHUNK_W{1'b0}};
+            chunk_len  = head[0] ? stop_len : align_len;
           end
           default: begin
-            chunk_value = {CHUNK_W{1'b0}};
-            chunk_len   = {LEN_W{1'b0}};
+            chunk_left = {CHUNK_W{1'b0}};
+            chunk_len  = {LEN_W{1'b0}};
           end
         endcase
       end
@@ -207,20 +268,29 @@ module ez_packer (
   // WORDS TO EMULATION PREVENTION
   wire ep_in_ready;
   wire flushing = (phase_reg == PH_FLUSH);
-  wire full_word = (fill_reg >= FILL_WORD);
+  // The shift below loads fill_reg heavily, so the word test and the byte
+  // count have registers of their own.
+  wire full_word = full_word_reg;
   wire word_valid = full_word || flushing;
   wire word_last = flushing && (fill_reg <= FILL_WORD);
-  wire [COUNT_W-1:0] word_count = full_word ? WORD_BYTES[COUNT_W-1:0] : fill_reg[5:3];
+  wire [COUNT_W-1:0] word_count = word_count_reg;
   wire word_take = word_valid && ep_in_ready;
 
   wire [FILL_W-1:0] fill_kept = !word_take ? fill_reg : full_word ? fill_reg - FILL_WORD : {FILL_W{1'b0}};
   wire [ACC_W-1:0] acc_kept = word_take ? {acc_reg[ACC_W-CHUNK_W-1:0], {CHUNK_W{1'b0}}} : acc_reg;
-  wire chunk_fits = ({1'b0, fill_kept} + {2'b0, chunk_len}) <= {1'b0, FILL_FULL};
+  // The accumulator never holds more than 64 bits, so a word taken this
+  // cycle always leaves room for a chunk, and the test needs no fill_kept.
+  wire [FILL_W-1:0] fill_room = FILL_FULL - fill_reg;
+  wire chunk_fits = !full_word || ep_in_ready || ({1'b0, chunk_len} <= fill_room);
   wire append = chunk_valid && chunk_fits;
 
-  wire [CHUNK_W-1:0] chunk_mask = ~({CHUNK_W{1'b1}} << chunk_len);
-  wire [FILL_W-1:0] insert_shift = FILL_FULL - fill_kept - {1'b0, chunk_len};
-  wire [ACC_W-1:0] chunk_placed = {{(ACC_W - CHUNK_W) {1'b0}}, chunk_value & chunk_mask} << insert_shift;
+  // The chunk is shifted by the fill before the word take is known, so the
+  // late length never sets a shift amount. Below a taken word the chunk goes
+  // 32 places higher, and after the last word of a flush it starts the
+  // accumulator.
+  wire [ACC_W+CHUNK_W-1:0] spread = {chunk_left, {ACC_W{1'b0}}} >> fill_reg;
+  wire [ACC_W-1:0] chunk_placed = !word_take ? spread[ACC_W+CHUNK_W-1:CHUNK_W] :
+      full_word ? spread[ACC_W-1:0] : {chunk_left, {CHUNK_W{1'b0}}};
 
   // ITEM SEQUENCING
   always @(*) begin
@@ -231,8 +301,9 @@ module ez_packer (
     run_active_next = run_active_reg;
     run_left_next = run_left_reg;
     run_left_final_next = run_left_final_reg;
+    run_len_next = run_len_reg;
     hdr_ready = 1'b0;
-    tok_ready = 1'b0;
+    head_take = 1'b0;
     acc_next = append ? (acc_kept | chunk_placed) : acc_kept;
     fill_next = append ? fill_kept + {1'b0, chunk_len} : fill_kept;
 
@@ -274,21 +345,22 @@ module ez_packer (
         if (append) begin
           case (tok_kind)
             EZ_TOK_RUN: begin
-              tok_ready = run_final;
+              head_take = run_final;
               run_active_next = !run_final;
               run_left_next = run_count - RUN_WORD;
-              run_left_final_next = (run_count <= RUN_TWO_WORDS);
+              run_left_final_next = run_two_words;
+              run_len_next = run_two_words ? run_left_low : LEN_WORD;
             end
             EZ_TOK_RAW: begin
-              tok_ready = (raw_chunk_reg == LAST_CHUNK);
+              head_take = (raw_chunk_reg == LAST_CHUNK);
               raw_chunk_next = raw_chunk_reg + 1'b1;
             end
             EZ_TOK_END: begin
-              tok_ready  = 1'b1;
+              head_take  = 1'b1;
               phase_next = PH_FLUSH;
             end
             default: begin
-              tok_ready = 1'b1;
+              head_take = 1'b1;
             end
           endcase
         end
@@ -314,8 +386,11 @@ module ez_packer (
       run_active_reg <= 1'b0;
       run_left_reg <= {EZ_LEN_W{1'b0}};
       run_left_final_reg <= 1'b0;
+      run_len_reg <= {LEN_W{1'b0}};
       acc_reg <= {ACC_W{1'b0}};
       fill_reg <= {FILL_W{1'b0}};
+      full_word_reg <= 1'b0;
+      word_count_reg <= {COUNT_W{1'b0}};
     end else begin
       phase_reg <= phase_next;
       hdr_left_reg <= hdr_left_next;
@@ -324,8 +399,11 @@ module ez_packer (
       run_active_reg <= run_active_next;
       run_left_reg <= run_left_next;
       run_left_final_reg <= run_left_final_next;
+      run_len_reg <= run_len_next;
       acc_reg <= acc_next;
       fill_reg <= fill_next;
+      full_word_reg <= fill_next >= FILL_WORD;
+      word_count_reg <= (fill_next >= FILL_WORD) ? WORD_BYTES[COUNT_W-1:0] : fill_next[5:3];
     end
   end
 

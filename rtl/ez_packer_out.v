@@ -83,6 +83,24 @@ module ez_packer_out (
   wire [8*BUF_BYTES-1:0] take_placed = {{8 * (BUF_BYTES - IN_BYTES) {1'b0}}, in_data & take_mask} <<
       {count_kept, 3'b000};
 
+  // BYTE COUNTS
+  // A take moves the counts by at most six, so the upper bits step by one at
+  // most and their step is formed from the register alone.
+  localparam integer COUNT_LOW_W = 4;
+
+  wire [COUNT_LOW_W:0] room_low = {1'b0, room_reg[COUNT_LOW_W-1:0]} - {2'b0, take_count};
+  wire [COUNT_LOW_W:0] written_low = {1'b0, written_reg[COUNT_LOW_W-1:0]} + {2'b0, take_count};
+  wire [EZ_LEN_W-COUNT_LOW_W-1:0] room_high_down = room_reg[EZ_LEN_W-1:COUNT_LOW_W] - 1'b1;
+  wire [EZ_LEN_W-COUNT_LOW_W-1:0] written_high_up = written_reg[EZ_LEN_W-1:COUNT_LOW_W] + 1'b1;
+  wire [EZ_LEN_W-1:0] room_next = {
+    room_low[COUNT_LOW_W] ? room_high_down : room_reg[EZ_LEN_W-1:COUNT_LOW_W],
+    room_low[COUNT_LOW_W-1:0]
+  };
+  wire [EZ_LEN_W-1:0] written_next = {
+    written_low[COUNT_LOW_W] ? written_high_up : written_reg[EZ_LEN_W-1:COUNT_LOW_W],
+    written_low[COUNT_LOW_W-1:0]
+  };
+
   always @(posedge clk) begin
     if (!aresetn) begin
       buf_reg <= {8 * BUF_BYTES{1'b0}};
@@ -103,8 +121,8 @@ module ez_packer_out (
     end else begin
       buf_reg <= buf_kept | take_placed;
       count_reg <= count_kept + {{(BUF_COUNT_W - COUNT_W) {1'b0}}, take_count};
-      room_reg <= room_reg - {{(EZ_LEN_W - COUNT_W) {1'b0}}, take_count};
-      written_reg <= written_reg + {{(EZ_LEN_W - COUNT_W) {1'b0}}, take_count};
+      room_reg <= room_next;
+      written_reg <= written_next;
       if (take && cut) overflow_reg <= 1'b1;
       if (take && in_last) final_reg <= 1'b1;
       if (emit && beat_last) sent_reg <= 1'b1;

@@ -1,4 +1,5 @@
 -Irtl
+rtl/ez_fifo.v
 rtl/ez_packer.v
 rtl/ez_packer_ep.v
 rtl/ez_packer_out.v
