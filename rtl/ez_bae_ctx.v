@@ -145,16 +145,38 @@ module ez_bae_ctx (
   wire [5:0] lps_index1;
   wire [SW-1:0] new0 = next_state(held0, bin0, lps_index0);
   wire [SW-1:0] state1 = chain ? new0 : held1;
-  wire [SW-1:0] new1 = next_state(state1, bin1, lps_index1);
+
+  // Bin 1 of a chained pair is updated from bin 0's result, so the table is
+  // also read for both indexes that bin 0 can leave, ahead of bin 0's outcome.
+  wire [5:0] index0 = held0[SW-1:1];
+  wire [5:0] index0_up = (index0 < 6'd62) ? index0 + 6'd1 : index0;
+  wire [5:0] lps_index_up;
+  wire [5:0] lps_index_twice;
+  wire [5:0] lps_index_chain = (bin0 == held0[0]) ? lps_index_up : lps_index_twice;
+  wire [SW-1:0] new1 = chain ? next_state(
+      new0, bin1, lps_index_chain
+  ) : next_state(
+      held1, bin1, lps_index1
+  );
 
   ez_trans_lps_rom u_trans0 (
-      .state     (held0[SW-1:1]),
+      .state     (index0),
       .next_state(lps_index0)
   );
 
   ez_trans_lps_rom u_trans1 (
-      .state     (state1[SW-1:1]),
+      .state     (held1[SW-1:1]),
       .next_state(lps_index1)
+  );
+
+  ez_trans_lps_rom u_trans_up (
+      .state     (index0_up),
+      .next_state(lps_index_up)
+  );
+
+  ez_trans_lps_rom u_trans_twice (
+      .state     (lps_index0),
+      .next_state(lps_index_twice)
   );
 
   // WRITE BACK
