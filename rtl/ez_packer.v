@@ -68,7 +68,6 @@ module ez_packer (
   localparam integer CHUNK_SEL_W = 2;
   localparam [CHUNK_SEL_W-1:0] LAST_CHUNK = 2'd3;
   localparam [FILL_W-1:0] FILL_WORD = 7'd32;
-  localparam [FILL_W-1:0] FILL_FULL = 7'd64;
   localparam [LEN_W-1:0] LEN_WORD = 6'd32;
   localparam [LEN_W-1:0] LEN_BYTE = 6'd8;
   localparam [LEN_W-1:0] LEN_START = 6'd24;
@@ -116,9 +115,7 @@ module ez_packer (
   wire start = job_start && (phase_reg == PH_IDLE);
 
   // TOKEN INPUT
-  // The tokens wait in a two-entry queue, so the take that the accumulator
-  // works out late in the cycle only moves its read pointer, and the
-  // encoders see a registered ready.
+  // A skid buffer takes the tokens, so the encoders see a registered ready.
   // Bit tokens are left-aligned on their way in, and run tokens bring their
   // length compares, which keeps both off the path into the accumulator.
   localparam integer HEAD_W = EZ_TOK_W + 2 + LEN_W;
@@ -136,14 +133,10 @@ module ez_packer (
   wire head_valid;
   wire [HEAD_W-1:0] head;
   reg head_take;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] queued;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  ez_fifo #(
-      .WIDTH(HEAD_W),
-      .DEPTH(2)
-  ) u_tok_queue (
+  ez_skid #(
+      .WIDTH(HEAD_W)
+  ) u_tok_skid (
       .clk(clk),
       .aresetn(aresetn),
       .in_valid(tok_valid),
@@ -157,8 +150,7 @@ module ez_packer (
       }),
       .out_valid(head_valid),
       .out_ready(head_take),
-      .out_data(head),
-      .count(queued)
+      .out_data(head)
   );
 
   // BYTE ORDER
@@ -184,12 +176,12 @@ module ez_packer (
   wire [LEN_W-1:0] tok_len = head[EZ_T_LEN+:LEN_W];
   wire tok_run_bit = head[EZ_T_RUN_BIT];
   wire [EZ_LEN_W-1:0] run_count = run_active_reg ? run_left_reg : head[EZ_LEN_W-1:0];
+  wire [EZ_LEN_W-1:0] run_after = run_count - RUN_WORD;
   // The compare on the remaining run is made a cycle early, which keeps it
   // off the path into the accumulator.
   wire run_final = run_active_reg ? run_left_final_reg : head[HEAD_SHORT];
   wire run_two_words = run_active_reg ? (run_left_reg <= RUN_TWO_WORDS) : head[HEAD_MEDIUM];
   wire [LEN_W-1:0] run_len = run_active_reg ? run_len_reg : head[HEAD_RUN_LEN+:LEN_W];
-  wire [LEN_W-1:0] run_left_low = run_count[LEN_W-1:0] - LEN_WORD;
 
   // The first len bits of a word.
   function [CHUNK_W-1:0] lead_mask;
@@ -278,10 +270,11 @@ module ez_packer (
 
   wire [FILL_W-1:0] fill_kept = !word_take ? fill_reg : full_word ? fill_reg - FILL_WORD : {FILL_W{1'b0}};
   wire [ACC_W-1:0] acc_kept = word_take ? {acc_reg[ACC_W-CHUNK_W-1:0], {CHUNK_W{1'b0}}} : acc_reg;
-  // The accumulator never holds more than 64 bits, so a word taken this
-  // cycle always leaves room for a chunk, and the test needs no fill_kept.
-  wire [FILL_W-1:0] fill_room = FILL_FULL - fill_reg;
-  wire chunk_fits = !full_word || ep_in_ready || ({1'b0, chunk_len} <= fill_room);
+  // A chunk waits while a whole word is held and emulation prevention
+  // stalls, even where it would fit, so the take never waits for the
+  // chunk's length. The accumulator never holds more than 64 bits, so any
+  // chunk fits below 32 bits or beside a word taken in the same cycle.
+  wire chunk_fits = !full_word || ep_in_ready;
   wire append = chunk_valid && chunk_fits;
 
   // The chunk is shifted by the fill before the word take is known, so the
@@ -347,9 +340,9 @@ module ez_packer (
             EZ_TOK_RUN: begin
               head_take = run_final;
               run_active_next = !run_final;
-              run_left_next = run_count - RUN_WORD;
+              run_left_next = run_after;
               run_left_final_next = run_two_words;
-              run_len_next = run_two_words ? run_left_low : LEN_WORD;
+              run_len_next = run_two_words ? run_after[LEN_W-1:0] : LEN_WORD;
             end
             EZ_TOK_RAW: begin
               head_take = (raw_chunk_reg == LAST_CHUNK);

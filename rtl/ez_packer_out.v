@@ -77,7 +77,10 @@ module ez_packer_out (
   // BYTES IN, CUT AT THE CAPACITY
   assign in_ready = !final_reg && (count_reg <= ROOM_LIMIT);
   wire take = in_valid && in_ready;
-  wire cut = (room_reg < {{(EZ_LEN_W - COUNT_W) {1'b0}}, in_count});
+  // The compare is split by hand, so that it shares no carry chain with the
+  // byte counts below.
+  wire room_short = room_reg[EZ_LEN_W-1:COUNT_W] == {(EZ_LEN_W - COUNT_W) {1'b0}};
+  wire cut = room_short && (room_reg[COUNT_W-1:0] < in_count);
   wire [COUNT_W-1:0] take_count = !take ? {COUNT_W{1'b0}} : cut ? room_reg[COUNT_W-1:0] : in_count;
   wire [8*IN_BYTES-1:0] take_mask = ~({8 * IN_BYTES{1'b1}} << {take_count, 3'b000});
   wire [8*BUF_BYTES-1:0] take_placed = {{8 * (BUF_BYTES - IN_BYTES) {1'b0}}, in_data & take_mask} <<

@@ -1,5 +1,5 @@
 -Irtl
-rtl/ez_fifo.v
+rtl/ez_skid.v
 rtl/ez_packer.v
 rtl/ez_packer_ep.v
 rtl/ez_packer_out.v
