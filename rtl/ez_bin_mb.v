@@ -359,7 +359,7 @@ module ez_bin_mb (
   assign rs_start = slot_go;
   assign rs_present = slot_present;
   assign rs_cat = slot_cat;
-  assign rs_sig = slot_present ? rb_data[EZ_R_SIGMAP+:64] : 64'd0;
+  assign rs_sig = rb_data[EZ_R_SIGMAP+:64];
 
   // MB-LEVEL ELEMENT LANES
   reg element_done;

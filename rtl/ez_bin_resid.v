@@ -7,6 +7,8 @@ module ez_bin_resid (
     start_present,
     start_cat,
     start_sig,
+    start_last,
+    start_levels,
     start_cbf_ctx,
     busy,
     closing,
@@ -31,7 +33,9 @@ module ez_bin_resid (
   input wire start;
   input wire start_present;
   input wire [3:0] start_cat;
-  input wire [63:0] start_sig;
+  input wire [63:0] start_sig;  // read only with start_present
+  input wire [5:0] start_last;  // last set bit of start_sig
+  input wire [6:0] start_levels;  // set bits of start_sig
   input wire [EZ_CTX_IDX_W-1:0] start_cbf_ctx;
   output wire busy;
   output wire closing;  // the block's last entries are written this cycle
@@ -180,24 +184,15 @@ module ez_bin_resid (
   reg [2:0] gt1_reg;
   reg present_reg;
   reg [EZ_CTX_IDX_W-1:0] cbf_ctx_reg;
-  reg [15:0] level_reg[0:63];
+  reg [16:0] level_reg[0:63];  // sign and magnitude less one
 
 
   // BLOCK SHAPE
-  reg [5:0] start_last;
-  reg [6:0] start_levels;
+  // The map is counted ahead, before start_present gates it, because the
+  // present flag comes late from the block header match.
   reg [5:0] start_max;
-  integer bit_index;
 
   always @(*) begin
-    start_last   = 6'd0;
-    start_levels = 7'd0;
-    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-      if (start_sig[bit_index]) begin
-        start_last   = bit_index[5:0];
-        start_levels = start_levels + 1'b1;
-      end
-    end
     case (start_cat)
       EZ_CAT_LUMA_DC: start_max = 6'd15;
       EZ_CAT_LUMA_4X4: start_max = 6'd15;
@@ -206,6 +201,9 @@ module ez_bin_resid (
       default: start_max = 6'd14;
     endcase
   end
+
+  wire [5:0] map_stop = (start_last == start_max) ? start_max - 1'b1 : start_last;
+  wire [5:0] map_coef = start_levels[5:0] - 1'b1;
 
   wire [3:0] beats_needed = levels_reg[6:3] + {3'd0, levels_reg[2:0] != 3'd0};
   wire levels_ready = (beats_loaded_reg == beats_needed);
@@ -224,10 +222,9 @@ module ez_bin_resid (
   wire map_done = ({1'b0, pos_reg} + 7'd2 > {1'b0, stop_reg}) || (pos_next == 6'd63);
 
   // LEVEL OF THE CURRENT COEFFICIENT
-  wire [15:0] level = level_reg[coef_reg];
-  wire negative = level[15];
-  wire [15:0] magnitude = negative ? (~level + 1'b1) : level;
-  wire [15:0] abs_minus1 = magnitude - 1'b1;
+  wire [16:0] level = level_reg[coef_reg];
+  wire negative = level[16];
+  wire [15:0] abs_minus1 = level[15:0];
   wire long_level = (abs_minus1 >= 16'd14);
   wire [4:0] prefix_len = long_level ? 5'd14 : abs_minus1[4:0] + 1'b1;
 
@@ -284,10 +281,9 @@ module ez_bin_resid (
   // The lanes left over by the current coefficient start the next one. Its
   // suffix is never reached here, because a long level has 14 prefix bins.
   wire has_b = (coef_reg != 6'd0);
-  wire [15:0] level_b = level_reg[coef_reg-1'b1];
-  wire negative_b = level_b[15];
-  wire [15:0] magnitude_b = negative_b ? (~level_b + 1'b1) : level_b;
-  wire [15:0] abs_minus1_b = magnitude_b - 1'b1;
+  wire [16:0] level_b = level_reg[coef_reg-1'b1];
+  wire negative_b = level_b[16];
+  wire [15:0] abs_minus1_b = level_b[15:0];
   wire long_b = (abs_minus1_b >= 16'd14);
   wire [4:0] prefix_len_b = long_b ? 5'd14 : abs_minus1_b[4:0] + 1'b1;
   wire [4:0] items_b = prefix_len_b + 5'd1;
@@ -391,12 +387,12 @@ module ez_bin_resid (
     end else if (start) begin
       phase_reg <= (start_cat == EZ_CAT_LUMA_8X8) ? PH_SIG : PH_CBF;
       cat_reg <= start_cat;
-      last_reg <= start_last;
-      stop_reg <= (start_last == start_max) ? start_max - 1'b1 : start_last;
+      last_reg <= start_present ? start_last : 6'd0;
+      stop_reg <= start_present ? map_stop : 6'd0;
       pos_reg <= 6'd0;
       levels_reg <= start_present ? start_levels : 7'd0;
       beats_loaded_reg <= 4'd0;
-      coef_reg <= start_levels[5:0] - 1'b1;
+      coef_reg <= start_present ? map_coef : 6'd63;
       item_reg <= 5'd0;
       eq1_reg <= 3'd0;
       gt1_reg <= 3'd0;
@@ -442,12 +438,26 @@ module ez_bin_resid (
   end
 
   // LEVEL LOADING
+  // Levels are kept as sign and magnitude less one, which takes the negation
+  // off the path from coef_reg to the lanes.
   integer slot;
+  reg [15:0] loaded;
+  reg [15:0] loaded_magnitude;
+  reg [16:0] loaded_level[0:EZ_R_LEVELS_PER_BEAT-1];
+
+  always @(*) begin
+    for (slot = 0; slot < EZ_R_LEVELS_PER_BEAT; slot = slot + 1) begin
+      loaded = lv_data[16*slot+:16];
+      loaded_magnitude = loaded[15] ? (~loaded + 1'b1) : loaded;
+      loaded_level[slot] = {loaded[15], loaded_magnitude - 1'b1};
+    end
+  end
+
   always @(posedge clk) begin
-    if (start) sig_reg <= start_sig;
+    if (start) sig_reg <= start_present ? start_sig : 64'd0;
     if (lv_valid && lv_ready) begin
       for (slot = 0; slot < EZ_R_LEVELS_PER_BEAT; slot = slot + 1) begin
-        level_reg[{beats_loaded_reg[2:0], slot[2:0]}] <= lv_data[16*slot+:16];
+        level_reg[{beats_loaded_reg[2:0], slot[2:0]}] <= loaded_level[slot];
       end
     end
   end

@@ -76,7 +76,24 @@ module ez_enc_bin (
   // RECORD BEAT INPUT
   // A skid buffer takes the beats, so the ready that the MB, residual and inter
   // units work out late in the cycle does not reach the record reader.
-  localparam integer BEAT_W = EZ_DATA_W + 5;
+  // The significance map of a block beat is counted here, a cycle ahead of
+  // the residual unit that needs the count.
+  localparam integer BEAT_W = EZ_DATA_W + 5 + 6 + 7;
+
+  reg [5:0] rb_map_last;
+  reg [6:0] rb_map_levels;
+  integer bit_index;
+
+  // Unconditional sums make one adder tree, where a conditional increment
+  // would make a chain.
+  always @(*) begin
+    rb_map_last   = 6'd0;
+    rb_map_levels = 7'd0;
+    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+      if (rb_data[EZ_R_SIGMAP+bit_index]) rb_map_last = bit_index[5:0];
+      rb_map_levels = rb_map_levels + {6'd0, rb_data[EZ_R_SIGMAP+bit_index]};
+    end
+  end
 
   wire beat_valid;
   wire beat_ready;
@@ -89,7 +106,7 @@ module ez_enc_bin (
       .aresetn  (aresetn),
       .in_valid (rb_valid),
       .in_ready (rb_ready),
-      .in_data  ({rb_slice_last, rb_mb_last, rb_kind, rb_data}),
+      .in_data  ({rb_map_levels, rb_map_last, rb_slice_last, rb_mb_last, rb_kind, rb_data}),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data (beat_word)
@@ -99,6 +116,8 @@ module ez_enc_bin (
   wire [2:0] beat_kind = beat_word[EZ_DATA_W+:3];
   wire beat_mb_last = beat_word[EZ_DATA_W+3];
   wire beat_slice_last = beat_word[EZ_DATA_W+4];
+  wire [5:0] beat_map_last = beat_word[EZ_DATA_W+5+:6];
+  wire [6:0] beat_map_levels = beat_word[EZ_DATA_W+11+:7];
 
   // NEIGHBOR STORE
   // The CAVLC encoder owns the store for the length of a CAVLC job.
@@ -279,6 +298,8 @@ module ez_enc_bin (
       .start_present(rs_present),
       .start_cat    (rs_cat),
       .start_sig    (rs_sig),
+      .start_last   (beat_map_last),
+      .start_levels (beat_map_levels),
       .start_cbf_ctx(rs_cbf_ctx),
       .busy         (rs_busy),
       .closing      (rs_closing),
@@ -322,6 +343,42 @@ module ez_enc_bin (
       .bottom_mvd (in_bottom_mvd)
   );
 
+  // LANE SKID
+  // The lanes of all three writers pass one skid buffer on their way to the
+  // bin queue, so the queue's room reaches the writers as a register and not
+  // through the residual unit's lane logic.
+  localparam integer LANES_W = 3 + EZ_E_LANES * EZ_E_W;
+
+  wire lanes_ready;
+  wire queue_valid;
+  wire [LANES_W-1:0] queue_lanes;
+  wire queue_room;
+  wire queue_sp_ready;
+  wire [2:0] write_count = rs_busy ? rs_count : in_busy ? in_count : mb_count;
+  wire [EZ_E_LANES*EZ_E_W-1:0] write_entries = rs_busy ? rs_entries : in_busy ? in_entries : mb_entries;
+
+  // The residual and inter units work out their counts late, so their lanes
+  // pass the skid buffer in every cycle that the unit is busy, with a count
+  // of zero where it writes none.
+  wire write_valid = rs_busy || in_busy || mb_count != 3'd0;
+
+  ez_skid #(
+      .WIDTH(LANES_W)
+  ) u_lane_skid (
+      .clk      (clk),
+      .aresetn  (aresetn),
+      .in_valid (write_valid),
+      .in_ready (lanes_ready),
+      .in_data  ({write_count, write_entries}),
+      .out_valid(queue_valid),
+      .out_ready(queue_room),
+      .out_data (queue_lanes)
+  );
+
+  assign wr_room  = lanes_ready;
+  // A special bundle waits for the lanes ahead of it.
+  assign sp_ready = queue_sp_ready && !queue_valid;
+
   // BIN QUEUE AND BUNDLES
   // The sequencer writes nothing while a residual block is being coded.
   ez_bin_bundle u_bundle (
@@ -329,11 +386,11 @@ module ez_enc_bin (
       .aresetn   (aresetn),
       .job_start (ej_start),
       .first_mb  (first_mb),
-      .wr_count  (rs_busy ? rs_count : in_busy ? in_count : mb_count),
-      .wr_entries(rs_busy ? rs_entries : in_busy ? in_entries : mb_entries),
-      .wr_room   (wr_room),
-      .sp_valid  (sp_valid),
-      .sp_ready  (sp_ready),
+      .wr_count  ((queue_valid && queue_room) ? queue_lanes[LANES_W-1-:3] : 3'd0),
+      .wr_entries(queue_lanes[EZ_E_LANES*EZ_E_W-1:0]),
+      .wr_room   (queue_room),
+      .sp_valid  (sp_valid && !queue_valid),
+      .sp_ready  (queue_sp_ready),
       .sp_bundle (sp_bundle),
       .bnd_valid (bnd_valid),
       .bnd_ready (bnd_ready),
