@@ -177,15 +177,27 @@ module ez_bae_carry (
   // summed on six bits of the run only.
   // The run goes out exactly when the lead bit does, so the run plus one is
   // formed from the register ahead of the search.
-  wire [      6:0] run_plus_one = {1'b0, run_reg[5:0]} + 7'd1;
-  wire             run_long = lead_valid && run_reg[31:6] != 26'd0;
-  wire [      6:0] head_short = lead_valid ? run_plus_one : 7'd0;
-  wire [      7:0] total_short = {1'b0, head_short} + {2'd0, tail_len};
-  wire             head_fits = !run_long && head_short <= 7'd32;
-  wire             total_over = run_long || total_short > 8'd32;
-  wire             total_any = run_long || total_short != 8'd0;
-  reg  [SLOTS-1:0] slots;
-  reg              merged;
+  wire [6:0] run_plus_one = {1'b0, run_reg[5:0]} + 7'd1;
+  wire run_long = lead_valid && run_reg[31:6] != 26'd0;
+  wire [6:0] head_short = lead_valid ? run_plus_one : 7'd0;
+  wire head_fits = !run_long && head_short <= 7'd32;
+
+  // The total is formed for each outcome of the zero search before the search
+  // ends: on a flush, with a zero found (the flush total less the found
+  // zero's place), and with none found.
+  wire [      7:0] total_flush = ((s9_carry_reg || held_reg) ? {1'b0, run_plus_one} : 8'd0) +
+      {2'd0, count};
+  wire [7:0] total_found = total_flush - {3'd0, zero_index} - 8'd1;
+  wire [      7:0] total_plain = s9_carry_reg ? {1'b0, run_plus_one} + {2'd0, count} :
+      held_reg ? 8'd0 : {2'd0, count};
+  wire over_flush = total_flush > 8'd32;
+  wire over_found = total_found > 8'd32;
+  wire over_plain = total_plain > 8'd32;
+  wire [7:0] total_short = s9_flush_reg ? total_flush : found ? total_found : total_plain;
+  wire total_over = run_long || (s9_flush_reg ? over_flush : found ? over_found : over_plain);
+  wire total_any = run_long || total_short != 8'd0;
+  reg [SLOTS-1:0] slots;
+  reg merged;
 
   always @(*) begin
     slots  = {SLOTS{1'b0}};
