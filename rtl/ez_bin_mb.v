@@ -56,7 +56,8 @@ module ez_bin_mb (
     wr_entries,
     sp_valid,
     sp_ready,
-    sp_bundle
+    sp_bundle,
+    sp_state
 );
 
   // The shared include defines more names than one unit uses.
@@ -123,6 +124,7 @@ module ez_bin_mb (
   output reg sp_valid;
   input wire sp_ready;
   output reg [EZ_BND_W-1:0] sp_bundle;
+  output wire sp_state;  // a state of special bundles, which writes no lanes
 
   localparam integer STATE_W = 5;
   localparam [STATE_W-1:0] S_IDLE = 5'd0;
@@ -522,6 +524,8 @@ module ez_bin_mb (
   );
 
   // SPECIAL BUNDLES
+  assign sp_state = (state_reg == S_PCM_ALIGN) || (state_reg == S_PCM) || (state_reg == S_FAIL);
+
   always @(*) begin
     sp_valid  = 1'b0;
     sp_bundle = {EZ_BND_W{1'b0}};

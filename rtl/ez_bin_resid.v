@@ -185,6 +185,10 @@ module ez_bin_resid (
   reg present_reg;
   reg [EZ_CTX_IDX_W-1:0] cbf_ctx_reg;
   reg [16:0] level_reg[0:63];  // sign and magnitude less one
+  reg [16:0] level_now_reg;  // level_reg[coef_reg]
+  reg [16:0] level_next_reg;  // level_reg[coef_reg - 1]
+  reg [10:0] shape_now_reg;  // long flag, prefix and item counts of level_now_reg
+  reg [10:0] shape_next_reg;
 
 
   // BLOCK SHAPE
@@ -222,16 +226,19 @@ module ez_bin_resid (
   wire map_done = ({1'b0, pos_reg} + 7'd2 > {1'b0, stop_reg}) || (pos_next == 6'd63);
 
   // LEVEL OF THE CURRENT COEFFICIENT
-  wire [16:0] level = level_reg[coef_reg];
+  wire [16:0] level = level_now_reg;
   wire negative = level[16];
   wire [15:0] abs_minus1 = level[15:0];
-  wire long_level = (abs_minus1 >= 16'd14);
-  wire [4:0] prefix_len = long_level ? 5'd14 : abs_minus1[4:0] + 1'b1;
+  wire long_level = shape_now_reg[10];
+  wire [4:0] prefix_len = shape_now_reg[9:5];
 
   // UEG0 suffix and sign
   wire [EZ_E_W-1:0] byp_first;
   wire [EZ_E_W-1:0] byp_second;
+  // The split is kept in the item count of shape_now_reg.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire tail_split;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ez_bin_ueg #(
       .K(0)
@@ -243,7 +250,7 @@ module ez_bin_resid (
       .second  (byp_second),
       .split   (tail_split)
   );
-  wire [4:0] items = prefix_len + (tail_split ? 5'd2 : 5'd1);
+  wire [4:0] items = shape_now_reg[4:0];
 
   // coeff_abs_level_minus1 contexts after numDecodAbsLevelEq1 and Gt1
   wire [8:0] level_base = (cat_reg == EZ_CAT_LUMA_8X8) ? 9'd426 : 9'd227 + block_offset(
@@ -281,11 +288,10 @@ module ez_bin_resid (
   // The lanes left over by the current coefficient start the next one. Its
   // suffix is never reached here, because a long level has 14 prefix bins.
   wire has_b = (coef_reg != 6'd0);
-  wire [16:0] level_b = level_reg[coef_reg-1'b1];
+  wire [16:0] level_b = level_next_reg;
   wire negative_b = level_b[16];
   wire [15:0] abs_minus1_b = level_b[15:0];
-  wire long_b = (abs_minus1_b >= 16'd14);
-  wire [4:0] prefix_len_b = long_b ? 5'd14 : abs_minus1_b[4:0] + 1'b1;
+  wire [4:0] prefix_len_b = shape_next_reg[9:5];
   wire [4:0] items_b = prefix_len_b + 5'd1;
   wire a_is_one = (abs_minus1 == 16'd0);
   wire [2:0] eq1_b = (a_is_one && eq1_reg != 3'd7) ? eq1_reg + 1'b1 : eq1_reg;
@@ -459,6 +465,51 @@ module ez_bin_resid (
       for (slot = 0; slot < EZ_R_LEVELS_PER_BEAT; slot = slot + 1) begin
         level_reg[{beats_loaded_reg[2:0], slot[2:0]}] <= loaded_level[slot];
       end
+    end
+  end
+
+  // LEVELS OF THE CURRENT AND NEXT COEFFICIENT
+  // A level of 270 and over has a suffix that needs both bypass entries.
+  function [10:0] level_shape;
+    input [15:0] absm1;
+    reg long;
+    reg [4:0] prefix;
+    begin
+      long = absm1 >= 16'd14;
+      prefix = long ? 5'd14 : absm1[4:0] + 5'd1;
+      level_shape = {long, prefix, prefix + ((long && absm1 >= 16'd269) ? 5'd2 : 5'd1)};
+    end
+  endfunction
+
+  // The two levels at coef_reg are held in registers, so the lanes do not wait
+  // for a read of the whole level table. They are caught as their beat is
+  // loaded, and a step of one or two coefficients reads the table two and
+  // three places down, which only coef_reg addresses.
+  wire [5:0] coef_next = coef_reg - 6'd1;
+  wire [16:0] level_two_down = level_reg[coef_reg-6'd2];
+  wire [16:0] level_three_down = level_reg[coef_reg-6'd3];
+  wire level_step = advance && (phase_reg == PH_LEVEL) && levels_ready && !level_final;
+
+  always @(posedge clk) begin
+    if (lv_valid && lv_ready) begin
+      if (coef_reg[5:3] == beats_loaded_reg[2:0]) begin
+        level_now_reg <= loaded_level[coef_reg[2:0]];
+        shape_now_reg <= level_shape(loaded_level[coef_reg[2:0]][15:0]);
+      end
+      if (coef_next[5:3] == beats_loaded_reg[2:0]) begin
+        level_next_reg <= loaded_level[coef_next[2:0]];
+        shape_next_reg <= level_shape(loaded_level[coef_next[2:0]][15:0]);
+      end
+    end else if (level_step && b_done) begin
+      level_now_reg  <= level_two_down;
+      shape_now_reg  <= level_shape(level_two_down[15:0]);
+      level_next_reg <= level_three_down;
+      shape_next_reg <= level_shape(level_three_down[15:0]);
+    end else if (level_step && level_last_cycle) begin
+      level_now_reg  <= level_next_reg;
+      shape_now_reg  <= shape_next_reg;
+      level_next_reg <= level_two_down;
+      shape_next_reg <= level_shape(level_two_down[15:0]);
     end
   end
 

@@ -209,6 +209,7 @@ module ez_enc_bin (
   wire [2:0] rs_count;
   wire [EZ_E_LANES*EZ_E_W-1:0] rs_entries;
   wire sp_valid;
+  wire sp_state;
   wire in_start;
   wire [5:0] mb_type;
   wire nb_left_avail;
@@ -286,7 +287,8 @@ module ez_enc_bin (
       .wr_entries    (mb_entries),
       .sp_valid      (sp_valid),
       .sp_ready      (sp_ready),
-      .sp_bundle     (sp_bundle)
+      .sp_bundle     (sp_bundle),
+      .sp_state      (sp_state)
   );
 
   // RESIDUAL BLOCKS
@@ -357,10 +359,10 @@ module ez_enc_bin (
   wire [2:0] write_count = rs_busy ? rs_count : in_busy ? in_count : mb_count;
   wire [EZ_E_LANES*EZ_E_W-1:0] write_entries = rs_busy ? rs_entries : in_busy ? in_entries : mb_entries;
 
-  // The residual and inter units work out their counts late, so their lanes
-  // pass the skid buffer in every cycle that the unit is busy, with a count
-  // of zero where it writes none.
-  wire write_valid = rs_busy || in_busy || mb_count != 3'd0;
+  // The writers work out their counts late, so their lanes pass the skid
+  // buffer in every cycle, with a count of zero where they write none. Only
+  // the states of special bundles, which write no lanes, let it drain.
+  wire write_valid = !sp_state;
 
   ez_skid #(
       .WIDTH(LANES_W)
