@@ -175,8 +175,14 @@ module ez_packer (
   wire [2:0] tok_kind = head[EZ_TOK_KIND+:3];
   wire [LEN_W-1:0] tok_len = head[EZ_T_LEN+:LEN_W];
   wire tok_run_bit = head[EZ_T_RUN_BIT];
-  wire [EZ_LEN_W-1:0] run_count = run_active_reg ? run_left_reg : head[EZ_LEN_W-1:0];
-  wire [EZ_LEN_W-1:0] run_after = run_count - RUN_WORD;
+  // The run left after a chunk is formed from both registers before the
+  // choice between them, which keeps the decrement off run_active_reg's
+  // load.
+  wire [EZ_LEN_W-1:0] left_after = {
+    run_left_reg[EZ_LEN_W-1:LEN_W-1] - 1'b1, run_left_reg[LEN_W-2:0]
+  };
+  wire [EZ_LEN_W-1:0] head_after = {head[EZ_LEN_W-1:LEN_W-1] - 1'b1, head[LEN_W-2:0]};
+  wire [EZ_LEN_W-1:0] run_after = run_active_reg ? left_after : head_after;
   // The compare on the remaining run is made a cycle early, which keeps it
   // off the path into the accumulator.
   wire run_final = run_active_reg ? run_left_final_reg : head[HEAD_SHORT];
