@@ -52,14 +52,22 @@ module ez_bae_low (
   localparam integer LOW_W = 10;
 
   // STAGE 4, ADDENDS
-  reg                s4_valid_reg;
-  reg [EZ_BND_W-1:0] s4_bnd_reg;
-  reg [         8:0] s4_add0_reg;
-  reg [         2:0] s4_shift0_reg;
-  reg [         8:0] s4_add1_reg;
-  reg [         2:0] s4_shift1_reg;
-  reg [         8:0] s4_byp_range_reg;
-  reg                s4_flush_reg;
+  reg                 s4_valid_reg;
+  reg  [EZ_BND_W-1:0] s4_bnd_reg;
+  reg  [         8:0] s4_add0_reg;
+  reg  [         2:0] s4_shift0_reg;
+  reg  [         8:0] s4_add1_reg;
+  reg  [         2:0] s4_shift1_reg;
+  reg  [         8:0] s4_byp_range_reg;
+  reg                 s4_flush_reg;
+  reg  [        15:0] s4_value_reg;  // bypass bins, masked to their count
+
+  // The bypass bins are masked on the way in, which keeps the mask off the
+  // path into the product.
+  wire                in_bins = in_bnd[EZ_BND_KIND+:2] == EZ_BND_BINS;
+  wire [         4:0] in_count = in_bins ? in_bnd[EZ_B_BYP_COUNT+:5] : 5'd0;
+  wire [        15:0] in_mask = ~(16'hffff << in_count[3:0]) | {16{in_count[4]}};
+  wire [        15:0] in_value = in_bnd[EZ_B_BYP_BITS+:16] & in_mask;
 
   always @(posedge clk) begin
     if (!aresetn) s4_valid_reg <= 1'b0;
@@ -75,14 +83,14 @@ module ez_bae_low (
       s4_shift1_reg    <= in_shift1;
       s4_byp_range_reg <= in_byp_range;
       s4_flush_reg     <= in_flush;
+      s4_value_reg     <= in_value;
     end
   end
 
   wire        s4_bins = s4_bnd_reg[EZ_BND_KIND+:2] == EZ_BND_BINS;
   wire [ 1:0] s4_byp_pos = s4_bnd_reg[EZ_B_BYP_POS+:2];
   wire [ 4:0] s4_count = s4_bins ? s4_bnd_reg[EZ_B_BYP_COUNT+:5] : 5'd0;
-  wire [15:0] s4_mask = ~(16'hffff << s4_count[3:0]) | {16{s4_count[4]}};
-  wire [15:0] s4_value = s4_bnd_reg[EZ_B_BYP_BITS+:16] & s4_mask;
+  wire [15:0] s4_value = s4_value_reg;
   wire [ 3:0] s4_shift_regular = {1'b0, s4_shift0_reg} + {1'b0, s4_shift1_reg};
   wire [ 4:0] s4_shift_after0 = s4_count + {2'd0, s4_shift1_reg};
 
