@@ -100,6 +100,63 @@ Units
      - Bit cost table, 16-lane query port over the snapshot bank, slice
        estimate from the bins the arithmetic encoder codes
 
+Encode pipeline
+---------------
+
+The binarizer's MB, residual and inter units write up to four bin entries a
+cycle. Their lanes pass one skid buffer on the way to the 16-entry bin
+queue, so the queue's room reaches the writers as a register and not
+through their lane logic. The writers work out their counts late in the
+cycle, so the buffer takes their lanes in every cycle, with a count of zero
+where they write none. Only while the MB unit sends special bundles (I_PCM
+align and samples, or the fail bundle) does it take nothing, and a special
+bundle is sent only when the buffer is empty, which keeps it behind the
+lanes written before it. The significance map of a block beat is counted as
+the beat enters the binarizer, a cycle before the residual unit needs the
+count. The residual unit keeps levels as sign and magnitude less one, and
+holds the current and next level with their prefix and item counts in
+registers.
+
+The arithmetic encoder is one pipeline that moves as a whole on ``adv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - Work
+   * - Input
+     - Skid buffer on the bundle port
+   * - 1, contexts
+     - Bank read with forwarding of the writes in flight, update and write
+       back. transIdxLPS comes from ``ez_trans_lps_rom``, which is also read
+       for both indexes that bin 0 can leave, so a bin 1 of the same context
+       does not wait for bin 0's update.
+   * - 2, rangeTabLPS
+     - rangeTabLPS and the renormalized LPS range of all four quadrants,
+       registered in the table stage
+   * - Table stage
+     - For each quadrant q0 of the range: the base 256 + 64 q0 - rLPS of
+       bin 0, bin 1 coded in full after an LPS on bin 0, and for each of the
+       three 32-wide blocks that bin 0's MPS range can fall in, bin 1's
+       quadrant and the constant from which its range follows
+   * - 3, range loop
+     - Adds the low six bits of ``range_reg`` to the constants of every
+       quadrant and chooses the block and then the quadrant, so the loop is
+       one short add followed by selects
+   * - 4 to 8, low
+     - Addends, bypass product, carry-save sum and the low register
+   * - 9 and 10, carry
+     - Outstanding bits and tokens, then the output skid buffer
+
+The packer takes tokens through a skid buffer, so both encoders see a
+registered ready. Bit tokens are left-aligned as they enter it, and run
+tokens bring their length compares. A chunk is taken whenever the
+accumulator holds less than a word or emulation prevention takes the word,
+so the take never waits for the chunk's length. Every chunk reaches the
+accumulator left-aligned and is shifted by the fill, which is known early,
+and not by its own length.
+
 Jobs and lookahead
 ------------------
 

@@ -21,7 +21,8 @@ these.
        output. On encode, the write client issues the first burst a few
        cycles after the first bitstream beat reaches it. The gap is 74 to
        114 cycles in ``gap`` and ``perf_enc``, nearly all of it spent before
-       that beat arrives. On decode, the first record waits for the whole
+       that beat arrives, and 115 in ``perf_enc`` since the encode path
+       gained its table stage and two skid buffers. On decode, the first record waits for the whole
        first MB, about 0.6 cycles per bin of that MB, which gives up to 584
        cycles on 6-MB slices, whether the records go to ``m_axis`` or to
        memory, and 2,093 on heavy slices. ``gap``, ``perf_enc``,
@@ -46,9 +47,10 @@ these.
        level, total_zeros or run_before per cycle, which is 0.54
        coefficients per cycle on the same slices.
    * - One next-state table in each engine
-     - The arithmetic decoder reads rangeTabLPS from the ROM module that the
-       encoder uses, but keeps its own copy of the transIdxLPS table,
-       because the encoder's copy sits inside its context stage.
+     - The arithmetic encoder reads transIdxLPS from ``ez_trans_lps_rom``,
+       and the arithmetic decoder reads rangeTabLPS from the ROM module that
+       the encoder uses, but the decoder still keeps its own copy of the
+       transIdxLPS table.
    * - Layout, equivalence and gate-level runs not done
      - ``make pnr``, the equivalence proof of the routed netlist and the
        gate-level test from X have not been run. They are release checks
@@ -77,24 +79,25 @@ these.
        follow at -286 ps and -260 ps, and the CAVLC decoder's bit window
        at -229 ps.
    * - Full design misses 480 MHz by the layout estimate
-     - ``make synth`` gives 317,792 cells, 56,608 registers and 60,196 um2,
-       and its estimate of the layout misses the 2,083 ps clock by 63 ps on
-       the decode bin loop below. Besides the two loops below, the worst
-       endpoints of these units are short of the 208 ps margin before wide
-       nets are buffered: the binarizer (-177 ps, ``u_resid/coef_reg``
-       through the bundle former's ready), the DMA (-170 ps, a write
-       client's address), the CAVLC encoder (-142 ps, the walker's run
-       sums), the scheduler (-41 ps, a head-cache command address), the
-       packer (-34 ps), the decoder front end (-17 ps), the context init
-       (+4 ps), the stream input (+122 ps) and the decode neighbor store
-       (+145 ps). Two rounds of pipelining were run on them and the paths
-       above remain.
-   * - Encode range loop short of the synthesis margin
-     - The arithmetic encoder's range loop codes both regular bins of a
-       bundle in one cycle, and splitting it would lose the two bins per
-       cycle. In ``make synth`` its worst slack is -86 ps at ``range_reg``
-       and -17 ps at the bypass range that the low stage takes from it.
-       Repeated runs of the same source move these figures by up to about
-       100 ps. The CAVLC encoder's MB step is at -121 ps, and the output
-       skid buffers of both encoders at -19 ps and -30 ps, where the
-       packer's ready enables their data registers.
+     - ``make synth`` gives 320,711 cells, 57,876 registers and 60,862 um2,
+       and its estimate of the layout misses the 2,083 ps clock by 16 ps on
+       the decode bin loop above. Besides that loop and the encode path
+       below, the worst endpoints of these units are short of the 208 ps
+       margin before wide nets are buffered in the same run: the DMA
+       (-121 ps, a write client's ``built_reg``), the scheduler (-74 ps,
+       ``u_queues/sx_claim_queue_reg``), the decoder front end (-52 ps), the
+       CAVLC encoder (-40 ps, the MB step), the stream input (+36 ps), the
+       decode neighbor store (+127 ps) and the context init (+163 ps).
+   * - Encode path short of the synthesis margin
+     - The range loop, the binarizer's residual unit, the packer and the
+       encoders' output skid buffers no longer appear among the worst eight
+       endpoints of their units in ``make synth``, and the packer's worst is
+       +435 ps. The arithmetic encoder's worst is +82 ps, at the bypass
+       product of its low stage, which synthesis builds small because the
+       clock alone does not ask for more. The binarizer's worst is -67 ps,
+       from ``cavlc_reg``, which chooses between the CABAC and CAVLC users
+       of the neighbor store, through the store's response enables. In
+       other runs the inter unit's lanes into the lane skid buffer reached
+       -215 ps and its state register -98 ps. Runs of nearly the
+       same source move these figures by 100 ps and more, because synthesis
+       aims at the clock and its 50 ps uncertainty and not at the margin.
