@@ -121,11 +121,19 @@ module ez_enc_bin (
 
   // NEIGHBOR STORE
   // The CAVLC encoder owns the store for the length of a CAVLC job.
+  // The handshakes and addresses take their select from cabac_reg, and the
+  // wide edge data from cavlc_reg, which splits the load of the select.
   reg cavlc_reg;
+  reg cabac_reg;
 
   always @(posedge clk) begin
-    if (!aresetn) cavlc_reg <= 1'b0;
-    else if (ej_start) cavlc_reg <= ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+    if (!aresetn) begin
+      cavlc_reg <= 1'b0;
+      cabac_reg <= 1'b1;
+    end else if (ej_start) begin
+      cavlc_reg <= ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+      cabac_reg <= !ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+    end
   end
 
   wire store_req_valid;
@@ -175,23 +183,23 @@ module ez_enc_bin (
       .upd_bottom     (store_upd_bottom)
   );
 
-  assign store_req_valid = cavlc_reg ? cv_nbr_req_valid : req_valid;
-  assign store_req_mb_addr = cavlc_reg ? cv_nbr_req_mb_addr : req_mb_addr;
-  assign store_rsp_ready = cavlc_reg ? cv_nbr_rsp_ready : rsp_ready;
-  assign store_upd_valid = cavlc_reg ? cv_nbr_upd_valid : upd_valid;
-  assign store_upd_mb_addr = cavlc_reg ? cv_nbr_upd_mb_addr : upd_mb_addr;
+  assign store_req_valid = cabac_reg ? req_valid : cv_nbr_req_valid;
+  assign store_req_mb_addr = cabac_reg ? req_mb_addr : cv_nbr_req_mb_addr;
+  assign store_rsp_ready = cabac_reg ? rsp_ready : cv_nbr_rsp_ready;
+  assign store_upd_valid = cabac_reg ? upd_valid : cv_nbr_upd_valid;
+  assign store_upd_mb_addr = cabac_reg ? upd_mb_addr : cv_nbr_upd_mb_addr;
   assign store_upd_right = cavlc_reg ? cv_nbr_upd_right : upd_right;
   assign store_upd_bottom = cavlc_reg ? cv_nbr_upd_bottom : upd_bottom;
-  assign req_ready = store_req_ready && !cavlc_reg;
-  assign rsp_valid = store_rsp_valid && !cavlc_reg;
-  assign upd_ready = store_upd_ready && !cavlc_reg;
-  assign cv_nbr_req_ready = store_req_ready && cavlc_reg;
-  assign cv_nbr_rsp_valid = store_rsp_valid && cavlc_reg;
+  assign req_ready = store_req_ready && cabac_reg;
+  assign rsp_valid = store_rsp_valid && cabac_reg;
+  assign upd_ready = store_upd_ready && cabac_reg;
+  assign cv_nbr_req_ready = store_req_ready && !cabac_reg;
+  assign cv_nbr_rsp_valid = store_rsp_valid && !cabac_reg;
   assign cv_nbr_rsp_left_avail = rsp_left_avail;
   assign cv_nbr_rsp_top_avail = rsp_top_avail;
   assign cv_nbr_rsp_left = rsp_left;
   assign cv_nbr_rsp_top = rsp_top;
-  assign cv_nbr_upd_ready = store_upd_ready && cavlc_reg;
+  assign cv_nbr_upd_ready = store_upd_ready && !cabac_reg;
 
   // SEQUENCER
   wire rs_flush;
