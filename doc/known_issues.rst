@@ -79,25 +79,27 @@ these.
        follow at -286 ps and -260 ps, and the CAVLC decoder's bit window
        at -229 ps.
    * - Full design misses 480 MHz by the layout estimate
-     - ``make synth`` gives 320,711 cells, 57,876 registers and 60,862 um2,
-       and its estimate of the layout misses the 2,083 ps clock by 16 ps on
-       the decode bin loop above. Besides that loop and the encode path
-       below, the worst endpoints of these units are short of the 208 ps
-       margin before wide nets are buffered in the same run: the DMA
-       (-121 ps, a write client's ``built_reg``), the scheduler (-74 ps,
-       ``u_queues/sx_claim_queue_reg``), the decoder front end (-52 ps), the
-       CAVLC encoder (-40 ps, the MB step), the stream input (+36 ps), the
-       decode neighbor store (+127 ps) and the context init (+163 ps).
+     - ``make synth`` gives 321,081 cells, 57,876 registers and 60,834 um2,
+       and its estimate of the layout misses the 2,083 ps clock by 79 ps on
+       the decode bin loop above (by 16 ps in the run before, with the
+       decoder unchanged). Besides that loop and the encode path below, the
+       worst endpoints of these units are short of the 208 ps margin before
+       wide nets are buffered in the same run: the decoder front end
+       (-196 ps), the DMA (-188 ps, a read client's
+       ``slot_cons_left_reg``), the CAVLC encoder (-101 ps, the MB step),
+       the scheduler (-91 ps, ``u_queues/sx_claim_queue_reg``), the stream
+       input (-13 ps), the decode neighbor store (+148 ps) and the context
+       init (+159 ps).
    * - Encode path short of the synthesis margin
      - The range loop, the binarizer's residual unit, the packer and the
        encoders' output skid buffers no longer appear among the worst eight
        endpoints of their units in ``make synth``, and the packer's worst is
-       +435 ps. The arithmetic encoder's worst is +82 ps, at the bypass
+       +391 ps. The arithmetic encoder's worst is +48 ps, at the bypass
        product of its low stage, which synthesis builds small because the
-       clock alone does not ask for more. The binarizer's worst is -67 ps,
-       from ``cavlc_reg``, which chooses between the CABAC and CAVLC users
-       of the neighbor store, through the store's response enables. In
-       other runs the inter unit's lanes into the lane skid buffer reached
-       -215 ps and its state register -98 ps. Runs of nearly the
-       same source move these figures by 100 ps and more, because synthesis
-       aims at the clock and its 50 ps uncertainty and not at the margin.
+       clock alone does not ask for more. The binarizer's worst is +23 ps,
+       at the MB unit's ``item_reg``, and its lane skid buffer follows at
+       +33 ps. In other runs the inter unit's lanes into the lane skid
+       buffer reached -215 ps, its state register -98 ps and the neighbor
+       store's response enables -67 ps. Runs of nearly the same source move
+       these figures by 100 ps and more, because synthesis aims at the clock
+       and its 50 ps uncertainty and not at the margin.

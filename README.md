@@ -114,8 +114,8 @@ specification's section Performance defines them, with bins from the model.
 | Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 8,856 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 51 read, 48 write (DMA testbench), 12 read, 14 write (top level) | `make test` (`dma_1`, `gap`) |
-| Clock, full design, ASAP7 slow corner | 480 MHz | missed by 16 ps by the synthesis estimate of the layout, worst path in the decode bin loop (see the known issues) | `make synth` |
-| Size, full design | | 320,711 cells, 57,876 registers, 60,862 um2, of which the rate estimator (query port and slice estimate) 4,279 um2 | `make synth` |
+| Clock, full design, ASAP7 slow corner | 480 MHz | missed by 79 ps by the synthesis estimate of the layout, worst path in the decode bin loop (see the known issues) | `make synth` |
+| Size, full design | | 321,081 cells, 57,876 registers, 60,834 um2, of which the rate estimator (query port and slice estimate) 4,255 um2 | `make synth` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.5% (9 unreachable case defaults excluded, each with its reason) | `make coverage` |
 | Test plan cover points reached | all | 19 of 19 | `make coverage` |
 | Formal proofs | | 10 runs pass: full proofs of the FIFO (flop and RAM), skid buffer and arbiter, bounded proofs of the DMA read client (11 steps), write client (14), emulation prevention (10) and packer output (12), and two reach checks of the DMA proofs | `make formal` |
