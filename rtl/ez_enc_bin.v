@@ -76,7 +76,24 @@ module ez_enc_bin (
   // RECORD BEAT INPUT
   // A skid buffer takes the beats, so the ready that the MB, residual and inter
   // units work out late in the cycle does not reach the record reader.
-  localparam integer BEAT_W = EZ_DATA_W + 5;
+  // The significance map of a block beat is counted here, a cycle ahead of
+  // the residual unit that needs the count.
+  localparam integer BEAT_W = EZ_DATA_W + 5 + 6 + 7;
+
+  reg [5:0] rb_map_last;
+  reg [6:0] rb_map_levels;
+  integer bit_index;
+
+  // Unconditional sums make one adder tree, where a conditional increment
+  // would make a chain.
+  always @(*) begin
+    rb_map_last   = 6'd0;
+    rb_map_levels = 7'd0;
+    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+      if (rb_data[EZ_R_SIGMAP+bit_index]) rb_map_last = bit_index[5:0];
+      rb_map_levels = rb_map_levels + {6'd0, rb_data[EZ_R_SIGMAP+bit_index]};
+    end
+  end
 
   wire beat_valid;
   wire beat_ready;
@@ -89,7 +106,7 @@ module ez_enc_bin (
       .aresetn  (aresetn),
       .in_valid (rb_valid),
       .in_ready (rb_ready),
-      .in_data  ({rb_slice_last, rb_mb_last, rb_kind, rb_data}),
+      .in_data  ({rb_map_levels, rb_map_last, rb_slice_last, rb_mb_last, rb_kind, rb_data}),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data (beat_word)
@@ -99,14 +116,24 @@ module ez_enc_bin (
   wire [2:0] beat_kind = beat_word[EZ_DATA_W+:3];
   wire beat_mb_last = beat_word[EZ_DATA_W+3];
   wire beat_slice_last = beat_word[EZ_DATA_W+4];
+  wire [5:0] beat_map_last = beat_word[EZ_DATA_W+5+:6];
+  wire [6:0] beat_map_levels = beat_word[EZ_DATA_W+11+:7];
 
   // NEIGHBOR STORE
   // The CAVLC encoder owns the store for the length of a CAVLC job.
+  // The handshakes and addresses take their select from cabac_reg, and the
+  // wide edge data from cavlc_reg, which splits the load of the select.
   reg cavlc_reg;
+  reg cabac_reg;
 
   always @(posedge clk) begin
-    if (!aresetn) cavlc_reg <= 1'b0;
-    else if (ej_start) cavlc_reg <= ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+    if (!aresetn) begin
+      cavlc_reg <= 1'b0;
+      cabac_reg <= 1'b1;
+    end else if (ej_start) begin
+      cavlc_reg <= ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+      cabac_reg <= !ej_job[EZ_J_DESC+EZ_D_ENTROPY];
+    end
   end
 
   wire store_req_valid;
@@ -156,23 +183,23 @@ module ez_enc_bin (
       .upd_bottom     (store_upd_bottom)
   );
 
-  assign store_req_valid = cavlc_reg ? cv_nbr_req_valid : req_valid;
-  assign store_req_mb_addr = cavlc_reg ? cv_nbr_req_mb_addr : req_mb_addr;
-  assign store_rsp_ready = cavlc_reg ? cv_nbr_rsp_ready : rsp_ready;
-  assign store_upd_valid = cavlc_reg ? cv_nbr_upd_valid : upd_valid;
-  assign store_upd_mb_addr = cavlc_reg ? cv_nbr_upd_mb_addr : upd_mb_addr;
+  assign store_req_valid = cabac_reg ? req_valid : cv_nbr_req_valid;
+  assign store_req_mb_addr = cabac_reg ? req_mb_addr : cv_nbr_req_mb_addr;
+  assign store_rsp_ready = cabac_reg ? rsp_ready : cv_nbr_rsp_ready;
+  assign store_upd_valid = cabac_reg ? upd_valid : cv_nbr_upd_valid;
+  assign store_upd_mb_addr = cabac_reg ? upd_mb_addr : cv_nbr_upd_mb_addr;
   assign store_upd_right = cavlc_reg ? cv_nbr_upd_right : upd_right;
   assign store_upd_bottom = cavlc_reg ? cv_nbr_upd_bottom : upd_bottom;
-  assign req_ready = store_req_ready && !cavlc_reg;
-  assign rsp_valid = store_rsp_valid && !cavlc_reg;
-  assign upd_ready = store_upd_ready && !cavlc_reg;
-  assign cv_nbr_req_ready = store_req_ready && cavlc_reg;
-  assign cv_nbr_rsp_valid = store_rsp_valid && cavlc_reg;
+  assign req_ready = store_req_ready && cabac_reg;
+  assign rsp_valid = store_rsp_valid && cabac_reg;
+  assign upd_ready = store_upd_ready && cabac_reg;
+  assign cv_nbr_req_ready = store_req_ready && !cabac_reg;
+  assign cv_nbr_rsp_valid = store_rsp_valid && !cabac_reg;
   assign cv_nbr_rsp_left_avail = rsp_left_avail;
   assign cv_nbr_rsp_top_avail = rsp_top_avail;
   assign cv_nbr_rsp_left = rsp_left;
   assign cv_nbr_rsp_top = rsp_top;
-  assign cv_nbr_upd_ready = store_upd_ready && cavlc_reg;
+  assign cv_nbr_upd_ready = store_upd_ready && !cabac_reg;
 
   // SEQUENCER
   wire rs_flush;
@@ -190,6 +217,7 @@ module ez_enc_bin (
   wire [2:0] rs_count;
   wire [EZ_E_LANES*EZ_E_W-1:0] rs_entries;
   wire sp_valid;
+  wire sp_state;
   wire in_start;
   wire [5:0] mb_type;
   wire nb_left_avail;
@@ -267,7 +295,8 @@ module ez_enc_bin (
       .wr_entries    (mb_entries),
       .sp_valid      (sp_valid),
       .sp_ready      (sp_ready),
-      .sp_bundle     (sp_bundle)
+      .sp_bundle     (sp_bundle),
+      .sp_state      (sp_state)
   );
 
   // RESIDUAL BLOCKS
@@ -279,6 +308,8 @@ module ez_enc_bin (
       .start_present(rs_present),
       .start_cat    (rs_cat),
       .start_sig    (rs_sig),
+      .start_last   (beat_map_last),
+      .start_levels (beat_map_levels),
       .start_cbf_ctx(rs_cbf_ctx),
       .busy         (rs_busy),
       .closing      (rs_closing),
@@ -322,6 +353,42 @@ module ez_enc_bin (
       .bottom_mvd (in_bottom_mvd)
   );
 
+  // LANE SKID
+  // The lanes of all three writers pass one skid buffer on their way to the
+  // bin queue, so the queue's room reaches the writers as a register and not
+  // through the residual unit's lane logic.
+  localparam integer LANES_W = 3 + EZ_E_LANES * EZ_E_W;
+
+  wire lanes_ready;
+  wire queue_valid;
+  wire [LANES_W-1:0] queue_lanes;
+  wire queue_room;
+  wire queue_sp_ready;
+  wire [2:0] write_count = rs_busy ? rs_count : in_busy ? in_count : mb_count;
+  wire [EZ_E_LANES*EZ_E_W-1:0] write_entries = rs_busy ? rs_entries : in_busy ? in_entries : mb_entries;
+
+  // The writers work out their counts late, so their lanes pass the skid
+  // buffer in every cycle, with a count of zero where they write none. Only
+  // the states of special bundles, which write no lanes, let it drain.
+  wire write_valid = !sp_state;
+
+  ez_skid #(
+      .WIDTH(LANES_W)
+  ) u_lane_skid (
+      .clk      (clk),
+      .aresetn  (aresetn),
+      .in_valid (write_valid),
+      .in_ready (lanes_ready),
+      .in_data  ({write_count, write_entries}),
+      .out_valid(queue_valid),
+      .out_ready(queue_room),
+      .out_data (queue_lanes)
+  );
+
+  assign wr_room  = lanes_ready;
+  // A special bundle waits for the lanes ahead of it.
+  assign sp_ready = queue_sp_ready && !queue_valid;
+
   // BIN QUEUE AND BUNDLES
   // The sequencer writes nothing while a residual block is being coded.
   ez_bin_bundle u_bundle (
@@ -329,11 +396,11 @@ module ez_enc_bin (
       .aresetn   (aresetn),
       .job_start (ej_start),
       .first_mb  (first_mb),
-      .wr_count  (rs_busy ? rs_count : in_busy ? in_count : mb_count),
-      .wr_entries(rs_busy ? rs_entries : in_busy ? in_entries : mb_entries),
-      .wr_room   (wr_room),
-      .sp_valid  (sp_valid),
-      .sp_ready  (sp_ready),
+      .wr_count  ((queue_valid && queue_room) ? queue_lanes[LANES_W-1-:3] : 3'd0),
+      .wr_entries(queue_lanes[EZ_E_LANES*EZ_E_W-1:0]),
+      .wr_room   (queue_room),
+      .sp_valid  (sp_valid && !queue_valid),
+      .sp_ready  (queue_sp_ready),
       .sp_bundle (sp_bundle),
       .bnd_valid (bnd_valid),
       .bnd_ready (bnd_ready),
