@@ -177,8 +177,6 @@ module ez_cavlc_enc_walk (
   reg [      15:0] rest_reg;  // nonzero positions below it
   reg [       4:0] index_reg;  // coefficients coded so far
   reg [       4:0] zeros_left_reg;
-  reg [RUNS_W-1:0] runs_reg;
-  reg [       4:0] runs_length_reg;
 
   reg              a_valid_reg;
   reg [       2:0] a_op_reg;
@@ -189,8 +187,12 @@ module ez_cavlc_enc_walk (
   reg [       2:0] a_sl_init_reg;
   reg [      15:0] a_prefix_reg;
   reg [       4:0] a_prefix_length_reg;
-  reg [TAIL_W-1:0] a_suffix_reg;
-  reg [       5:0] a_suffix_length_reg;
+  reg              a_last_reg;  // a block's last coefficient, carries the tail
+  reg              a_run_coded_reg;
+  reg [       2:0] a_run_table_reg;
+  reg [       3:0] a_run_value_reg;
+  reg [       8:0] a_zeros_reg;  // total_zeros code, or none
+  reg [       3:0] a_zeros_length_reg;
 
   assign it_ready = advance && (walk_reg == W_IDLE);
 
@@ -212,8 +214,6 @@ module ez_cavlc_enc_walk (
   wire [15:0] cur_rest = take_block ? it_rest : rest_reg;
   wire [4:0] cur_index = take_block ? 5'd0 : index_reg;
   wire [4:0] cur_zeros_left = take_block ? {1'b0, it_zeros} : zeros_left_reg;
-  wire [RUNS_W-1:0] cur_runs = take_block ? {RUNS_W{1'b0}} : runs_reg;
-  wire [4:0] cur_runs_length = take_block ? 5'd0 : runs_length_reg;
 
   // CODE TABLES
   wire [15:0] token_code;
@@ -221,7 +221,6 @@ module ez_cavlc_enc_walk (
   wire [8:0] zeros_code;
   wire [3:0] zeros_length;
   wire [2:0] run_table = (cur_zeros_left > 5'd6) ? 3'd6 : cur_zeros_left[2:0] - 3'd1;
-  wire [3:0] run_value;
   wire [10:0] run_code;
   wire [3:0] run_length;
 
@@ -236,15 +235,15 @@ module ez_cavlc_enc_walk (
       .zeros_count (cur_zeros),
       .zeros_code  (zeros_code),
       .zeros_length(zeros_length),
-      .run_table   (run_table),
-      .run_value   (run_value),
+      .run_table   (a_run_table_reg),
+      .run_value   (a_run_value_reg),
       .run_code    (run_code),
       .run_length  (run_length)
   );
 
   wire [3:0] next_pos = last_set(cur_rest);
   wire has_next = (cur_rest != 16'd0);
-  assign run_value = has_next ? cur_pos - next_pos - 4'd1 : cur_pos;
+  wire [3:0] run_value = has_next ? cur_pos - next_pos - 4'd1 : cur_pos;
   wire last_coef = (cur_index == cur_total - 5'd1);
   wire run_coded = !last_coef && (cur_zeros_left != 5'd0);
 
@@ -254,10 +253,6 @@ module ez_cavlc_enc_walk (
   // the whole block below it.
   wire [63:0] below = map_reg[cur_slot] & ((64'd1 << {cur_pos, cur_sub}) - 64'd1);
 
-  wire [TAIL_W-1:0] tail_zeros = cur_coded_zeros ? {25'd0, zeros_code} : {TAIL_W{1'b0}};
-  wire [5:0] tail_zeros_length = cur_coded_zeros ? {2'd0, zeros_length} : 6'd0;
-  wire [TAIL_W-1:0] tail_value = (tail_zeros << cur_runs_length) | {9'd0, cur_runs};
-  wire [5:0] tail_length = tail_zeros_length + {1'b0, cur_runs_length};
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
@@ -272,13 +267,18 @@ module ez_cavlc_enc_walk (
         a_bump_reg <= 1'b0;
         a_prefix_reg <= 16'd0;
         a_prefix_length_reg <= 5'd0;
-        a_suffix_reg <= {TAIL_W{1'b0}};
-        a_suffix_length_reg <= 6'd0;
+        a_last_reg <= 1'b0;
+        a_run_coded_reg <= 1'b0;
         if (coef_step) begin
           a_valid_reg <= 1'b1;
           a_bank_reg <= ^below;
           a_op_reg <= (cur_index < {3'd0, cur_ones}) ? OP_SIGN : OP_LEVEL;
           a_bump_reg <= (cur_index == {3'd0, cur_ones}) && (cur_ones != 2'd3);
+          a_run_coded_reg <= run_coded;
+          a_run_table_reg <= run_table;
+          a_run_value_reg <= run_value;
+          a_zeros_reg <= cur_coded_zeros ? zeros_code : 9'd0;
+          a_zeros_length_reg <= cur_coded_zeros ? zeros_length : 4'd0;
           if (take_block) begin
             a_prefix_reg <= token_code;
             a_prefix_length_reg <= token_length;
@@ -286,9 +286,8 @@ module ez_cavlc_enc_walk (
             a_sl_init_reg <= (it_total > 5'd10 && it_ones != 2'd3) ? 3'd1 : 3'd0;
           end
           if (last_coef) begin
-            a_suffix_reg <= tail_value;
-            a_suffix_length_reg <= tail_length;
-            walk_reg <= W_IDLE;
+            a_last_reg <= 1'b1;
+            walk_reg   <= W_IDLE;
             if (cur_release) slot_free[cur_slot] <= 1'b1;
           end else begin
             walk_reg <= W_COEF;
@@ -305,8 +304,6 @@ module ez_cavlc_enc_walk (
           rest_reg <= cur_rest & ~(16'd1 << next_pos);
           index_reg <= cur_index + 5'd1;
           zeros_left_reg <= run_coded ? cur_zeros_left - {1'b0, run_value} : cur_zeros_left;
-          runs_reg <= run_coded ? (cur_runs << run_length) | {14'd0, run_code} : cur_runs;
-          runs_length_reg <= run_coded ? cur_runs_length + {1'b0, run_length} : cur_runs_length;
         end else if (walk_reg == W_IDLE && it_valid) begin
           a_valid_reg  <= 1'b1;
           a_value_reg  <= {{(CODE_W - ITEM_W) {1'b0}}, it_value};
@@ -351,6 +348,16 @@ module ez_cavlc_enc_walk (
   wire [       17:0] se_code = se_value[16] ? {1'b0, -se_value} << 1 :
       (se_value == 17'd0) ? 18'd0 : ({1'b0, se_value} << 1) - 18'd1;
 
+  // RUN_BEFORE STRING
+  // The run_before codes of a block gather here, one cycle behind the walk,
+  // and its last coefficient takes total_zeros and the string as its tail.
+  reg [RUNS_W-1:0] runs_reg;
+  reg [4:0] runs_length_reg;
+  wire [RUNS_W-1:0] runs_before = a_block_reg ? {RUNS_W{1'b0}} : runs_reg;
+  wire [4:0] runs_length_before = a_block_reg ? 5'd0 : runs_length_reg;
+  wire [TAIL_W-1:0] tail_value = ({25'd0, a_zeros_reg} << runs_length_before) | {9'd0, runs_before};
+  wire [5:0] tail_length = {2'd0, a_zeros_length_reg} + {1'b0, runs_length_before};
+
   reg b_valid_reg;
   reg [2:0] b_op_reg;
   reg [CODE_W-1:0] b_value_reg;
@@ -373,8 +380,13 @@ module ez_cavlc_enc_walk (
       b_sl_reg            <= sl_now;
       b_prefix_reg        <= a_prefix_reg;
       b_prefix_length_reg <= a_prefix_length_reg;
-      b_suffix_reg        <= a_suffix_reg;
-      b_suffix_length_reg <= a_suffix_length_reg;
+      b_suffix_reg        <= a_last_reg ? tail_value : {TAIL_W{1'b0}};
+      b_suffix_length_reg <= a_last_reg ? tail_length : 6'd0;
+      if (a_valid_reg && (a_block_reg || a_run_coded_reg)) begin
+        runs_reg <= a_run_coded_reg ? (runs_before << run_length) | {14'd0, run_code} : runs_before;
+        runs_length_reg <= a_run_coded_reg ? runs_length_before + {1'b0, run_length} :
+            runs_length_before;
+      end
       if (a_valid_reg && a_block_reg) sl_reg <= a_sl_init_reg;
       case (a_op_reg)
         OP_SE: begin
