@@ -84,18 +84,36 @@ module ez_cavlc_enc_pack (
     end
   end
 
-  ez_skid #(
-      .WIDTH(EZ_TOK_W)
-  ) u_out_skid (
-      .clk      (clk),
-      .aresetn  (aresetn),
-      .in_valid (out_valid),
-      .in_ready (out_ready),
-      .in_data  (out_tok),
-      .out_valid(tok_valid),
-      .out_ready(tok_ready),
-      .out_data (tok)
-  );
+  // Two token registers behind a read pointer. The packer's ready arrives
+  // late, so it moves only the pointer and the count and enables no data
+  // register.
+  reg [EZ_TOK_W-1:0] token_reg[0:1];
+  reg [1:0] token_count_reg;
+  reg write_ptr_reg;
+  reg read_ptr_reg;
+  wire token_in = out_valid && out_ready;
+  wire token_out = tok_valid && tok_ready;
+
+  assign out_ready = token_count_reg != 2'd2;
+  assign tok_valid = token_count_reg != 2'd0;
+  assign tok = token_reg[read_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      token_count_reg <= 2'd0;
+      write_ptr_reg <= 1'b0;
+      read_ptr_reg <= 1'b0;
+    end else begin
+      if (token_in) write_ptr_reg <= !write_ptr_reg;
+      if (token_out) read_ptr_reg <= !read_ptr_reg;
+      if (token_in && !token_out) token_count_reg <= token_count_reg + 2'd1;
+      else if (token_out && !token_in) token_count_reg <= token_count_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (token_in) token_reg[write_ptr_reg] <= out_tok;
+  end
 
   wire               out_take = out_valid && out_ready;
   wire               bits_out = out_take && !end_token;
