@@ -47,11 +47,10 @@ module ez_cavlc_dec_emit (
   reg [3:0] cat_reg;
   reg [3:0] index_reg;
   reg eight_reg;
-  reg [15:0] level_reg[0:63];  // {block, level index}, decode order
+  reg [15:0] level_reg[0:63];  // {block, entry}, ascending scan order
   reg [15:0] mask_reg[0:3];
   reg [4:0] total_reg[0:3];
   reg [3:0] chunk_reg;  // 8x8 output, scan positions 4 chunk to 4 chunk + 3
-  reg [3:0] next_reg[0:3];  // next level of each 4x4 block to output
   reg [2:0] lane_reg;  // lanes of lanes_reg filled
   reg [127:0] lanes_reg;
   reg second_reg;  // the second level beat of a 4x4 block
@@ -59,24 +58,23 @@ module ez_cavlc_dec_emit (
   assign busy = state_reg != E_IDLE;
 
   // LEVEL BEATS OF A 4x4 BLOCK
-  // Ascending scan order is the reverse of decode order, so lane j of beat b
-  // takes level total - 1 - (8b + j).
-  wire [3:0] last_level = total_reg[0][3:0] - 4'd1;
   reg [127:0] direct_lanes;
   reg [4:0] lane_level;
   integer i;
+  integer j;
   always @(*) begin
     direct_lanes = 128'd0;
     for (i = 0; i < 8; i = i + 1) begin
       lane_level = {1'b0, second_reg, i[2:0]};
       if (lane_level < total_reg[0])
-        direct_lanes[16*i+:16] = level_reg[{2'b00, last_level-lane_level[3:0]}];
+        direct_lanes[16*i+:16] = second_reg ? level_reg[8+i] : level_reg[i];
     end
   end
 
   // LEVEL BEATS OF AN 8x8 BLOCK
   // Scan positions 4k to 4k + 3 hold coefficient k of the four 4x4 blocks.
-  // One such chunk is packed behind the lanes already filled each cycle.
+  // One such chunk is packed behind the lanes already filled each cycle, and
+  // a block whose level is taken shifts its next one into entry 0.
   reg [191:0] chunk_lanes;
   reg [  3:0] chunk_count;
   reg [  3:0] chunk_flags;
@@ -86,7 +84,7 @@ module ez_cavlc_dec_emit (
     for (i = 0; i < 4; i = i + 1) begin
       chunk_flags[i] = mask_reg[i][chunk_reg];
       if (chunk_flags[i]) begin
-        chunk_lanes[16*chunk_count+:16] = level_reg[{i[1:0], next_reg[i]}];
+        chunk_lanes[16*chunk_count+:16] = level_reg[16*i];
         chunk_count = chunk_count + 4'd1;
       end
     end
@@ -136,7 +134,6 @@ module ez_cavlc_dec_emit (
       for (i = 0; i < 4; i = i + 1) begin
         mask_reg[i]  <= 16'd0;
         total_reg[i] <= 5'd0;
-        next_reg[i]  <= 4'd0;
       end
       chunk_reg <= 4'd0;
       lane_reg <= 3'd0;
@@ -170,14 +167,17 @@ module ez_cavlc_dec_emit (
               lane_reg <= 3'd0;
               lanes_reg <= 128'd0;
               second_reg <= 1'b0;
-              for (i = 0; i < 4; i = i + 1) next_reg[i] <= total_reg[i][3:0] - 4'd1;
               state_reg <= eight_reg ? E_CHUNKS : E_PUSH;
             end
           end
 
           E_CHUNKS: begin
             if (!chunk_push || beat_ready) begin
-              for (i = 0; i < 4; i = i + 1) if (chunk_flags[i]) next_reg[i] <= next_reg[i] - 4'd1;
+              for (i = 0; i < 4; i = i + 1) begin
+                if (chunk_flags[i]) begin
+                  for (j = 0; j < 15; j = j + 1) level_reg[16*i+j] <= level_reg[16*i+j+1];
+                end
+              end
               chunk_reg <= chunk_reg + 4'd1;
               lane_reg  <= chunk_count[2:0];
               lanes_reg <= chunk_push ? {64'd0, chunk_lanes[191:128]} : chunk_lanes[127:0];

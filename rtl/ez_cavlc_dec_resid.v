@@ -86,11 +86,12 @@ module ez_cavlc_dec_resid (
   reg [4:0] sub_total_reg[0:3];
 
   // LEVEL STORE
-  // Levels of each 4x4 block in decode order, highest frequency first, and
-  // the scan positions they take. A 4x4 block uses block 0 alone.
-  reg [15:0] level_reg[0:63];  // {block, level index}
+  // Each 4x4 block keeps its levels in a shift register that a new level
+  // enters at entry 0. Levels are decoded from the highest scan position
+  // down, so entry j ends up holding level j of ascending scan order and the
+  // beats read fixed entries. A 4x4 block uses block 0 alone.
+  reg [15:0] level_reg[0:63];  // {block, entry}
   reg [15:0] mask_reg[0:3];
-
 
   // CODE TABLES
   reg [4:0] nc_reg;
@@ -279,9 +280,31 @@ module ez_cavlc_dec_resid (
   assign busy = state_reg != R_IDLE || emit_busy;
   assign emitting = emit_busy;
 
-  // SEQUENCE
-  wire [5:0] level_at = {sub_reg, count_reg[3:0]};
+  // LEVEL SHIFT
+  // Entry j of the trailing ones takes the one decoded last but j.
+  wire ones_write = state_reg == R_LEVEL && window_ok && !kill && ones_phase;
+  wire level_write = state_reg == R_LEVEL && window_ok && !kill && !ones_phase && !prefix_fail &&
+      level_range;
+  wire [2:0] ones_signs = window[63:61] >> (2'd3 - ones_reg);
+  integer block;
+  integer entry;
 
+  always @(posedge clk) begin
+    for (block = 0; block < 4; block = block + 1) begin
+      if (block[1:0] == sub_reg) begin
+        if (ones_write) begin
+          for (entry = 0; entry < 3; entry = entry + 1)
+          if (entry < ones_reg) level_reg[16*block+entry] <= ones_signs[entry] ? 16'hffff : 16'd1;
+        end else if (level_write) begin
+          level_reg[16*block] <= level_value;
+          for (entry = 1; entry < 16; entry = entry + 1)
+          level_reg[16*block+entry] <= level_reg[16*block+entry-1];
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
   always @(posedge clk) begin
     if (!aresetn) begin
       state_reg <= R_IDLE;
@@ -355,8 +378,6 @@ module ez_cavlc_dec_resid (
           R_LEVEL: begin
             if (window_ok) begin
               if (ones_phase) begin
-                for (i = 0; i < 3; i = i + 1)
-                if (i < ones_reg) level_reg[{sub_reg, i[3:0]}] <= window[63-i] ? 16'hffff : 16'd1;
                 count_reg <= {3'd0, ones_reg};
               end else if (prefix_fail) begin
                 error <= 1'b1;
@@ -367,9 +388,8 @@ module ez_cavlc_dec_resid (
                 error_len <= level_len;
                 state_reg <= R_IDLE;
               end else begin
-                level_reg[level_at] <= level_value;
                 suffix_reg <= suffix_next;
-                count_reg <= count_reg + 5'd1;
+                count_reg  <= count_reg + 5'd1;
               end
               if (ones_phase ? {3'd0, ones_reg} == total_reg :
                   !prefix_fail && level_range && count_reg == last_level) begin
