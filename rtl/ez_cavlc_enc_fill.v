@@ -54,20 +54,58 @@ module ez_cavlc_enc_fill (
   // POSITIONS
   // Two levels a cycle go to the positions of the two lowest bits left.
   // Even levels of the block go to one bank and odd ones to the other.
-  reg [5:0] fill_pos;
-  reg [5:0] pair_pos;
-  wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
-  integer pos_index;
-  always @(*) begin
-    fill_pos = 6'd0;
-    pair_pos = 6'd0;
-    for (pos_index = 63; pos_index >= 0; pos_index = pos_index - 1) begin
-      if (left_map_reg[pos_index]) fill_pos = pos_index[5:0];
-      if (left_map_first[pos_index]) pair_pos = pos_index[5:0];
+  // Each bit of the position comes from zero tests of halves, so the
+  // position is a shallow tree and not the chain of a priority loop.
+  function [5:0] lowest_one;
+    input [63:0] bits;
+    reg [31:0] half;
+    reg [15:0] quarter;
+    reg [ 7:0] eighth;
+    // The far bit of the last group never decides the result.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [ 3:0] sixteenth;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      lowest_one[5] = bits[31:0] == 32'd0;
+      half = lowest_one[5] ? bits[63:32] : bits[31:0];
+      lowest_one[4] = half[15:0] == 16'd0;
+      quarter = lowest_one[4] ? half[31:16] : half[15:0];
+      lowest_one[3] = quarter[7:0] == 8'd0;
+      eighth = lowest_one[3] ? quarter[15:8] : quarter[7:0];
+      lowest_one[2] = eighth[3:0] == 4'd0;
+      sixteenth = lowest_one[2] ? eighth[7:4] : eighth[3:0];
+      lowest_one[1] = sixteenth[1:0] == 2'd0;
+      lowest_one[0] = !(lowest_one[1] ? sixteenth[2] : sixteenth[0]);
+      if (bits == 64'd0) lowest_one = 6'd0;
     end
-  end
+  endfunction
 
-  wire pair_here = (left_map_first != 64'd0);
+  // Ones of a map counted up to three by a tree of saturating adders, so
+  // the block's last pair is known without clearing bits twice.
+  function [1:0] ones_capped;
+    input [63:0] bits;
+    reg [127:0] counts;
+    reg [2:0] sum;
+    integer width;
+    integer index;
+    begin
+      for (index = 0; index < 64; index = index + 1) counts[2*index+:2] = {1'b0, bits[index]};
+      for (width = 32; width >= 1; width = width / 2) begin
+        for (index = 0; index < width; index = index + 1) begin
+          sum = {1'b0, counts[4*index+:2]} + {1'b0, counts[4*index+2+:2]};
+          counts[2*index+:2] = sum[2] ? 2'd3 : sum[1:0];
+        end
+      end
+      ones_capped = counts[1:0];
+    end
+  endfunction
+
+  wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
+  wire [1:0] left_ones = ones_capped(left_map_reg);
+  wire [5:0] fill_pos = lowest_one(left_map_reg);
+  wire [5:0] pair_pos = lowest_one(left_map_first);
+
+  wire pair_here = left_ones >= 2'd2;
   wire [63:0] left_map_next = left_map_first & (left_map_first - 64'd1);
   wire [15:0] fill_level = level_data[32*lane_reg+:16];
   wire [15:0] pair_level = level_data[32*lane_reg+16+:16];
@@ -79,8 +117,8 @@ module ez_cavlc_enc_fill (
   assign lv_wr_addr1 = {slot, pair_pos};
   assign lv_wr_data0 = fill_level;
   assign lv_wr_data1 = pair_level;
-  assign level_last = fill && (left_map_next == 64'd0);
-  assign beat_end = fill && (lane_reg == 2'd3 || left_map_next == 64'd0);
+  assign level_last = fill && left_ones != 2'd3;
+  assign beat_end = fill && (lane_reg == 2'd3 || left_ones != 2'd3);
 
   // COUNTS
   // the four 4x4 blocks after this cycle's levels

@@ -290,6 +290,11 @@ module ez_cavlc_enc_mb (
     end
   end
 
+  // The sub-macroblock types are final a cycle before the first reference,
+  // so the count is taken from a register off the step's path.
+  reg [6:0] mvd_items_reg;
+  always @(posedge clk) mvd_items_reg <= mvd_items;
+
   wire no_small = !m_8x8 || (sub_small == 4'd0);
   wire inter_t8x8 = !m_intra && (cbp_luma != 4'd0) && job_t8x8_mode &&
       (!m_direct16 || job_direct_8x8) && no_small;
@@ -718,8 +723,8 @@ module ez_cavlc_enc_mb (
               ref_left1_reg <= ref_left1_next;
               if (ref_last) begin
                 count_reg <= 7'd0;
-                mvd_left_reg <= mvd_items;
-                step_reg <= (mvd_items != 7'd0) ? F_MVD : F_CBP;
+                mvd_left_reg <= mvd_items_reg;
+                step_reg <= (mvd_items_reg != 7'd0) ? F_MVD : F_CBP;
               end
             end
           end

@@ -104,14 +104,22 @@ module ez_cavlc_enc_walk (
   output wire [CODE_W-1:0] cd_value;
   output wire [LEN_W-1:0] cd_length;
 
+  // Each bit of the index comes from zero tests of halves, so the index is a
+  // shallow tree and not the chain of a priority loop.
   function [3:0] last_set;
     input [15:0] bits;
-    integer index;
+    reg [7:0] half;
+    // The far bit of the last group never decides the result.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [3:0] quarter;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      last_set = 4'd0;
-      for (index = 0; index < 16; index = index + 1) begin
-        if (bits[index]) last_set = index[3:0];
-      end
+      last_set[3] = bits[15:8] != 8'd0;
+      half = last_set[3] ? bits[15:8] : bits[7:0];
+      last_set[2] = half[7:4] != 4'd0;
+      quarter = last_set[2] ? half[7:4] : half[3:0];
+      last_set[1] = quarter[3:2] != 2'd0;
+      last_set[0] = last_set[1] ? quarter[3] : quarter[1];
     end
   endfunction
 
