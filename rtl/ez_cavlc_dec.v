@@ -488,7 +488,7 @@ module ez_cavlc_dec (
           if (part_uses_list && !ue_fail && (!comp_reg || pair_reg != 2'd3 || out_free))
             take = ue_len;
         end
-        M_QP_DELTA: if (!ue_fail && se_qp_range) take = ue_len;
+        M_QP_DELTA: if (!ue_fail) take = ue_len;
         default: ;
       endcase
     end

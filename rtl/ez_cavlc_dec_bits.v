@@ -71,6 +71,13 @@ module ez_cavlc_dec_bits (
   wire [7:0] fill_sum = fill_reg + (append ? word_len : 8'd0);
   wire [7:0] take_ext = {1'b0, take_len};
 
+  // POSITION
+  // The take reaches only the low seven bits' adder, and its carry picks the
+  // upper bits or their increment, which are ready from the register.
+  wire [7:0] pos_low_sum = {1'b0, pos_reg[6:0]} + {1'b0, take_len};
+  wire [24:0] pos_high_plus_one = pos_reg[31:7] + 25'd1;
+  wire [24:0] pos_high_next = pos_low_sum[7] ? pos_high_plus_one : pos_reg[31:7];
+
   assign window = acc_reg[ACC_W-1-:64];
   assign window_ok = fill_reg >= WINDOW_BITS || all_in_reg || gap_reg;
   assign pos = pos_reg;
@@ -89,7 +96,7 @@ module ez_cavlc_dec_bits (
     end else begin
       acc_reg  <= merged << take_len;
       fill_reg <= (fill_sum > take_ext) ? fill_sum - take_ext : 8'd0;
-      pos_reg  <= pos_reg + {25'd0, take_len};
+      pos_reg  <= {pos_high_next, pos_low_sum[6:0]};
       if (word_take) begin
         if (base_reg != BASE_LAST) base_reg <= base_reg + 32'd32;
         if (rbsp_last) all_in_reg <= 1'b1;

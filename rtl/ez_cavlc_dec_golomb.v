@@ -17,12 +17,32 @@ module ez_cavlc_dec_golomb (
   output wire se_mvd_range;  // -32768 to 32767
   output wire se_qp_range;  // -26 to 25
 
-  reg [5:0] zeros;
-  integer i;
-  always @(*) begin
-    zeros = 6'd32;
-    for (i = 0; i < 32; i = i + 1) if (window[32+i]) zeros = 6'd31 - i[5:0];
-  end
+  // Leading zeros of a word, 32 when it is zero. Each count bit comes from
+  // zero tests of halves, so the count is a shallow tree and not the chain
+  // of a priority loop.
+  function [5:0] leading_zeros;
+    input [31:0] bits;
+    reg [15:0] half;
+    reg [ 7:0] quarter;
+    // The far bit of the last group never decides the result.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [ 3:0] eighth;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      leading_zeros[5] = bits == 32'd0;
+      leading_zeros[4] = bits[31:16] == 16'd0;
+      half = leading_zeros[4] ? bits[15:0] : bits[31:16];
+      leading_zeros[3] = half[15:8] == 8'd0;
+      quarter = leading_zeros[3] ? half[7:0] : half[15:8];
+      leading_zeros[2] = quarter[7:4] == 4'd0;
+      eighth = leading_zeros[2] ? quarter[3:0] : quarter[7:4];
+      leading_zeros[1] = eighth[3:2] == 2'd0;
+      leading_zeros[0] = !(leading_zeros[1] ? eighth[1] : eighth[3]);
+      if (leading_zeros[5]) leading_zeros[4:0] = 5'd0;
+    end
+  endfunction
+
+  wire [5:0] zeros = leading_zeros(window[63:32]);
 
   // UE(V)
   assign ue_fail = zeros[5];

@@ -130,13 +130,34 @@ module ez_cavlc_dec_resid (
       .run_value  (run_value)
   );
 
+  // Leading zeros of a word, 32 when it is zero. Each count bit comes from
+  // zero tests of halves, so the count is a shallow tree and not the chain
+  // of a priority loop.
+  function [5:0] leading_zeros;
+    input [31:0] bits;
+    reg [15:0] half;
+    reg [ 7:0] quarter;
+    // The far bit of the last group never decides the result.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [ 3:0] eighth;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      leading_zeros[5] = bits == 32'd0;
+      leading_zeros[4] = bits[31:16] == 16'd0;
+      half = leading_zeros[4] ? bits[15:0] : bits[31:16];
+      leading_zeros[3] = half[15:8] == 8'd0;
+      quarter = leading_zeros[3] ? half[7:0] : half[15:8];
+      leading_zeros[2] = quarter[7:4] == 4'd0;
+      eighth = leading_zeros[2] ? quarter[3:0] : quarter[7:4];
+      leading_zeros[1] = eighth[3:2] == 2'd0;
+      leading_zeros[0] = !(leading_zeros[1] ? eighth[1] : eighth[3]);
+      if (leading_zeros[5]) leading_zeros[4:0] = 5'd0;
+    end
+  endfunction
+
   // LEVEL
-  reg [5:0] prefix;
+  wire [5:0] prefix = leading_zeros(window[63:32]);
   integer i;
-  always @(*) begin
-    prefix = 6'd32;
-    for (i = 0; i < 32; i = i + 1) if (window[32+i]) prefix = 6'd31 - i[5:0];
-  end
 
   wire prefix_fail = prefix >= PREFIX_LIMIT;
   wire [4:0] suffix_size = (prefix == 6'd14 && suffix_reg == 3'd0) ? 5'd4 :
@@ -213,7 +234,7 @@ module ez_cavlc_dec_resid (
         R_TOKEN: if (token_hit && token_total <= max_reg) take_len = {2'b00, token_len};
         R_LEVEL: begin
           if (ones_phase) take_len = {5'd0, ones_reg};
-          else if (!prefix_fail && level_range) take_len = level_len;
+          else if (!prefix_fail) take_len = level_len;
         end
         R_ZEROS: if (zeros_hit && {1'b0, zeros_value} <= zeros_room) take_len = {3'd0, zeros_len};
         R_PLACE: begin
@@ -281,10 +302,11 @@ module ez_cavlc_dec_resid (
   assign emitting = emit_busy;
 
   // LEVEL SHIFT
-  // Entry j of the trailing ones takes the one decoded last but j.
+  // Entry j of the trailing ones takes the one decoded last but j. A level
+  // that fails its checks is shifted in all the same, because the block is
+  // dropped with the error, and the checks stay off the enables.
   wire ones_write = state_reg == R_LEVEL && window_ok && !kill && ones_phase;
-  wire level_write = state_reg == R_LEVEL && window_ok && !kill && !ones_phase && !prefix_fail &&
-      level_range;
+  wire level_write = state_reg == R_LEVEL && window_ok && !kill && !ones_phase;
   wire [2:0] ones_signs = window[63:61] >> (2'd3 - ones_reg);
   integer block;
   integer entry;
@@ -384,8 +406,10 @@ module ez_cavlc_dec_resid (
                 error_len <= PREFIX_FAIL_LEN;
                 state_reg <= R_IDLE;
               end else if (!level_range) begin
+                // The level's bits are taken before its range is known, so the
+                // read ends where the position already is.
                 error <= 1'b1;
-                error_len <= level_len;
+                error_len <= 7'd0;
                 state_reg <= R_IDLE;
               end else begin
                 suffix_reg <= suffix_next;
