@@ -128,13 +128,6 @@ module ez_cavlc_dec (
   localparam [4:0] M_ERROR_WAIT = 5'd30;
   localparam [4:0] M_HALT = 5'd31;
 
-  // RESIDUAL STAGES
-  localparam [2:0] B_LUMA_DC = 3'd0;
-  localparam [2:0] B_LUMA = 3'd1;
-  localparam [2:0] B_CHROMA_DC = 3'd2;
-  localparam [2:0] B_CHROMA_AC = 3'd3;
-  localparam [2:0] B_WAIT = 3'd4;
-
   localparam [1:0] PRED_L0 = 2'd1;
   localparam [1:0] PRED_L1 = 2'd2;
 
@@ -189,8 +182,6 @@ module ez_cavlc_dec (
   reg [15:0] sub_type_reg;
   reg [19:0] ref_l0_reg;
   reg [19:0] ref_l1_reg;
-  reg [4:0] total_luma_reg[0:15];  // raster order of 4x4 blocks
-  reg [4:0] total_chroma_reg[0:7];  // Cb then Cr, raster order
 
   // ELEMENT COUNTERS
   reg [4:0] count_reg;
@@ -202,9 +193,6 @@ module ez_cavlc_dec (
   reg [1:0] pair_reg;
   reg [127:0] work_beat_reg;  // PCM or MVD beat being filled
   reg [4:0] pcm_beats_reg;
-  reg [2:0] stage_reg;
-  reg [2:0] kind_reg;  // stage of the block in the residual decoder
-  reg [3:0] block_reg;
 
   // OUTPUT REGISTER
   reg out_valid_reg;
@@ -346,30 +334,29 @@ module ez_cavlc_dec (
   wire [31:0] cbp_limit = chroma_reg ? 32'd48 : 32'd16;
 
   // PCM
-  wire [ 2:0] pcm_bits = 3'd0 - (phase_reg + pos[2:0]);
-  wire [ 6:0] pcm_mask = ~(7'h7f >> pcm_bits);
+  wire [2:0] pcm_bits = 3'd0 - (phase_reg + pos[2:0]);
+  wire [6:0] pcm_mask = ~(7'h7f >> pcm_bits);
   wire [31:0] pcm_word = {window[39:32], window[47:40], window[55:48], window[63:56]};
-  wire [ 4:0] pcm_total = chroma_reg ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
+  wire [4:0] pcm_total = chroma_reg ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
 
-  // RESIDUAL BLOCK SELECTION
-  wire [ 3:0] luma_raster = {block_reg[3], block_reg[1], block_reg[2], block_reg[0]};
-
-  wire [ 4:0] block_nc;
+  // RESIDUAL BLOCKS
+  wire [4:0] block_nc;
+  wire blocks_chroma_ac;
+  wire [3:0] blocks_block;
   wire [79:0] total_luma_flat;
   wire [39:0] total_chroma_flat;
-  genvar g;
-  generate
-    for (g = 0; g < 16; g = g + 1) begin : g_total_luma
-      assign total_luma_flat[5*g+:5] = total_luma_reg[g];
-    end
-    for (g = 0; g < 8; g = g + 1) begin : g_total_chroma
-      assign total_chroma_flat[5*g+:5] = total_chroma_reg[g];
-    end
-  endgenerate
+  wire resid_busy;
+  wire resid_emitting;
+  wire resid_emitted;
+  wire blocks_error;
+  wire [6:0] blocks_error_len;
+  wire blocks_finished;
+  wire resid_beat_valid;
+  wire [EZ_DATA_W-1:0] resid_beat_data;
 
   ez_cavlc_dec_nbr u_nbr (
-      .chroma_ac   (stage_reg == B_CHROMA_AC),
-      .block       (block_reg),
+      .chroma_ac   (blocks_chroma_ac),
+      .block       (blocks_block),
       .total_luma  (total_luma_flat),
       .total_chroma(total_chroma_flat),
       .left        (left_reg),
@@ -392,84 +379,35 @@ module ez_cavlc_dec (
       .bottom_edge (upd_bottom)
   );
 
-  wire luma_coded = cbp_luma_reg[block_reg[3:2]];
-  wire chroma_coded = chroma_reg && cbp_chroma_reg != 2'd0;
-  reg block_start;
-  reg [3:0] block_cat;
-  reg [3:0] block_index;
-  reg [4:0] block_max;
-  always @(*) begin
-    block_start = 1'b0;
-    block_cat   = EZ_CAT_LUMA_4X4;
-    block_index = block_reg;
-    block_max   = 5'd16;
-    if (state_reg == M_BLOCK) begin
-      case (stage_reg)
-        B_LUMA_DC: begin
-          block_start = 1'b1;
-          block_cat   = EZ_CAT_LUMA_DC;
-        end
-        B_LUMA: begin
-          block_start = luma_coded;
-          if (t8x8_reg) begin
-            block_cat   = EZ_CAT_LUMA_8X8;
-            block_index = {2'b00, block_reg[3:2]};
-          end else if (i16_reg) begin
-            block_cat = EZ_CAT_LUMA_AC;
-            block_max = 5'd15;
-          end
-        end
-        B_CHROMA_DC: begin
-          block_start = 1'b1;
-          block_cat   = EZ_CAT_CHROMA_DC;
-          block_max   = 5'd4;
-        end
-        B_CHROMA_AC: begin
-          block_start = 1'b1;
-          block_cat   = EZ_CAT_CHROMA_AC;
-          block_max   = 5'd15;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  wire resid_busy;
-  wire resid_emitting;
-  wire resid_done;
-  wire [4:0] resid_total;
-  wire resid_emitted;
-  wire resid_error;
-  wire [6:0] resid_error_len;
-  wire resid_beat_valid;
-  wire [EZ_DATA_W-1:0] resid_beat_data;
-
   ez_cavlc_dec_resid u_resid (
-      .clk       (clk),
-      .aresetn   (aresetn),
-      .kill      (kill),
-      .start     (block_start),
-      .cat       (block_cat),
-      .index     (block_index),
-      .max_coeff (block_max),
-      .nc        (block_nc),
-      .nc_dc     (stage_reg == B_CHROMA_DC),
-      .sub       (block_reg[1:0]),
-      .eight     (t8x8_reg && stage_reg == B_LUMA),
-      .flush     (!t8x8_reg || stage_reg != B_LUMA || block_reg[1:0] == 2'd3),
-      .window    (window),
-      .window_ok (window_ok),
-      .take_len  (resid_take),
-      .busy      (resid_busy),
-      .emitting  (resid_emitting),
-      .done      (resid_done),
-      .total     (resid_total),
-      .emitted   (resid_emitted),
-      .error     (resid_error),
-      .error_len (resid_error_len),
-      .beat_valid(resid_beat_valid),
-      .beat_ready(out_free),
-      .beat_data (resid_beat_data)
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .kill        (kill),
+      .mb_start    (state_reg == M_MB_RSP && rsp_valid),
+      .go          (state_reg == M_QP_DELTA && window_ok && !ue_fail && se_qp_range),
+      .active      (state_reg == M_BLOCK),
+      .chroma      (chroma_reg),
+      .i16         (i16_reg),
+      .t8x8        (t8x8_reg),
+      .cbp_luma    (cbp_luma_reg),
+      .cbp_chroma  (cbp_chroma_reg),
+      .nc          (block_nc),
+      .chroma_ac   (blocks_chroma_ac),
+      .block       (blocks_block),
+      .total_luma  (total_luma_flat),
+      .total_chroma(total_chroma_flat),
+      .window      (window),
+      .window_ok   (window_ok),
+      .take_len    (resid_take),
+      .busy        (resid_busy),
+      .emitting    (resid_emitting),
+      .emitted     (resid_emitted),
+      .error       (blocks_error),
+      .error_len   (blocks_error_len),
+      .finished    (blocks_finished),
+      .beat_valid  (resid_beat_valid),
+      .beat_ready  (out_free),
+      .beat_data   (resid_beat_data)
   );
 
   // ELEMENT LENGTHS
@@ -584,7 +522,42 @@ module ez_cavlc_dec (
   assign idle = (state_reg == M_IDLE || state_reg == M_HALT) && !out_valid_reg && !resid_busy;
 
   // SEQUENCE
-  integer k;
+  // A failing read waits for the stop bit to tell a syntax error from a
+  // truncated slice.
+  task automatic fail;
+    input [6:0] length;
+    begin
+      error_len_reg <= length;
+      state_reg <= M_ERROR_WAIT;
+    end
+  endtask
+
+  // Fields and counters of an MB, cleared as its neighbors arrive
+  task automatic clear_mb;
+    begin
+      t8x8_reg <= 1'b0;
+      cbp_luma_reg <= 4'd0;
+      cbp_chroma_reg <= 2'd0;
+      qp_delta_reg <= 7'd0;
+      chroma_pred_reg <= 2'd0;
+      pcm_align_reg <= 7'd0;
+      block_count_reg <= 6'd0;
+      pred_reg <= 64'd0;
+      sub_type_reg <= 16'd0;
+      ref_l0_reg <= 20'd0;
+      ref_l1_reg <= 20'd0;
+      count_reg <= 5'd0;
+      list_reg <= 2'd0;
+      part_reg <= 2'd0;
+      subpart_reg <= 2'd0;
+      comp_reg <= 1'b0;
+      mvd_bad_reg <= 1'b0;
+      pair_reg <= 2'd0;
+      work_beat_reg <= 128'd0;
+      pcm_beats_reg <= 5'd0;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!aresetn) begin
       state_reg <= M_IDLE;
@@ -614,31 +587,7 @@ module ez_cavlc_dec (
       parts_reg <= 3'd1;
       part_pred0_reg <= 2'd0;
       part_pred1_reg <= 2'd0;
-      t8x8_reg <= 1'b0;
-      cbp_luma_reg <= 4'd0;
-      cbp_chroma_reg <= 2'd0;
-      qp_delta_reg <= 7'd0;
-      chroma_pred_reg <= 2'd0;
-      pcm_align_reg <= 7'd0;
-      block_count_reg <= 6'd0;
-      pred_reg <= 64'd0;
-      sub_type_reg <= 16'd0;
-      ref_l0_reg <= 20'd0;
-      ref_l1_reg <= 20'd0;
-      for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
-      for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
-      count_reg <= 5'd0;
-      list_reg <= 2'd0;
-      part_reg <= 2'd0;
-      subpart_reg <= 2'd0;
-      comp_reg <= 1'b0;
-      mvd_bad_reg <= 1'b0;
-      pair_reg <= 2'd0;
-      work_beat_reg <= 128'd0;
-      pcm_beats_reg <= 5'd0;
-      stage_reg <= B_LUMA_DC;
-      kind_reg <= B_LUMA_DC;
-      block_reg <= 4'd0;
+      clear_mb;
       slice_end <= 1'b0;
       syntax_error <= 1'b0;
       overrun <= 1'b0;
@@ -672,10 +621,8 @@ module ez_cavlc_dec (
           M_RUN: begin
             if (window_ok) begin
               run_reg <= ue_value;
-              if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else begin
+              if (ue_fail) fail(UE_FAIL_LEN);
+              else begin
                 state_reg <= M_RUN_CHECK;
               end
             end
@@ -732,30 +679,7 @@ module ez_cavlc_dec (
               top_reg <= rsp_top;
               left_avail_reg <= rsp_left_avail;
               top_avail_reg <= rsp_top_avail;
-              t8x8_reg <= 1'b0;
-              cbp_luma_reg <= 4'd0;
-              cbp_chroma_reg <= 2'd0;
-              qp_delta_reg <= 7'd0;
-              chroma_pred_reg <= 2'd0;
-              pcm_align_reg <= 7'd0;
-              block_count_reg <= 6'd0;
-              pred_reg <= 64'd0;
-              sub_type_reg <= 16'd0;
-              ref_l0_reg <= 20'd0;
-              ref_l1_reg <= 20'd0;
-              for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
-              for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
-              count_reg <= 5'd0;
-              list_reg <= 2'd0;
-              part_reg <= 2'd0;
-              subpart_reg <= 2'd0;
-              comp_reg <= 1'b0;
-              mvd_bad_reg <= 1'b0;
-              pair_reg <= 2'd0;
-              work_beat_reg <= 128'd0;
-              pcm_beats_reg <= 5'd0;
-              stage_reg <= B_LUMA_DC;
-              block_reg <= 4'd0;
+              clear_mb;
               state_reg <= M_MB_TYPE;
             end
           end
@@ -779,13 +703,9 @@ module ez_cavlc_dec (
                 cbp_luma_reg   <= itype >= 6'd13 ? 4'hf : 4'h0;
                 cbp_chroma_reg <= i16_chroma;
               end
-              if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (ue_value > type_max) begin
-                error_len_reg <= ue_len;
-                state_reg <= M_ERROR_WAIT;
-              end else if (type_intra && itype == 6'd25) begin
+              if (ue_fail) fail(UE_FAIL_LEN);
+              else if (ue_value > type_max) fail(ue_len);
+              else if (type_intra && itype == 6'd25) begin
                 state_reg <= M_PCM_ALIGN;
               end else if (type_intra && itype == 6'd0) begin
                 state_reg <= t8x8_mode_reg ? M_T8X8_INTRA : M_PRED;
@@ -841,13 +761,9 @@ module ez_cavlc_dec (
           M_CHROMA_PRED: begin
             if (window_ok) begin
               chroma_pred_reg <= ue_value[1:0];
-              if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (ue_value > 32'd3) begin
-                error_len_reg <= ue_len;
-                state_reg <= M_ERROR_WAIT;
-              end else begin
+              if (ue_fail) fail(UE_FAIL_LEN);
+              else if (ue_value > 32'd3) fail(ue_len);
+              else begin
                 state_reg <= i16_reg ? M_QP_DELTA : M_CBP;
               end
             end
@@ -858,13 +774,9 @@ module ez_cavlc_dec (
             if (window_ok) begin
               sub_type_reg[4*count_reg[1:0]+:4] <= ue_value[3:0];
               count_reg <= count_reg + 5'd1;
-              if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (ue_value > (slice_b ? 32'd12 : 32'd3)) begin
-                error_len_reg <= ue_len;
-                state_reg <= M_ERROR_WAIT;
-              end else if (count_reg[1:0] == 2'd3) begin
+              if (ue_fail) fail(UE_FAIL_LEN);
+              else if (ue_value > (slice_b ? 32'd12 : 32'd3)) fail(ue_len);
+              else if (count_reg[1:0] == 2'd3) begin
                 state_reg <= M_REF;
               end
             end
@@ -872,13 +784,9 @@ module ez_cavlc_dec (
 
           M_REF: begin
             if (window_ok) begin
-              if (ref_coded && !ref_by_bit && ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (ref_coded && ref_value > {27'd0, nref_list}) begin
-                error_len_reg <= ref_len;
-                state_reg <= M_ERROR_WAIT;
-              end else begin
+              if (ref_coded && !ref_by_bit && ue_fail) fail(UE_FAIL_LEN);
+              else if (ref_coded && ref_value > {27'd0, nref_list}) fail(ref_len);
+              else begin
                 if (ref_coded && list_reg[0]) ref_l1_reg[5*part_reg+:5] <= ref_value[4:0];
                 if (ref_coded && !list_reg[0]) ref_l0_reg[5*part_reg+:5] <= ref_value[4:0];
                 part_reg <= part_reg + 2'd1;
@@ -910,13 +818,9 @@ module ez_cavlc_dec (
                     state_reg <= pair_reg != 2'd0 ? M_MVD_BEAT : M_CBP;
                   end
                 end
-              end else if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (comp_reg && (mvd_bad_reg || !se_mvd_range)) begin
-                error_len_reg <= ue_len;
-                state_reg <= M_ERROR_WAIT;
-              end else if (take != 7'd0) begin
+              end else if (ue_fail) fail(UE_FAIL_LEN);
+              else if (comp_reg && (mvd_bad_reg || !se_mvd_range)) fail(ue_len);
+              else if (take != 7'd0) begin
                 work_beat_reg[32*pair_reg+16*comp_reg+:16] <= se_value;
                 comp_reg <= !comp_reg;
                 if (!comp_reg) mvd_bad_reg <= !se_mvd_range;
@@ -953,13 +857,9 @@ module ez_cavlc_dec (
             if (window_ok) begin
               cbp_luma_reg   <= cbp_value[3:0];
               cbp_chroma_reg <= cbp_value[5:4];
-              if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (ue_value >= cbp_limit) begin
-                error_len_reg <= ue_len;
-                state_reg <= M_ERROR_WAIT;
-              end else begin
+              if (ue_fail) fail(UE_FAIL_LEN);
+              else if (ue_value >= cbp_limit) fail(ue_len);
+              else begin
                 state_reg <= M_CBP_NEXT;
               end
             end
@@ -981,15 +881,9 @@ module ez_cavlc_dec (
           M_QP_DELTA: begin
             if (window_ok) begin
               qp_delta_reg <= se_value[6:0];
-              if (ue_fail) begin
-                error_len_reg <= UE_FAIL_LEN;
-                state_reg <= M_ERROR_WAIT;
-              end else if (!se_qp_range) begin
-                error_len_reg <= ue_len;
-                state_reg <= M_ERROR_WAIT;
-              end else begin
-                stage_reg <= i16_reg ? B_LUMA_DC : B_LUMA;
-                block_reg <= 4'd0;
+              if (ue_fail) fail(UE_FAIL_LEN);
+              else if (!se_qp_range) fail(ue_len);
+              else begin
                 state_reg <= M_BLOCK;
               end
             end
@@ -997,59 +891,8 @@ module ez_cavlc_dec (
 
           // RESIDUAL
           M_BLOCK: begin
-            case (stage_reg)
-              B_WAIT: begin
-                if (resid_error) begin
-                  error_len_reg <= resid_error_len;
-                  state_reg <= M_ERROR_WAIT;
-                end
-                if (resid_done) begin
-                  block_reg <= block_reg + 4'd1;
-                  stage_reg <= kind_reg;
-                  case (kind_reg)
-                    B_LUMA_DC: begin
-                      block_reg <= 4'd0;
-                      stage_reg <= B_LUMA;
-                    end
-                    B_LUMA: begin
-                      total_luma_reg[luma_raster] <= resid_total;
-                      if (block_reg == 4'd15) begin
-                        block_reg <= 4'd0;
-                        stage_reg <= B_CHROMA_DC;
-                        if (!chroma_coded) state_reg <= M_MB_UPD;
-                      end
-                    end
-                    B_CHROMA_DC: begin
-                      if (block_reg[0]) begin
-                        block_reg <= 4'd0;
-                        stage_reg <= B_CHROMA_AC;
-                        if (cbp_chroma_reg != 2'd2) state_reg <= M_MB_UPD;
-                      end
-                    end
-                    default: begin
-                      total_chroma_reg[block_reg[2:0]] <= resid_total;
-                      if (block_reg == 4'd7) state_reg <= M_MB_UPD;
-                    end
-                  endcase
-                end
-              end
-              B_LUMA: begin
-                if (luma_coded) begin
-                  kind_reg  <= B_LUMA;
-                  stage_reg <= B_WAIT;
-                end else if (block_reg[3:2] == 2'd3) begin
-                  block_reg <= 4'd0;
-                  stage_reg <= B_CHROMA_DC;
-                  if (!chroma_coded) state_reg <= M_MB_UPD;
-                end else begin
-                  block_reg <= block_reg + 4'd4;
-                end
-              end
-              default: begin
-                kind_reg  <= stage_reg;
-                stage_reg <= B_WAIT;
-              end
-            endcase
+            if (blocks_error) fail(blocks_error_len);
+            if (blocks_finished) state_reg <= M_MB_UPD;
           end
 
           // MB END

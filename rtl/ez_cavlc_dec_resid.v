@@ -1,27 +1,30 @@
-// CAVLC residual block decoder with the block and level beats of its record.
+// CAVLC residual of a macroblock, its blocks in order with their block and level beats.
 module ez_cavlc_dec_resid (
     clk,
     aresetn,
     kill,
-    start,
-    cat,
-    index,
-    max_coeff,
+    mb_start,
+    go,
+    active,
+    chroma,
+    i16,
+    t8x8,
+    cbp_luma,
+    cbp_chroma,
     nc,
-    nc_dc,
-    sub,
-    eight,
-    flush,
+    chroma_ac,
+    block,
+    total_luma,
+    total_chroma,
     window,
     window_ok,
     take_len,
     busy,
     emitting,
-    done,
-    total,
     emitted,
     error,
     error_len,
+    finished,
     beat_valid,
     beat_ready,
     beat_data
@@ -35,28 +38,37 @@ module ez_cavlc_dec_resid (
   input wire clk;
   input wire aresetn;
   input wire kill;
-  input wire start;
-  input wire [3:0] cat;
-  input wire [3:0] index;
-  input wire [4:0] max_coeff;  // 4, 15 or 16
+  input wire mb_start;  // the MB's neighbors arrive
+  input wire go;  // the residual starts
+  input wire active;
+  input wire chroma;
+  input wire i16;
+  input wire t8x8;
+  input wire [3:0] cbp_luma;
+  input wire [1:0] cbp_chroma;
   input wire [4:0] nc;  // 0 to 16
-  input wire nc_dc;  // chroma DC, nC of -1
-  input wire [1:0] sub;  // 4x4 block of an 8x8 block
-  input wire eight;
-  input wire flush;  // emit the beats after this block
+  output wire chroma_ac;
+  output wire [3:0] block;
+  output wire [79:0] total_luma;  // TotalCoeff of raster 4x4 block i at 5i
+  output wire [39:0] total_chroma;  // Cb then Cr, raster order
   input wire [63:0] window;
   input wire window_ok;
   output reg [6:0] take_len;
   output wire busy;
   output wire emitting;
-  output wire done;
-  output wire [4:0] total;
   output wire emitted;
-  output reg error;
+  output wire error;
   output reg [6:0] error_len;
+  output reg finished;  // the MB's last block is done
   output wire beat_valid;
   input wire beat_ready;
   output wire [EZ_DATA_W-1:0] beat_data;
+
+  localparam [2:0] B_LUMA_DC = 3'd0;
+  localparam [2:0] B_LUMA = 3'd1;
+  localparam [2:0] B_CHROMA_DC = 3'd2;
+  localparam [2:0] B_CHROMA_AC = 3'd3;
+  localparam [2:0] B_WAIT = 3'd4;
 
   localparam [2:0] R_IDLE = 3'd0;
   localparam [2:0] R_TOKEN = 3'd1;
@@ -68,6 +80,76 @@ module ez_cavlc_dec_resid (
   localparam [6:0] NO_MATCH_LEN = 7'd19;  // bits a failed table search reads
   localparam [6:0] PREFIX_FAIL_LEN = 7'd29;
   localparam [5:0] PREFIX_LIMIT = 6'd29;
+
+  // BLOCK ORDER
+  reg [2:0] stage_reg;
+  reg [2:0] kind_reg;  // stage of the block in the residual decoder
+  reg [3:0] block_reg;
+  reg [4:0] total_luma_reg[0:15];  // raster order of 4x4 blocks
+  reg [4:0] total_chroma_reg[0:7];  // Cb then Cr, raster order
+
+  wire [3:0] luma_raster = {block_reg[3], block_reg[1], block_reg[2], block_reg[0]};
+
+  genvar g;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_total_luma
+      assign total_luma[5*g+:5] = total_luma_reg[g];
+    end
+    for (g = 0; g < 8; g = g + 1) begin : g_total_chroma
+      assign total_chroma[5*g+:5] = total_chroma_reg[g];
+    end
+  endgenerate
+
+  assign chroma_ac = stage_reg == B_CHROMA_AC;
+  assign block = block_reg;
+
+  // BLOCK SELECTION
+  wire luma_coded = cbp_luma[block_reg[3:2]];
+  wire chroma_coded = chroma && cbp_chroma != 2'd0;
+  reg start;
+  reg [3:0] cat;
+  reg [3:0] index;
+  reg [4:0] max_coeff;  // 4, 15 or 16
+  always @(*) begin
+    start = 1'b0;
+    cat = EZ_CAT_LUMA_4X4;
+    index = block_reg;
+    max_coeff = 5'd16;
+    if (active) begin
+      case (stage_reg)
+        B_LUMA_DC: begin
+          start = 1'b1;
+          cat   = EZ_CAT_LUMA_DC;
+        end
+        B_LUMA: begin
+          start = luma_coded;
+          if (t8x8) begin
+            cat   = EZ_CAT_LUMA_8X8;
+            index = {2'b00, block_reg[3:2]};
+          end else if (i16) begin
+            cat = EZ_CAT_LUMA_AC;
+            max_coeff = 5'd15;
+          end
+        end
+        B_CHROMA_DC: begin
+          start = 1'b1;
+          cat = EZ_CAT_CHROMA_DC;
+          max_coeff = 5'd4;
+        end
+        B_CHROMA_AC: begin
+          start = 1'b1;
+          cat = EZ_CAT_CHROMA_AC;
+          max_coeff = 5'd15;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  wire nc_dc = stage_reg == B_CHROMA_DC;  // nC of -1
+  wire [1:0] sub = block_reg[1:0];  // 4x4 block of an 8x8 block
+  wire eight = t8x8 && stage_reg == B_LUMA;
+  wire flush = !t8x8 || stage_reg != B_LUMA || block_reg[1:0] == 2'd3;  // emit the beats after it
 
   // BLOCK STATE
   reg [2:0] state_reg;
@@ -83,6 +165,7 @@ module ez_cavlc_dec_resid (
   reg [2:0] suffix_reg;  // suffixLength
   reg [4:0] zeros_left_reg;
   reg [4:0] place_reg;  // scan position of the next level to place
+  reg error_reg;
   reg [4:0] sub_total_reg[0:3];
 
   // LEVEL STORE
@@ -261,15 +344,14 @@ module ez_cavlc_dec_resid (
   wire wants_hand = flush_reg && (place_end || (token_end && any_mask));
   wire [15:0] place_mask = zeros_left_reg == 5'd0 ? mask_reg[sub_reg] | fill_mask :
       mask_reg[sub_reg] | (16'd1 << place_reg[3:0]);
-  assign load  = (wants_hand || (state_reg == R_HAND && !kill)) && !emit_busy;
-  assign done  = ((token_end || place_end) && !wants_hand) || load;
-  assign total = state_reg == R_TOKEN ? 5'd0 : total_reg;
+  assign load = (wants_hand || (state_reg == R_HAND && !kill)) && !emit_busy;
+  wire done = ((token_end || place_end) && !wants_hand) || load;
+  wire [4:0] total = state_reg == R_TOKEN ? 5'd0 : total_reg;
 
   // BEAT STAGE
   wire [1023:0] levels_flat;
-  wire [  63:0] masks_flat;
-  wire [  19:0] totals_flat;
-  genvar g;
+  wire [63:0] masks_flat;
+  wire [19:0] totals_flat;
   generate
     for (g = 0; g < 64; g = g + 1) begin : g_levels
       assign levels_flat[16*g+:16] = level_reg[g];
@@ -308,23 +390,25 @@ module ez_cavlc_dec_resid (
   wire ones_write = state_reg == R_LEVEL && window_ok && !kill && ones_phase;
   wire level_write = state_reg == R_LEVEL && window_ok && !kill && !ones_phase;
   wire [2:0] ones_signs = window[63:61] >> (2'd3 - ones_reg);
-  integer block;
+  integer part;
   integer entry;
 
   always @(posedge clk) begin
-    for (block = 0; block < 4; block = block + 1) begin
-      if (block[1:0] == sub_reg) begin
+    for (part = 0; part < 4; part = part + 1) begin
+      if (part[1:0] == sub_reg) begin
         if (ones_write) begin
           for (entry = 0; entry < 3; entry = entry + 1)
-          if (entry < ones_reg) level_reg[16*block+entry] <= ones_signs[entry] ? 16'hffff : 16'd1;
+          if (entry < ones_reg) level_reg[16*part+entry] <= ones_signs[entry] ? 16'hffff : 16'd1;
         end else if (level_write) begin
-          level_reg[16*block] <= level_value;
+          level_reg[16*part] <= level_value;
           for (entry = 1; entry < 16; entry = entry + 1)
-          level_reg[16*block+entry] <= level_reg[16*block+entry-1];
+          level_reg[16*part+entry] <= level_reg[16*part+entry-1];
         end
       end
     end
   end
+
+  assign error = active && stage_reg == B_WAIT && error_reg;
 
   // SEQUENCE
   always @(posedge clk) begin
@@ -348,10 +432,10 @@ module ez_cavlc_dec_resid (
         mask_reg[i] <= 16'd0;
         sub_total_reg[i] <= 5'd0;
       end
-      error <= 1'b0;
+      error_reg <= 1'b0;
       error_len <= 7'd0;
     end else begin
-      error <= 1'b0;
+      error_reg <= 1'b0;
       if (kill) begin
         state_reg <= R_IDLE;
         for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
@@ -380,11 +464,11 @@ module ez_cavlc_dec_resid (
               suffix_reg <= (token_total > 5'd10 && token_ones != 2'd3) ? 3'd1 : 3'd0;
               sub_total_reg[sub_reg] <= token_total;
               if (!token_hit) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= NO_MATCH_LEN;
                 state_reg <= R_IDLE;
               end else if (token_total > max_reg) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= {2'b00, token_len};
                 state_reg <= R_IDLE;
               end else if (token_total == 5'd0) begin
@@ -402,13 +486,13 @@ module ez_cavlc_dec_resid (
               if (ones_phase) begin
                 count_reg <= {3'd0, ones_reg};
               end else if (prefix_fail) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= PREFIX_FAIL_LEN;
                 state_reg <= R_IDLE;
               end else if (!level_range) begin
                 // The level's bits are taken before its range is known, so the
                 // read ends where the position already is.
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= 7'd0;
                 state_reg <= R_IDLE;
               end else begin
@@ -433,11 +517,11 @@ module ez_cavlc_dec_resid (
           R_ZEROS: begin
             if (window_ok) begin
               if (!zeros_hit) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= NO_MATCH_LEN;
                 state_reg <= R_IDLE;
               end else if ({1'b0, zeros_value} > zeros_room) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= {3'd0, zeros_len};
                 state_reg <= R_IDLE;
               end else begin
@@ -458,11 +542,11 @@ module ez_cavlc_dec_resid (
                 state_reg <= wants_hand && !load ? R_HAND : R_IDLE;
                 if (load) for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
               end else if (!run_hit) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= NO_MATCH_LEN;
                 state_reg <= R_IDLE;
               end else if ({1'b0, run_value} > zeros_left_reg) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= {3'd0, run_len};
                 state_reg <= R_IDLE;
               end else begin
@@ -492,6 +576,95 @@ module ez_cavlc_dec_resid (
           default: state_reg <= R_IDLE;
         endcase
       end
+    end
+  end
+
+  // BLOCK SEQUENCE
+  integer k;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      stage_reg <= B_LUMA_DC;
+      kind_reg  <= B_LUMA_DC;
+      block_reg <= 4'd0;
+      for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
+      for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
+    end else if (!kill) begin
+      if (mb_start) begin
+        for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
+        for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
+        stage_reg <= B_LUMA_DC;
+        block_reg <= 4'd0;
+      end
+      if (go) begin
+        stage_reg <= i16 ? B_LUMA_DC : B_LUMA;
+        block_reg <= 4'd0;
+      end
+      if (active) begin
+        case (stage_reg)
+          B_WAIT: begin
+            if (done) begin
+              block_reg <= block_reg + 4'd1;
+              stage_reg <= kind_reg;
+              case (kind_reg)
+                B_LUMA_DC: begin
+                  block_reg <= 4'd0;
+                  stage_reg <= B_LUMA;
+                end
+                B_LUMA: begin
+                  total_luma_reg[luma_raster] <= total;
+                  if (block_reg == 4'd15) begin
+                    block_reg <= 4'd0;
+                    stage_reg <= B_CHROMA_DC;
+                  end
+                end
+                B_CHROMA_DC: begin
+                  if (block_reg[0]) begin
+                    block_reg <= 4'd0;
+                    stage_reg <= B_CHROMA_AC;
+                  end
+                end
+                default: total_chroma_reg[block_reg[2:0]] <= total;
+              endcase
+            end
+          end
+          B_LUMA: begin
+            if (luma_coded) begin
+              kind_reg  <= B_LUMA;
+              stage_reg <= B_WAIT;
+            end else if (block_reg[3:2] == 2'd3) begin
+              block_reg <= 4'd0;
+              stage_reg <= B_CHROMA_DC;
+            end else begin
+              block_reg <= block_reg + 4'd4;
+            end
+          end
+          default: begin
+            kind_reg  <= stage_reg;
+            stage_reg <= B_WAIT;
+          end
+        endcase
+      end
+    end
+  end
+
+  // LAST BLOCK
+  always @(*) begin
+    finished = 1'b0;
+    if (active) begin
+      case (stage_reg)
+        B_WAIT: begin
+          if (done) begin
+            case (kind_reg)
+              B_LUMA_DC: ;
+              B_LUMA: finished = block_reg == 4'd15 && !chroma_coded;
+              B_CHROMA_DC: finished = block_reg[0] && cbp_chroma != 2'd2;
+              default: finished = block_reg == 4'd7;
+            endcase
+          end
+        end
+        B_LUMA:  finished = !luma_coded && block_reg[3:2] == 2'd3 && !chroma_coded;
+        default: ;
+      endcase
     end
   end
 

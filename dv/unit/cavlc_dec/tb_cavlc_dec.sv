@@ -313,7 +313,7 @@ module tb_cavlc_dec;
   always @(posedge clk)
     if (trace && (u_dut.u_bits.take_len != 0 || trace_all))
       $display("%0d state %0d stage %0d resid %0d pos %0d take %0d window %h ok %0d fill %0d", cycle_count, u_dut.state_reg,
-               u_dut.stage_reg, u_dut.u_resid.state_reg, u_dut.pos, u_dut.u_bits.take_len, u_dut.window, u_dut.window_ok, u_dut.u_bits.fill_reg);
+               u_dut.u_resid.stage_reg, u_dut.u_resid.state_reg, u_dut.pos, u_dut.u_bits.take_len, u_dut.window, u_dut.window_ok, u_dut.u_bits.fill_reg);
 
   task automatic check(input bit ok, input string name, input string what);
     if (!ok) begin
