@@ -47,9 +47,7 @@ module ez_cavlc_enc_fill (
   reg [63:0] map_reg;
   reg [63:0] left_map_reg;  // positions not yet filled
   reg [1:0] lane_reg;  // pair of level lanes
-  reg [4*5-1:0] tc_reg;  // TotalCoeff of each 4x4 block
   reg [4*2-1:0] ones_reg;  // TrailingOnes so far
-  reg [4*4-1:0] last_reg;  // highest coefficient index seen
 
   // POSITIONS
   // Two levels a cycle go to the positions of the two lowest bits left.
@@ -120,28 +118,18 @@ module ez_cavlc_enc_fill (
   assign level_last = fill && left_ones != 2'd3;
   assign beat_end = fill && (lane_reg == 2'd3 || left_ones != 2'd3);
 
-  // COUNTS
+  // TRAILING ONES
   // the four 4x4 blocks after this cycle's levels
-  reg [4*5-1:0] tc_next;
   reg [4*2-1:0] ones_next;
-  reg [4*4-1:0] last_next;
   reg [1:0] ones_mid;
   integer sub_index;
   always @(*) begin
     for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
-      tc_next[5*sub_index+:5] = tc_reg[5*sub_index+:5];
       ones_mid = ones_reg[2*sub_index+:2];
-      last_next[4*sub_index+:4] = last_reg[4*sub_index+:4];
-      if (fill && fill_pos[1:0] == sub_index[1:0]) begin
-        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
+      if (fill && fill_pos[1:0] == sub_index[1:0])
         ones_mid = !fill_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
-        last_next[4*sub_index+:4] = fill_pos[5:2];
-      end
-      if (fill && pair_here && pair_pos[1:0] == sub_index[1:0]) begin
-        tc_next[5*sub_index+:5] = tc_next[5*sub_index+:5] + 5'd1;
+      if (fill && pair_here && pair_pos[1:0] == sub_index[1:0])
         ones_mid = !pair_one ? 2'd0 : (ones_mid == 2'd3) ? 2'd3 : ones_mid + 2'd1;
-        last_next[4*sub_index+:4] = pair_pos[5:2];
-      end
       ones_next[2*sub_index+:2] = ones_mid;
     end
   end
@@ -151,35 +139,56 @@ module ez_cavlc_enc_fill (
       map_reg <= start_map;
       left_map_reg <= start_map;
       lane_reg <= 2'd0;
-      tc_reg <= 20'd0;
       ones_reg <= 8'd0;
-      last_reg <= 16'd0;
     end else if (fill) begin
       left_map_reg <= left_map_next;
       lane_reg <= lane_reg + 2'd1;
-      tc_reg <= tc_next;
       ones_reg <= ones_next;
-      last_reg <= last_next;
     end
   end
 
   // ITEM OF A 4X4 BLOCK
-  // The first item leaves in the cycle of the block's last level, so the
-  // counts of that level are taken before they reach the registers.
-  wire [3:0] item_index = level_last ? last_next[4*item_sub+:4] : last_reg[4*item_sub+:4];
-  assign item_tc = level_last ? tc_next[5*item_sub+:5] : tc_reg[5*item_sub+:5];
-  assign item_ones = level_last ? ones_next[2*item_sub+:2] : ones_reg[2*item_sub+:2];
-  assign item_zeros = item_index + 4'd1 - item_tc[3:0];
+  // TotalCoeff and the highest coefficient come from the block's map, so
+  // only the trailing ones wait for the levels. The first item leaves in the
+  // cycle of the block's last level, so the ones of that level are taken
+  // before they reach the registers.
+  function [4:0] ones_count;
+    input [15:0] bits;
+    reg [15:0] pairs;
+    reg [11:0] quads;
+    reg [7:0] octets;
+    integer index;
+    begin
+      for (index = 0; index < 8; index = index + 1)
+      pairs[2*index+:2] = {1'b0, bits[2*index]} + {1'b0, bits[2*index+1]};
+      for (index = 0; index < 4; index = index + 1)
+      quads[3*index+:3] = {1'b0, pairs[4*index+:2]} + {1'b0, pairs[4*index+2+:2]};
+      for (index = 0; index < 2; index = index + 1)
+      octets[4*index+:4] = {1'b0, quads[6*index+:3]} + {1'b0, quads[6*index+3+:3]};
+      ones_count = {1'b0, octets[3:0]} + {1'b0, octets[7:4]};
+    end
+  endfunction
 
   reg [15:0] item_map;
   integer map_index;
   always @(*) begin
-    item_pos = 4'd0;
-    for (map_index = 0; map_index < 16; map_index = map_index + 1) begin
-      item_map[map_index] = map_reg[{map_index[3:0], item_sub}];
-      if (item_map[map_index]) item_pos = map_index[3:0];
-    end
+    for (map_index = 0; map_index < 16; map_index = map_index + 1)
+    item_map[map_index] = map_reg[{map_index[3:0], item_sub}];
   end
+
+  // The highest coefficient is found by halves, as a shallow tree.
+  wire [7:1] item_half = item_map[15:8] != 8'd0 ? item_map[15:9] : item_map[7:1];
+  wire [3:1] item_quarter = item_half[7:4] != 4'd0 ? item_half[7:5] : item_half[3:1];
+  always @(*) begin
+    item_pos[3] = item_map[15:8] != 8'd0;
+    item_pos[2] = item_half[7:4] != 4'd0;
+    item_pos[1] = item_quarter[3:2] != 2'd0;
+    item_pos[0] = item_pos[1] ? item_quarter[3] : item_quarter[1];
+  end
+
+  assign item_tc = ones_count(item_map);
+  assign item_ones = level_last ? ones_next[2*item_sub+:2] : ones_reg[2*item_sub+:2];
+  assign item_zeros = item_pos + 4'd1 - item_tc[3:0];
   assign item_rest = item_map & ~(16'd1 << item_pos);
 
 endmodule
