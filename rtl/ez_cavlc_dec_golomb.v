@@ -53,8 +53,10 @@ module ez_cavlc_dec_golomb (
   assign ue_value = ue_top[31:0] - 32'd1;
 
   // SE(V)
-  wire [31:0] se_mag = ue_value[0] ? (ue_value >> 1) + 32'd1 : ue_value >> 1;
-  wire se_neg = !ue_value[0];
+  // With codeNum + 1 in hand, the magnitude is its upper bits and the sign
+  // its lowest bit, so no adder lies on the way.
+  wire [31:0] se_mag = {1'b0, ue_top[31:1]};
+  wire se_neg = ue_top[0];
   assign se_value = se_neg ? 16'd0 - se_mag[15:0] : se_mag[15:0];
   assign se_mvd_range = se_neg ? se_mag <= 32'd32768 : se_mag <= 32'd32767;
   assign se_qp_range = se_neg ? se_mag <= 32'd26 : se_mag <= 32'd25;

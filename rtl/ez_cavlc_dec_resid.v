@@ -259,12 +259,26 @@ module ez_cavlc_dec_resid (
   wire [31:0] level_mag = (level_code >> 1) + 32'd1;
   wire level_neg = level_code[0];
   wire level_range = level_neg ? level_mag <= 32'd32768 : level_mag <= 32'd32767;
-  wire [15:0] level_value = level_neg ? 16'd0 - level_mag[15:0] : level_mag[15:0];
+  // A negative level is -(levelCode / 2 + 1), the complement of levelCode / 2.
+  wire [15:0] level_value = level_neg ? ~level_code[16:1] : level_mag[15:0];
   wire [6:0] level_len = {1'b0, prefix} + 7'd1 + {2'b00, suffix_size};
+
+  // SUFFIXLENGTH STEP
+  // |level| > 3 << (suffixLength - 1) is levelCode >= 3 << suffixLength, so
+  // the step follows from the prefix and the suffix's upper bits, and the
+  // level's adders stay off it. A prefix of 2 needs the bump and a suffix of
+  // at least 2^suffixLength - 2.
   wire [2:0] suffix_first = suffix_reg == 3'd0 ? 3'd1 : suffix_reg;
-  wire [31:0] suffix_limit = 32'd3 << (suffix_first - 3'd1);
-  wire [2:0] suffix_next = (level_mag > suffix_limit && suffix_first < 3'd6) ?
-      suffix_first + 3'd1 : suffix_first;
+  wire [4:0] suffix_upper_mask = 5'b11111 >> (suffix_reg - 3'd1);
+  wire suffix_upper_ones = (window[60:56] | suffix_upper_mask) == 5'b11111;
+  reg level_large;
+  always @(*) begin
+    if (prefix >= 6'd15 || (prefix == 6'd14 && suffix_reg == 3'd0)) level_large = 1'b1;
+    else if (suffix_reg == 3'd0) level_large = prefix + (bump ? 6'd2 : 6'd0) >= 6'd6;
+    else level_large = prefix >= 6'd3 || (prefix == 6'd2 && bump && suffix_upper_ones);
+  end
+  wire [2:0] suffix_next = (level_large && suffix_first < 3'd6) ? suffix_first + 3'd1 :
+      suffix_first;
 
   wire [4:0] last_level = total_reg - 5'd1;
   wire ones_phase = count_reg == 5'd0 && ones_reg != 2'd0;
@@ -312,7 +326,7 @@ module ez_cavlc_dec_resid (
   // ELEMENT LENGTHS
   always @(*) begin
     take_len = 7'd0;
-    if (window_ok && !kill) begin
+    if (window_ok && !kill && !error_reg) begin
       case (state_reg)
         R_TOKEN: if (token_hit && token_total <= max_reg) take_len = {2'b00, token_len};
         R_LEVEL: begin
@@ -338,8 +352,9 @@ module ez_cavlc_dec_resid (
   // position. Done is given in that cycle, so the next block can start in the
   // cycle after it. A block with beats is handed to the beat stage at once
   // when that stage is free, with the positions marked in this cycle.
-  wire token_end = state_reg == R_TOKEN && window_ok && !kill && token_hit && token_total == 5'd0;
-  wire place_end = state_reg == R_PLACE && window_ok && !kill &&
+  wire token_end = state_reg == R_TOKEN && window_ok && !kill && !error_reg && token_hit &&
+      token_total == 5'd0;
+  wire place_end = state_reg == R_PLACE && window_ok && !kill && !error_reg &&
       (zeros_left_reg == 5'd0 || count_reg == last_level);
   wire wants_hand = flush_reg && (place_end || (token_end && any_mask));
   wire [15:0] place_mask = zeros_left_reg == 5'd0 ? mask_reg[sub_reg] | fill_mask :
@@ -439,6 +454,8 @@ module ez_cavlc_dec_resid (
       if (kill) begin
         state_reg <= R_IDLE;
         for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
+      end else if (error_reg) begin
+        state_reg <= R_IDLE;
       end else begin
         case (state_reg)
           R_IDLE: begin
@@ -489,18 +506,20 @@ module ez_cavlc_dec_resid (
                 error_reg <= 1'b1;
                 error_len <= PREFIX_FAIL_LEN;
                 state_reg <= R_IDLE;
-              end else if (!level_range) begin
-                // The level's bits are taken before its range is known, so the
-                // read ends where the position already is.
-                error_reg <= 1'b1;
-                error_len <= 7'd0;
-                state_reg <= R_IDLE;
               end else begin
+                // A level out of range has its bits taken and is reported
+                // here, and the block stops in the next cycle, to keep the
+                // range check off the sequence. The read ends where the
+                // position already is.
+                if (!level_range) begin
+                  error_reg <= 1'b1;
+                  error_len <= 7'd0;
+                end
                 suffix_reg <= suffix_next;
                 count_reg  <= count_reg + 5'd1;
               end
               if (ones_phase ? {3'd0, ones_reg} == total_reg :
-                  !prefix_fail && level_range && count_reg == last_level) begin
+                  !prefix_fail && count_reg == last_level) begin
                 count_reg <= 5'd0;
                 if (total_reg < max_reg) begin
                   state_reg <= R_ZEROS;
