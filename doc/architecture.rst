@@ -92,10 +92,13 @@ Units
      - MB buffer, record and trailer output to ``m_axis`` or DMA
    * - ez_cavlc_enc
      - CAVLC slice data from the same record beats as the binarizer, coded
-       tokens to the packer
+       tokens to the packer. The walker codes one coefficient a cycle and
+       gathers a block's run_before string one stage behind the walk
    * - ez_cavlc_dec
      - CAVLC slice data parser beside the CABAC parser in the decode engine,
-       record beats to the record emitter
+       record beats to the record emitter. Its residual unit takes the MB's
+       blocks in order and keeps each 4x4 block's levels in a shift register
+       in ascending scan order, which the beat stage reads at fixed entries
    * - ez_rate_est
      - Bit cost table, 16-lane query port over the snapshot bank, slice
        estimate from the bins the arithmetic encoder codes
