@@ -249,18 +249,30 @@ module ez_cavlc_dec_resid (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] after_prefix = window << (prefix + 6'd1);
   /* verilator lint_on UNUSEDSIGNAL */
+  // A level in range has a levelCode below 2^16 and the range check reads
+  // the window, so the level is summed in 17 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] suffix_value = after_prefix[63:32] >> (6'd32 - {1'b0, suffix_size});
-  wire [31:0] prefix_part = {28'd0, prefix >= 6'd15 ? 4'd15 : prefix[3:0]} << suffix_reg;
-  wire [31:0] escape_base = (prefix >= 6'd15 && suffix_reg == 3'd0) ? 32'd15 : 32'd0;
-  wire [31:0] escape_high = (prefix >= 6'd16) ? (32'd1 << (prefix - 6'd3)) - 32'd4096 : 32'd0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [16:0] prefix_part = {13'd0, prefix >= 6'd15 ? 4'd15 : prefix[3:0]} << suffix_reg;
+  wire [16:0] escape_base = (prefix >= 6'd15 && suffix_reg == 3'd0) ? 17'd15 : 17'd0;
+  wire [16:0] escape_high = (prefix >= 6'd16) ? (17'd1 << (prefix - 6'd3)) - 17'd4096 : 17'd0;
   wire bump = count_reg == {3'd0, ones_reg} && ones_reg != 2'd3;
-  wire [31:0] level_code = prefix_part + suffix_value + escape_base + escape_high +
-      (bump ? 32'd2 : 32'd0);
-  wire [31:0] level_mag = (level_code >> 1) + 32'd1;
+  wire [16:0] level_code = prefix_part + suffix_value[16:0] + escape_base + escape_high +
+      (bump ? 17'd2 : 17'd0);
+  wire [15:0] level_mag = level_code[16:1] + 16'd1;
   wire level_neg = level_code[0];
-  wire level_range = level_neg ? level_mag <= 32'd32768 : level_mag <= 32'd32767;
+  // RANGE
+  // Only a prefix of 19 and above can leave the 16-bit range. With a prefix
+  // of 19 the suffix lies at fixed bits of the window and levelCode is
+  // 61440 + suffix + base, so the check skips the level's adders.
+  wire [9:0] code_base = ({6'd0, 4'd15} << suffix_reg) + (suffix_reg == 3'd0 ? 10'd15 : 10'd0) +
+      (bump ? 10'd2 : 10'd0);
+  wire [12:0] code_low = {1'b0, window[39:28]} + {3'd0, code_base};
+  wire range_19 = window[43:40] == 4'd0 && !code_low[12] && code_low[11:0] != 12'hffe;
+  wire level_range = prefix <= 6'd18 || (prefix == 6'd19 && range_19);
   // A negative level is -(levelCode / 2 + 1), the complement of levelCode / 2.
-  wire [15:0] level_value = level_neg ? ~level_code[16:1] : level_mag[15:0];
+  wire [15:0] level_value = level_neg ? ~level_code[16:1] : level_mag;
   wire [6:0] level_len = {1'b0, prefix} + 7'd1 + {2'b00, suffix_size};
 
   // SUFFIXLENGTH STEP
