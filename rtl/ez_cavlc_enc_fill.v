@@ -98,13 +98,43 @@ module ez_cavlc_enc_fill (
     end
   endfunction
 
-  wire [63:0] left_map_first = left_map_reg & (left_map_reg - 64'd1);
+  // Ones below each position, counted up to three by a prefix tree of
+  // saturating adders, mark the second position and the positions that stay.
+  function [127:0] ones_below;
+    input [63:0] bits;
+    reg [127:0] counts;
+    reg [2:0] sum;
+    integer span;
+    integer index;
+    begin
+      for (index = 0; index < 64; index = index + 1) counts[2*index+:2] = {1'b0, bits[index]};
+      for (span = 1; span < 64; span = span * 2) begin
+        for (index = 63; index >= span; index = index - 1) begin
+          sum = {1'b0, counts[2*index+:2]} + {1'b0, counts[2*(index-span)+:2]};
+          counts[2*index+:2] = sum[2] ? 2'd3 : sum[1:0];
+        end
+      end
+      ones_below = {counts[125:0], 2'b00};
+    end
+  endfunction
+
+  reg [63:0] second_one;
+  reg [63:0] left_map_next;
+  reg [5:0] pair_pos;
+  wire [127:0] left_below = ones_below(left_map_reg);
+  integer bit_index;
+  always @(*) begin
+    pair_pos = 6'd0;
+    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+      second_one[bit_index] = left_map_reg[bit_index] && left_below[2*bit_index+:2] == 2'd1;
+      left_map_next[bit_index] = left_map_reg[bit_index] && left_below[2*bit_index+1];
+      pair_pos = pair_pos | (second_one[bit_index] ? bit_index[5:0] : 6'd0);
+    end
+  end
+
   wire [1:0] left_ones = ones_capped(left_map_reg);
   wire [5:0] fill_pos = lowest_one(left_map_reg);
-  wire [5:0] pair_pos = lowest_one(left_map_first);
-
   wire pair_here = left_ones >= 2'd2;
-  wire [63:0] left_map_next = left_map_first & (left_map_first - 64'd1);
   wire [15:0] fill_level = level_data[32*lane_reg+:16];
   wire [15:0] pair_level = level_data[32*lane_reg+16+:16];
   wire fill_one = (fill_level == 16'd1) || (fill_level == 16'hffff);

@@ -275,24 +275,28 @@ module ez_cavlc_enc_mb (
     end
   end
 
-  reg [3:0] ref0_mask;
-  reg [3:0] ref1_mask;
-  reg [6:0] mvd_items;  // mvd components, two per pair
+  reg [ 3:0] ref0_mask;
+  reg [ 3:0] ref1_mask;
+  reg [19:0] part_items;  // mvd components of each partition, 5 bits each
   always @(*) begin
-    mvd_items = 7'd0;
     for (part = 0; part < 4; part = part + 1) begin
       ref0_mask[part] = part_pred[2*part] && (job_nref0 != 5'd0) && !m_ref0;
       ref1_mask[part] = part_pred[2*part+1] && (job_nref1 != 5'd0);
-      if (part_pred[2*part+:2] == 2'b11)
-        mvd_items = mvd_items + {2'd0, part_count[3*part+:3], 2'd0};
+      if (part_pred[2*part+:2] == 2'b11) part_items[5*part+:5] = {part_count[3*part+:3], 2'd0};
       else if (part_pred[2*part+:2] != 2'b00)
-        mvd_items = mvd_items + {3'd0, part_count[3*part+:3], 1'b0};
+        part_items[5*part+:5] = {1'b0, part_count[3*part+:3], 1'b0};
+      else part_items[5*part+:5] = 5'd0;
     end
   end
 
+  // mvd components, two per pair, summed as a tree
+  wire [5:0] mvd_items_low = {1'b0, part_items[4:0]} + {1'b0, part_items[9:5]};
+  wire [5:0] mvd_items_high = {1'b0, part_items[14:10]} + {1'b0, part_items[19:15]};
+  wire [6:0] mvd_items = {1'b0, mvd_items_low} + {1'b0, mvd_items_high};
+
   // The sub-macroblock types are final a cycle before the first reference,
   // so the count is taken from a register off the step's path.
-  reg [6:0] mvd_items_reg;
+  reg  [6:0] mvd_items_reg;
   always @(posedge clk) mvd_items_reg <= mvd_items;
 
   wire no_small = !m_8x8 || (sub_small == 4'd0);

@@ -47,7 +47,7 @@ module ez_cavlc_enc_pack (
   output wire [EZ_TOK_W-1:0] tok;
   output reg done_valid;
   output reg [31:0] done_bits;
-  output reg [31:0] done_cycles;
+  output wire [31:0] done_cycles;
 
   reg  [   ACC_W-1:0] acc_reg;  // first bit in the MSB
   reg  [ COUNT_W-1:0] count_reg;
@@ -163,7 +163,10 @@ module ez_cavlc_enc_pack (
   end
 
   // DONE
+  // The packer's ready reaches only the done pulse. The bit count and the
+  // cycle count are still from the end code on, and are read with the pulse.
   wire end_sent = tok_valid && tok_ready && tok[EZ_TOK_KIND+:3] == EZ_TOK_END;
+  assign done_cycles = cycles_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
@@ -171,9 +174,9 @@ module ez_cavlc_enc_pack (
       cycles_reg  <= 32'd0;
       done_valid  <= 1'b0;
       done_bits   <= 32'd0;
-      done_cycles <= 32'd0;
     end else begin
       done_valid <= 1'b0;
+      done_bits  <= total_reg + {31'd0, stop_reg};
       if (first_beat && !running_reg) begin
         running_reg <= 1'b1;
         cycles_reg  <= 32'd1;
@@ -183,8 +186,6 @@ module ez_cavlc_enc_pack (
       if (end_sent) begin
         running_reg <= 1'b0;
         done_valid  <= 1'b1;
-        done_bits   <= total_reg + {31'd0, stop_reg};
-        done_cycles <= cycles_reg + 32'd1;
       end
     end
   end

@@ -184,7 +184,6 @@ module ez_cavlc_enc_walk (
   reg [       3:0] pos_reg;  // scan position of the coefficient coded next
   reg [      15:0] rest_reg;  // nonzero positions below it
   reg [       4:0] index_reg;  // coefficients coded so far
-  reg [       4:0] zeros_left_reg;
 
   reg              a_valid_reg;
   reg [       2:0] a_op_reg;
@@ -221,7 +220,10 @@ module ez_cavlc_enc_walk (
   wire [3:0] cur_pos = take_block ? it_pos : pos_reg;
   wire [15:0] cur_rest = take_block ? it_rest : rest_reg;
   wire [4:0] cur_index = take_block ? 5'd0 : index_reg;
-  wire [4:0] cur_zeros_left = take_block ? {1'b0, it_zeros} : zeros_left_reg;
+  // Zeros left below the coefficient: its position plus one, less the
+  // nonzero coefficients at and below it. No register carries the count, so
+  // it stays off the loop through the walk.
+  wire [4:0] cur_zeros_left = {1'b0, cur_pos} + 5'd1 + cur_index - cur_total;
 
   // CODE TABLES
   wire [15:0] token_code;
@@ -311,7 +313,6 @@ module ez_cavlc_enc_walk (
           pos_reg <= next_pos;
           rest_reg <= cur_rest & ~(16'd1 << next_pos);
           index_reg <= cur_index + 5'd1;
-          zeros_left_reg <= run_coded ? cur_zeros_left - {1'b0, run_value} : cur_zeros_left;
         end else if (walk_reg == W_IDLE && it_valid) begin
           a_valid_reg  <= 1'b1;
           a_value_reg  <= {{(CODE_W - ITEM_W) {1'b0}}, it_value};
