@@ -340,7 +340,7 @@ module ez_cavlc_enc_walk (
   // levelCode is {|level| - 1, sign}, two less for the first level after
   // fewer than three trailing ones.
   wire level_negative = lv_rd_data[15];
-  wire [15:0] abs_minus_one = level_negative ? ~lv_rd_data : lv_rd_data - 16'd1;
+  wire [14:0] abs_minus_one = level_negative ? ~lv_rd_data[14:0] : lv_rd_data[14:0] - 15'd1;
   // The top bit of |level| - 2 is never used, levelCode keeps 15 bits of it.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] abs_minus_two = level_negative ? ~lv_rd_data - 16'd1 : lv_rd_data - 16'd2;
@@ -351,7 +351,12 @@ module ez_cavlc_enc_walk (
   wire [2:0] sl_now = a_block_reg ? a_sl_init_reg : sl_reg;
   wire [2:0] sl_first = (sl_now == 3'd0) ? 3'd1 : sl_now;
   wire [15:0] sl_limit = 16'd3 << (sl_first - 3'd1);
-  wire [2:0] sl_next = (abs_minus_one >= sl_limit && sl_first != 3'd6) ? sl_first + 3'd1 : sl_first;
+  // The step is found for the level of each bank and picked by the bank
+  // last, since the bank register fans out to the whole level path.
+  wire [15:0] abs_minus_one0 = lv_rd_data0[15] ? ~lv_rd_data0 : lv_rd_data0 - 16'd1;
+  wire [15:0] abs_minus_one1 = lv_rd_data1[15] ? ~lv_rd_data1 : lv_rd_data1 - 16'd1;
+  wire level_large = a_bank_reg ? abs_minus_one1 >= sl_limit : abs_minus_one0 >= sl_limit;
+  wire [2:0] sl_next = (level_large && sl_first != 3'd6) ? sl_first + 3'd1 : sl_first;
 
   wire [16:0] se_value = a_value_reg[16:0];
   wire [       17:0] se_code = se_value[16] ? {1'b0, -se_value} << 1 :
