@@ -264,6 +264,8 @@ module ez_cavlc_dec (
   wire ue_fail;
   wire [6:0] ue_len;
   wire [31:0] ue_value;
+  wire [5:0] ue_short;
+  wire ue_long;
   wire [15:0] se_value;
   wire se_mvd_range;
   wire se_qp_range;
@@ -273,14 +275,16 @@ module ez_cavlc_dec (
       .ue_fail     (ue_fail),
       .ue_len      (ue_len),
       .ue_value    (ue_value),
+      .ue_short    (ue_short),
+      .ue_long     (ue_long),
       .se_value    (se_value),
       .se_mvd_range(se_mvd_range),
       .se_qp_range (se_qp_range)
   );
 
   // MB AND SUB-MB TYPES
-  wire [31:0] type_max = slice_i ? 32'd25 : slice_b ? 32'd48 : 32'd30;
-  wire [5:0] type_value = ue_value[5:0];
+  wire [5:0] type_max = slice_i ? 6'd25 : slice_b ? 6'd48 : 6'd30;
+  wire [5:0] type_value = ue_short;
   wire type_intra;
   wire [5:0] itype;
   wire [1:0] i16_chroma;
@@ -316,7 +320,8 @@ module ez_cavlc_dec (
   wire [4:0] nref_list = list_reg[0] ? nref1_reg : nref0_reg;
   wire ref_coded = part_uses_list && !ref0_reg && nref_list != 5'd0;
   wire ref_by_bit = nref_list == 5'd1;
-  wire [31:0] ref_value = ref_by_bit ? {31'd0, !window[63]} : ue_value;
+  wire [5:0] ref_value = ref_by_bit ? {5'd0, !window[63]} : ue_short;
+  wire ref_long = !ref_by_bit && ue_long;
   wire [6:0] ref_len = ref_by_bit ? 7'd1 : ue_len;
 
   // 8x8 TRANSFORM FLAG OF INTER MBS
@@ -326,12 +331,12 @@ module ez_cavlc_dec (
   // CODED BLOCK PATTERN
   wire [5:0] cbp_value;
   ez_cavlc_dec_cbp u_cbp (
-      .code   (ue_value[5:0]),
+      .code   (ue_short),
       .intra  (intra_reg),
       .mono   (!chroma_reg),
       .pattern(cbp_value)
   );
-  wire [31:0] cbp_limit = chroma_reg ? 32'd48 : 32'd16;
+  wire [5:0] cbp_limit = chroma_reg ? 6'd48 : 6'd16;
 
   // PCM
   wire [2:0] pcm_bits = 3'd0 - (phase_reg + pos[2:0]);
@@ -704,7 +709,7 @@ module ez_cavlc_dec (
                 cbp_chroma_reg <= i16_chroma;
               end
               if (ue_fail) fail(UE_FAIL_LEN);
-              else if (ue_value > type_max) fail(ue_len);
+              else if (ue_long || ue_short > type_max) fail(ue_len);
               else if (type_intra && itype == 6'd25) begin
                 state_reg <= M_PCM_ALIGN;
               end else if (type_intra && itype == 6'd0) begin
@@ -760,9 +765,9 @@ module ez_cavlc_dec (
 
           M_CHROMA_PRED: begin
             if (window_ok) begin
-              chroma_pred_reg <= ue_value[1:0];
+              chroma_pred_reg <= ue_short[1:0];
               if (ue_fail) fail(UE_FAIL_LEN);
-              else if (ue_value > 32'd3) fail(ue_len);
+              else if (ue_long || ue_short > 6'd3) fail(ue_len);
               else begin
                 state_reg <= i16_reg ? M_QP_DELTA : M_CBP;
               end
@@ -772,10 +777,10 @@ module ez_cavlc_dec (
           // INTER PREDICTION
           M_SUB: begin
             if (window_ok) begin
-              sub_type_reg[4*count_reg[1:0]+:4] <= ue_value[3:0];
+              sub_type_reg[4*count_reg[1:0]+:4] <= ue_short[3:0];
               count_reg <= count_reg + 5'd1;
               if (ue_fail) fail(UE_FAIL_LEN);
-              else if (ue_value > (slice_b ? 32'd12 : 32'd3)) fail(ue_len);
+              else if (ue_long || ue_short > (slice_b ? 6'd12 : 6'd3)) fail(ue_len);
               else if (count_reg[1:0] == 2'd3) begin
                 state_reg <= M_REF;
               end
@@ -785,7 +790,7 @@ module ez_cavlc_dec (
           M_REF: begin
             if (window_ok) begin
               if (ref_coded && !ref_by_bit && ue_fail) fail(UE_FAIL_LEN);
-              else if (ref_coded && ref_value > {27'd0, nref_list}) fail(ref_len);
+              else if (ref_coded && (ref_long || ref_value > {1'b0, nref_list})) fail(ref_len);
               else begin
                 if (ref_coded && list_reg[0]) ref_l1_reg[5*part_reg+:5] <= ref_value[4:0];
                 if (ref_coded && !list_reg[0]) ref_l0_reg[5*part_reg+:5] <= ref_value[4:0];
@@ -858,7 +863,7 @@ module ez_cavlc_dec (
               cbp_luma_reg   <= cbp_value[3:0];
               cbp_chroma_reg <= cbp_value[5:4];
               if (ue_fail) fail(UE_FAIL_LEN);
-              else if (ue_value >= cbp_limit) fail(ue_len);
+              else if (ue_long || ue_short >= cbp_limit) fail(ue_len);
               else begin
                 state_reg <= M_CBP_NEXT;
               end

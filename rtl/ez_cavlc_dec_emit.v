@@ -73,8 +73,9 @@ module ez_cavlc_dec_emit (
 
   // LEVEL BEATS OF AN 8x8 BLOCK
   // Scan positions 4k to 4k + 3 hold coefficient k of the four 4x4 blocks.
-  // One such chunk is packed behind the lanes already filled each cycle, and
-  // a block whose level is taken shifts its next one into entry 0.
+  // One such chunk is packed behind the lanes already filled each cycle, a
+  // block whose level is taken shifts its next one into entry 0, and the
+  // masks shift so that bit 0 flags the chunk.
   reg [191:0] chunk_lanes;
   reg [  3:0] chunk_count;
   reg [  3:0] chunk_flags;
@@ -82,7 +83,7 @@ module ez_cavlc_dec_emit (
     chunk_lanes = {64'd0, lanes_reg};
     chunk_count = {1'b0, lane_reg};
     for (i = 0; i < 4; i = i + 1) begin
-      chunk_flags[i] = mask_reg[i][chunk_reg];
+      chunk_flags[i] = mask_reg[i][0];
       if (chunk_flags[i]) begin
         chunk_lanes[16*chunk_count+:16] = level_reg[16*i];
         chunk_count = chunk_count + 4'd1;
@@ -178,6 +179,7 @@ module ez_cavlc_dec_emit (
                   for (j = 0; j < 15; j = j + 1) level_reg[16*i+j] <= level_reg[16*i+j+1];
                 end
               end
+              for (i = 0; i < 4; i = i + 1) mask_reg[i] <= mask_reg[i] >> 1;
               chunk_reg <= chunk_reg + 4'd1;
               lane_reg  <= chunk_count[2:0];
               lanes_reg <= chunk_push ? {64'd0, chunk_lanes[191:128]} : chunk_lanes[127:0];

@@ -4,6 +4,8 @@ module ez_cavlc_dec_golomb (
     ue_fail,
     ue_len,
     ue_value,
+    ue_short,
+    ue_long,
     se_value,
     se_mvd_range,
     se_qp_range
@@ -13,6 +15,8 @@ module ez_cavlc_dec_golomb (
   output wire ue_fail;  // 32 leading zeros
   output wire [6:0] ue_len;
   output wire [31:0] ue_value;
+  output reg [5:0] ue_short;  // codeNum below 63
+  output wire ue_long;  // codeNum of 63 and above
   output wire [15:0] se_value;
   output wire se_mvd_range;  // -32768 to 32767
   output wire se_qp_range;  // -26 to 25
@@ -51,6 +55,22 @@ module ez_cavlc_dec_golomb (
   wire [63:0] ue_top = window >> (7'd63 - {zeros, 1'b0});
   /* verilator lint_on UNUSEDSIGNAL */
   assign ue_value = ue_top[31:0] - 32'd1;
+
+  // SHORT UE(V)
+  // Every element but the skip run, an mvd and mb_qp_delta is below 63, and
+  // its bits are picked from the window by the count of zeros alone, to
+  // keep the wide shifter off those checks.
+  assign ue_long  = zeros >= 6'd6;
+  always @(*) begin
+    case (zeros[2:0])
+      3'd0: ue_short = 6'd0;
+      3'd1: ue_short = {4'd0, window[62:61]} - 6'd1;
+      3'd2: ue_short = {3'd0, window[61:59]} - 6'd1;
+      3'd3: ue_short = {2'd0, window[60:57]} - 6'd1;
+      3'd4: ue_short = {1'd0, window[59:55]} - 6'd1;
+      default: ue_short = window[58:53] - 6'd1;
+    endcase
+  end
 
   // SE(V)
   // With codeNum + 1 in hand, the magnitude is its upper bits and the sign
