@@ -29,7 +29,11 @@ module ez_cavlc_dec_bits (
   input wire [31:0] rbsp_data;
   input wire rbsp_last;
   input wire [5:0] rbsp_bits;
+  // No element is longer than 63 bits, so bit 6 of the take is always clear
+  // and the shifter has six stages.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [6:0] take_len;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [63:0] window;
   output wire window_ok;
   output wire [31:0] pos;
@@ -69,12 +73,13 @@ module ez_cavlc_dec_bits (
   wire [ACC_W-1:0] placed = {word_bits, {(ACC_W - 32) {1'b0}}} >> fill_reg;
   wire [ACC_W-1:0] merged = append ? (acc_reg | placed) : acc_reg;
   wire [7:0] fill_sum = fill_reg + (append ? word_len : 8'd0);
-  wire [7:0] take_ext = {1'b0, take_len};
+  wire [5:0] take = take_len[5:0];
+  wire [7:0] take_ext = {2'b00, take};
 
   // POSITION
   // The take reaches only the low seven bits' adder, and its carry picks the
   // upper bits or their increment, which are ready from the register.
-  wire [7:0] pos_low_sum = {1'b0, pos_reg[6:0]} + {1'b0, take_len};
+  wire [7:0] pos_low_sum = {1'b0, pos_reg[6:0]} + {2'b00, take};
   wire [24:0] pos_high_plus_one = pos_reg[31:7] + 25'd1;
   wire [24:0] pos_high_next = pos_low_sum[7] ? pos_high_plus_one : pos_reg[31:7];
 
@@ -94,7 +99,7 @@ module ez_cavlc_dec_bits (
     end else if (halt) begin
       active_reg <= 1'b0;
     end else begin
-      acc_reg  <= merged << take_len;
+      acc_reg  <= merged << take;
       fill_reg <= (fill_sum > take_ext) ? fill_sum - take_ext : 8'd0;
       pos_reg  <= {pos_high_next, pos_low_sum[6:0]};
       if (word_take) begin

@@ -330,6 +330,8 @@ module ez_cavlc_dec_resid (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The pair's length is summed beside the checks and picked by them.
+  wire [6:0] run_pair_len = {3'd0, run_len} + {3'd0, run_len2};
   wire run_first = count_reg != last_level && zeros_left_reg != 5'd0 && run_hit &&
       {1'b0, run_value} <= zeros_left_reg;
   wire run_second = run_first && count_reg + 5'd1 != last_level && zeros_after != 5'd0 &&
@@ -347,7 +349,7 @@ module ez_cavlc_dec_resid (
         end
         R_ZEROS: if (zeros_hit && {1'b0, zeros_value} <= zeros_room) take_len = {3'd0, zeros_len};
         R_PLACE: begin
-          if (run_first) take_len = {3'd0, run_len} + (run_second ? {3'd0, run_len2} : 7'd0);
+          if (run_first) take_len = run_second ? run_pair_len : {3'd0, run_len};
         end
         default: ;
       endcase

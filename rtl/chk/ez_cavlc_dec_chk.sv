@@ -125,8 +125,8 @@ module ez_cavlc_dec_chk (
   else $error("bits read past the filled window");
 
   window_bound :
-  assert property (@(posedge clk) disable iff (!aresetn) (mb_take | resid_take) <= 7'd64)
-  else $error("element longer than the window");
+  assert property (@(posedge clk) disable iff (!aresetn) (mb_take | resid_take) <= 7'd63)
+  else $error("element longer than the window's six-bit shift");
 
   // The MB layer and the residual beat stage never offer a beat together,
   // because the header waits for the stage to empty.
