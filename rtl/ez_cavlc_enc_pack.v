@@ -129,6 +129,12 @@ module ez_cavlc_enc_pack (
   wire [  LEN_W-1:0] code_length = (cd_kind == CD_ALIGN) ? {4'd0, align_length} : cd_length;
   wire [ CODE_W-1:0] code_value = (cd_kind == CD_ALIGN) ? cd_value & align_mask : cd_value;
 
+  // The code's length reaches only the low seven bits of the total, and
+  // their carry picks the upper bits or their increment.
+  wire [        7:0] total_low_sum = {1'b0, total_reg[6:0]} + {1'b0, code_length};
+  wire [       24:0] total_high_plus_one = total_reg[31:7] + 25'd1;
+  wire [       24:0] total_high_next = total_low_sum[7] ? total_high_plus_one : total_reg[31:7];
+
   assign cd_ready = !ending_reg && (count_after <= 8'd32);
   wire                    take = cd_valid && cd_ready;
   // The low bits of the shifted code fall past the accumulator and are zero.
@@ -155,7 +161,7 @@ module ez_cavlc_enc_pack (
         end else begin
           acc_reg   <= acc_after | placed[ACC_W+CODE_W-1-:ACC_W];
           count_reg <= count_after + {1'b0, code_length};
-          total_reg <= total_reg + {25'd0, code_length};
+          total_reg <= {total_high_next, total_low_sum[6:0]};
         end
       end
       if (out_take && end_token) ending_reg <= 1'b0;
