@@ -136,6 +136,7 @@ module ez_cavlc_enc (
   wire [15:0] mb_it_rest;
   wire it_valid;
   wire it_ready;
+  wire it_coded;
   wire [2:0] it_kind;
   wire [CODE_W-1:0] it_value;
   wire [LEN_W-1:0] it_length;
@@ -221,10 +222,15 @@ module ez_cavlc_enc (
   // ITEM QUEUE
   // The queue lets the next MB's header items wait while the walker is still
   // in the last blocks of the MB before.
-  localparam integer ITEM_W = 3 + CODE_W + LEN_W + SLOT_W + 2 + 3 + 5 + 2 + 4 + 2 + 1 + 4 + 16;
+  localparam integer ITEM_W = 1 + 3 + CODE_W + LEN_W + SLOT_W + 2 + 3 + 5 + 2 + 4 + 2 + 1 + 4 + 16;
+  localparam [2:0] IT_BLOCK = 3'd4;  // item kind of a residual block
   localparam integer ITEM_DEPTH = 8;
 
+  // A block with coefficients is marked before the queue, so the walker's
+  // first decision reads one register bit.
+  wire mb_it_coded = mb_it_kind == IT_BLOCK && mb_it_total != 5'd0;
   wire [ITEM_W-1:0] mb_item = {
+    mb_it_coded,
     mb_it_kind,
     mb_it_value,
     mb_it_length,
@@ -277,7 +283,7 @@ module ez_cavlc_enc (
       .out_data (item)
   );
 
-  assign {it_kind, it_value, it_length, it_slot, it_sub, it_class, it_total, it_ones, it_zeros, it_max,
+  assign {it_coded, it_kind, it_value, it_length, it_slot, it_sub, it_class, it_total, it_ones, it_zeros, it_max,
           it_release, it_pos, it_rest} = item;
 
   // WALKER TO ACCUMULATOR
@@ -295,6 +301,7 @@ module ez_cavlc_enc (
       .job_start  (ej_start),
       .it_valid   (it_valid),
       .it_ready   (it_ready),
+      .it_coded   (it_coded),
       .it_kind    (it_kind),
       .it_value   (it_value),
       .it_length  (it_length),

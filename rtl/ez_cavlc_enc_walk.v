@@ -5,6 +5,7 @@ module ez_cavlc_enc_walk (
     job_start,
     it_valid,
     it_ready,
+    it_coded,
     it_kind,
     it_value,
     it_length,
@@ -39,7 +40,6 @@ module ez_cavlc_enc_walk (
   localparam [2:0] IT_UE = 3'd1;  // codeNum in value
   localparam [2:0] IT_SE = 3'd2;  // signed value in [16:0]
   localparam [2:0] IT_ALIGN = 3'd3;  // pcm alignment bits in [6:0], first in bit 6
-  localparam [2:0] IT_BLOCK = 3'd4;
   localparam [2:0] IT_END = 3'd5;  // [0] is the stop bit
 
   // BLOCK SIZES
@@ -76,6 +76,7 @@ module ez_cavlc_enc_walk (
   input wire job_start;
   input wire it_valid;
   output wire it_ready;
+  input wire it_coded;  // a block item with coefficients
   input wire [2:0] it_kind;
   input wire [ITEM_W-1:0] it_value;
   input wire [LEN_W-1:0] it_length;
@@ -203,7 +204,7 @@ module ez_cavlc_enc_walk (
 
   assign it_ready = advance && (walk_reg == W_IDLE);
 
-  wire take_block = (walk_reg == W_IDLE) && it_valid && (it_kind == IT_BLOCK) && (it_total != 5'd0);
+  wire take_block = (walk_reg == W_IDLE) && it_valid && it_coded;
   wire coef_step = take_block || (walk_reg == W_COEF);
   wire item_coded_zeros = (it_max == MAX_4) ? (it_total != 5'd4) :
       (it_max == MAX_15) ? (it_total != 5'd15) : (it_total != 5'd16);
