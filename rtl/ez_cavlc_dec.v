@@ -144,7 +144,7 @@ module ez_cavlc_dec (
   reg [4:0] nref0_reg;
   reg [4:0] nref1_reg;
   reg [2:0] phase_reg;
-  reg [31:0] run_reg;
+  reg [31:0] run_reg;  // mb_skip_run + 1, which needs no decrement
   reg [6:0] error_len_reg;  // bits of the failing read
   reg [31:0] error_pos_reg;
   reg [31:0] error_end_reg;
@@ -263,7 +263,7 @@ module ez_cavlc_dec (
   // EXP-GOLOMB
   wire ue_fail;
   wire [6:0] ue_len;
-  wire [31:0] ue_value;
+  wire [31:0] ue_code;
   wire [5:0] ue_short;
   wire ue_long;
   wire [15:0] se_value;
@@ -274,7 +274,7 @@ module ez_cavlc_dec (
       .window      (window),
       .ue_fail     (ue_fail),
       .ue_len      (ue_len),
-      .ue_value    (ue_value),
+      .ue_code     (ue_code),
       .ue_short    (ue_short),
       .ue_long     (ue_long),
       .se_value    (se_value),
@@ -625,7 +625,7 @@ module ez_cavlc_dec (
           // SKIP RUN
           M_RUN: begin
             if (window_ok) begin
-              run_reg <= ue_value;
+              run_reg <= ue_code;
               if (ue_fail) fail(UE_FAIL_LEN);
               else begin
                 state_reg <= M_RUN_CHECK;
@@ -635,7 +635,7 @@ module ez_cavlc_dec (
 
           M_RUN_CHECK: begin
             if (one_at_pos) begin
-              state_reg <= run_reg == 32'd0 ? M_MB_REQ : M_SKIP_REQ;
+              state_reg <= run_reg == 32'd1 ? M_MB_REQ : M_SKIP_REQ;
             end else if (stop_known) begin
               trunc <= 1'b1;
               state_reg <= M_HALT;
@@ -659,7 +659,7 @@ module ez_cavlc_dec (
             if (out_free) begin
               mb_addr_reg <= mb_addr_reg + 18'd1;
               run_reg <= run_reg - 32'd1;
-              state_reg <= run_reg == 32'd1 ? M_MORE : M_SKIP_REQ;
+              state_reg <= run_reg == 32'd2 ? M_MORE : M_SKIP_REQ;
             end
           end
 

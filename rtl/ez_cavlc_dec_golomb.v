@@ -3,7 +3,7 @@ module ez_cavlc_dec_golomb (
     window,
     ue_fail,
     ue_len,
-    ue_value,
+    ue_code,
     ue_short,
     ue_long,
     se_value,
@@ -14,7 +14,7 @@ module ez_cavlc_dec_golomb (
   input wire [63:0] window;
   output wire ue_fail;  // 32 leading zeros
   output wire [6:0] ue_len;
-  output wire [31:0] ue_value;
+  output wire [31:0] ue_code;  // codeNum + 1
   output reg [5:0] ue_short;  // codeNum below 63
   output wire ue_long;  // codeNum of 63 and above
   output wire [15:0] se_value;
@@ -54,13 +54,13 @@ module ez_cavlc_dec_golomb (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] ue_top = window >> (7'd63 - {zeros, 1'b0});
   /* verilator lint_on UNUSEDSIGNAL */
-  assign ue_value = ue_top[31:0] - 32'd1;
+  assign ue_code = ue_top[31:0];
 
   // SHORT UE(V)
   // Every element but the skip run, an mvd and mb_qp_delta is below 63, and
   // its bits are picked from the window by the count of zeros alone, to
   // keep the wide shifter off those checks.
-  assign ue_long  = zeros >= 6'd6;
+  assign ue_long = zeros >= 6'd6;
   always @(*) begin
     case (zeros[2:0])
       3'd0: ue_short = 6'd0;
