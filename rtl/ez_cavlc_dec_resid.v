@@ -245,20 +245,19 @@ module ez_cavlc_dec_resid (
   wire prefix_fail = prefix >= PREFIX_LIMIT;
   wire [4:0] suffix_size = (prefix == 6'd14 && suffix_reg == 3'd0) ? 5'd4 :
       (prefix >= 6'd15) ? prefix[4:0] - 5'd3 : {2'b00, suffix_reg};
-  // The suffix is at most 25 bits, so the upper half of the shifted window holds it.
+  // The suffix ends 63 - prefix - size bits above the window's bottom, so
+  // one shift reads it. A level in range has a levelCode below 2^16 and the
+  // range check reads the window, so the level is summed in 17 bits.
+  wire [5:0] suffix_shift = 6'd63 - prefix - {1'b0, suffix_size};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] after_prefix = window << (prefix + 6'd1);
+  wire [63:0] suffix_field = window >> suffix_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  // A level in range has a levelCode below 2^16 and the range check reads
-  // the window, so the level is summed in 17 bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] suffix_value = after_prefix[63:32] >> (6'd32 - {1'b0, suffix_size});
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [16:0] suffix_value = suffix_field[16:0] & ((17'd1 << suffix_size) - 17'd1);
   wire [16:0] prefix_part = {13'd0, prefix >= 6'd15 ? 4'd15 : prefix[3:0]} << suffix_reg;
   wire [16:0] escape_base = (prefix >= 6'd15 && suffix_reg == 3'd0) ? 17'd15 : 17'd0;
   wire [16:0] escape_high = (prefix >= 6'd16) ? (17'd1 << (prefix - 6'd3)) - 17'd4096 : 17'd0;
   wire bump = count_reg == {3'd0, ones_reg} && ones_reg != 2'd3;
-  wire [16:0] level_code = prefix_part + suffix_value[16:0] + escape_base + escape_high +
+  wire [16:0] level_code = prefix_part + suffix_value + escape_base + escape_high +
       (bump ? 17'd2 : 17'd0);
   wire [15:0] level_mag = level_code[16:1] + 16'd1;
   wire level_neg = level_code[0];
