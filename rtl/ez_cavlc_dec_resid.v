@@ -1,27 +1,30 @@
-// CAVLC residual block decoder with the block and level beats of its record.
+// CAVLC residual of a macroblock, its blocks in order with their block and level beats.
 module ez_cavlc_dec_resid (
     clk,
     aresetn,
     kill,
-    start,
-    cat,
-    index,
-    max_coeff,
+    mb_start,
+    go,
+    active,
+    chroma,
+    i16,
+    t8x8,
+    cbp_luma,
+    cbp_chroma,
     nc,
-    nc_dc,
-    sub,
-    eight,
-    flush,
+    chroma_ac,
+    block,
+    total_luma,
+    total_chroma,
     window,
     window_ok,
     take_len,
     busy,
     emitting,
-    done,
-    total,
     emitted,
     error,
     error_len,
+    finished,
     beat_valid,
     beat_ready,
     beat_data
@@ -35,28 +38,37 @@ module ez_cavlc_dec_resid (
   input wire clk;
   input wire aresetn;
   input wire kill;
-  input wire start;
-  input wire [3:0] cat;
-  input wire [3:0] index;
-  input wire [4:0] max_coeff;  // 4, 15 or 16
+  input wire mb_start;  // the MB's neighbors arrive
+  input wire go;  // the residual starts
+  input wire active;
+  input wire chroma;
+  input wire i16;
+  input wire t8x8;
+  input wire [3:0] cbp_luma;
+  input wire [1:0] cbp_chroma;
   input wire [4:0] nc;  // 0 to 16
-  input wire nc_dc;  // chroma DC, nC of -1
-  input wire [1:0] sub;  // 4x4 block of an 8x8 block
-  input wire eight;
-  input wire flush;  // emit the beats after this block
+  output wire chroma_ac;
+  output wire [3:0] block;
+  output wire [79:0] total_luma;  // TotalCoeff of raster 4x4 block i at 5i
+  output wire [39:0] total_chroma;  // Cb then Cr, raster order
   input wire [63:0] window;
   input wire window_ok;
   output reg [6:0] take_len;
   output wire busy;
   output wire emitting;
-  output wire done;
-  output wire [4:0] total;
   output wire emitted;
-  output reg error;
+  output wire error;
   output reg [6:0] error_len;
+  output reg finished;  // the MB's last block is done
   output wire beat_valid;
   input wire beat_ready;
   output wire [EZ_DATA_W-1:0] beat_data;
+
+  localparam [2:0] B_LUMA_DC = 3'd0;
+  localparam [2:0] B_LUMA = 3'd1;
+  localparam [2:0] B_CHROMA_DC = 3'd2;
+  localparam [2:0] B_CHROMA_AC = 3'd3;
+  localparam [2:0] B_WAIT = 3'd4;
 
   localparam [2:0] R_IDLE = 3'd0;
   localparam [2:0] R_TOKEN = 3'd1;
@@ -68,6 +80,76 @@ module ez_cavlc_dec_resid (
   localparam [6:0] NO_MATCH_LEN = 7'd19;  // bits a failed table search reads
   localparam [6:0] PREFIX_FAIL_LEN = 7'd29;
   localparam [5:0] PREFIX_LIMIT = 6'd29;
+
+  // BLOCK ORDER
+  reg [2:0] stage_reg;
+  reg [2:0] kind_reg;  // stage of the block in the residual decoder
+  reg [3:0] block_reg;
+  reg [4:0] total_luma_reg[0:15];  // raster order of 4x4 blocks
+  reg [4:0] total_chroma_reg[0:7];  // Cb then Cr, raster order
+
+  wire [3:0] luma_raster = {block_reg[3], block_reg[1], block_reg[2], block_reg[0]};
+
+  genvar g;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_total_luma
+      assign total_luma[5*g+:5] = total_luma_reg[g];
+    end
+    for (g = 0; g < 8; g = g + 1) begin : g_total_chroma
+      assign total_chroma[5*g+:5] = total_chroma_reg[g];
+    end
+  endgenerate
+
+  assign chroma_ac = stage_reg == B_CHROMA_AC;
+  assign block = block_reg;
+
+  // BLOCK SELECTION
+  wire luma_coded = cbp_luma[block_reg[3:2]];
+  wire chroma_coded = chroma && cbp_chroma != 2'd0;
+  reg start;
+  reg [3:0] cat;
+  reg [3:0] index;
+  reg [4:0] max_coeff;  // 4, 15 or 16
+  always @(*) begin
+    start = 1'b0;
+    cat = EZ_CAT_LUMA_4X4;
+    index = block_reg;
+    max_coeff = 5'd16;
+    if (active) begin
+      case (stage_reg)
+        B_LUMA_DC: begin
+          start = 1'b1;
+          cat   = EZ_CAT_LUMA_DC;
+        end
+        B_LUMA: begin
+          start = luma_coded;
+          if (t8x8) begin
+            cat   = EZ_CAT_LUMA_8X8;
+            index = {2'b00, block_reg[3:2]};
+          end else if (i16) begin
+            cat = EZ_CAT_LUMA_AC;
+            max_coeff = 5'd15;
+          end
+        end
+        B_CHROMA_DC: begin
+          start = 1'b1;
+          cat = EZ_CAT_CHROMA_DC;
+          max_coeff = 5'd4;
+        end
+        B_CHROMA_AC: begin
+          start = 1'b1;
+          cat = EZ_CAT_CHROMA_AC;
+          max_coeff = 5'd15;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  wire nc_dc = stage_reg == B_CHROMA_DC;  // nC of -1
+  wire [1:0] sub = block_reg[1:0];  // 4x4 block of an 8x8 block
+  wire eight = t8x8 && stage_reg == B_LUMA;
+  wire flush = !t8x8 || stage_reg != B_LUMA || block_reg[1:0] == 2'd3;  // emit the beats after it
 
   // BLOCK STATE
   reg [2:0] state_reg;
@@ -83,14 +165,16 @@ module ez_cavlc_dec_resid (
   reg [2:0] suffix_reg;  // suffixLength
   reg [4:0] zeros_left_reg;
   reg [4:0] place_reg;  // scan position of the next level to place
+  reg error_reg;
   reg [4:0] sub_total_reg[0:3];
 
   // LEVEL STORE
-  // Levels of each 4x4 block in decode order, highest frequency first, and
-  // the scan positions they take. A 4x4 block uses block 0 alone.
-  reg [15:0] level_reg[0:63];  // {block, level index}
+  // Each 4x4 block keeps its levels in a shift register that a new level
+  // enters at entry 0. Levels are decoded from the highest scan position
+  // down, so entry j ends up holding level j of ascending scan order and the
+  // beats read fixed entries. A 4x4 block uses block 0 alone.
+  reg [15:0] level_reg[0:63];  // {block, entry}
   reg [15:0] mask_reg[0:3];
-
 
   // CODE TABLES
   reg [4:0] nc_reg;
@@ -129,37 +213,83 @@ module ez_cavlc_dec_resid (
       .run_value  (run_value)
   );
 
+  // Leading zeros of a word, 32 when it is zero. Each count bit comes from
+  // zero tests of halves, so the count is a shallow tree and not the chain
+  // of a priority loop.
+  function [5:0] leading_zeros;
+    input [31:0] bits;
+    reg [15:0] half;
+    reg [ 7:0] quarter;
+    // The far bit of the last group never decides the result.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [ 3:0] eighth;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      leading_zeros[5] = bits == 32'd0;
+      leading_zeros[4] = bits[31:16] == 16'd0;
+      half = leading_zeros[4] ? bits[15:0] : bits[31:16];
+      leading_zeros[3] = half[15:8] == 8'd0;
+      quarter = leading_zeros[3] ? half[7:0] : half[15:8];
+      leading_zeros[2] = quarter[7:4] == 4'd0;
+      eighth = leading_zeros[2] ? quarter[3:0] : quarter[7:4];
+      leading_zeros[1] = eighth[3:2] == 2'd0;
+      leading_zeros[0] = !(leading_zeros[1] ? eighth[1] : eighth[3]);
+      if (leading_zeros[5]) leading_zeros[4:0] = 5'd0;
+    end
+  endfunction
+
   // LEVEL
-  reg [5:0] prefix;
+  wire [5:0] prefix = leading_zeros(window[63:32]);
   integer i;
-  always @(*) begin
-    prefix = 6'd32;
-    for (i = 0; i < 32; i = i + 1) if (window[32+i]) prefix = 6'd31 - i[5:0];
-  end
 
   wire prefix_fail = prefix >= PREFIX_LIMIT;
   wire [4:0] suffix_size = (prefix == 6'd14 && suffix_reg == 3'd0) ? 5'd4 :
       (prefix >= 6'd15) ? prefix[4:0] - 5'd3 : {2'b00, suffix_reg};
-  // The suffix is at most 25 bits, so the upper half of the shifted window holds it.
+  // The suffix ends 63 - prefix - size bits above the window's bottom, so
+  // one shift reads it. A level in range has a levelCode below 2^16 and the
+  // range check reads the window, so the level is summed in 17 bits.
+  wire [5:0] suffix_shift = 6'd63 - prefix - {1'b0, suffix_size};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] after_prefix = window << (prefix + 6'd1);
+  wire [63:0] suffix_field = window >> suffix_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] suffix_value = after_prefix[63:32] >> (6'd32 - {1'b0, suffix_size});
-  wire [31:0] prefix_part = {28'd0, prefix >= 6'd15 ? 4'd15 : prefix[3:0]} << suffix_reg;
-  wire [31:0] escape_base = (prefix >= 6'd15 && suffix_reg == 3'd0) ? 32'd15 : 32'd0;
-  wire [31:0] escape_high = (prefix >= 6'd16) ? (32'd1 << (prefix - 6'd3)) - 32'd4096 : 32'd0;
+  wire [16:0] suffix_value = suffix_field[16:0] & ((17'd1 << suffix_size) - 17'd1);
+  wire [16:0] prefix_part = {13'd0, prefix >= 6'd15 ? 4'd15 : prefix[3:0]} << suffix_reg;
+  wire [16:0] escape_base = (prefix >= 6'd15 && suffix_reg == 3'd0) ? 17'd15 : 17'd0;
+  wire [16:0] escape_high = (prefix >= 6'd16) ? (17'd1 << (prefix - 6'd3)) - 17'd4096 : 17'd0;
   wire bump = count_reg == {3'd0, ones_reg} && ones_reg != 2'd3;
-  wire [31:0] level_code = prefix_part + suffix_value + escape_base + escape_high +
-      (bump ? 32'd2 : 32'd0);
-  wire [31:0] level_mag = (level_code >> 1) + 32'd1;
+  wire [16:0] level_code = prefix_part + suffix_value + escape_base + escape_high +
+      (bump ? 17'd2 : 17'd0);
+  wire [15:0] level_mag = level_code[16:1] + 16'd1;
   wire level_neg = level_code[0];
-  wire level_range = level_neg ? level_mag <= 32'd32768 : level_mag <= 32'd32767;
-  wire [15:0] level_value = level_neg ? 16'd0 - level_mag[15:0] : level_mag[15:0];
+  // RANGE
+  // Only a prefix of 19 and above can leave the 16-bit range. With a prefix
+  // of 19 the suffix lies at fixed bits of the window and levelCode is
+  // 61440 + suffix + base, so the check skips the level's adders.
+  wire [9:0] code_base = ({6'd0, 4'd15} << suffix_reg) + (suffix_reg == 3'd0 ? 10'd15 : 10'd0) +
+      (bump ? 10'd2 : 10'd0);
+  wire [12:0] code_low = {1'b0, window[39:28]} + {3'd0, code_base};
+  wire range_19 = window[43:40] == 4'd0 && !code_low[12] && code_low[11:0] != 12'hffe;
+  wire level_range = prefix <= 6'd18 || (prefix == 6'd19 && range_19);
+  // A negative level is -(levelCode / 2 + 1), the complement of levelCode / 2.
+  wire [15:0] level_value = level_neg ? ~level_code[16:1] : level_mag;
   wire [6:0] level_len = {1'b0, prefix} + 7'd1 + {2'b00, suffix_size};
+
+  // SUFFIXLENGTH STEP
+  // |level| > 3 << (suffixLength - 1) is levelCode >= 3 << suffixLength, so
+  // the step follows from the prefix and the suffix's upper bits, and the
+  // level's adders stay off it. A prefix of 2 needs the bump and a suffix of
+  // at least 2^suffixLength - 2.
   wire [2:0] suffix_first = suffix_reg == 3'd0 ? 3'd1 : suffix_reg;
-  wire [31:0] suffix_limit = 32'd3 << (suffix_first - 3'd1);
-  wire [2:0] suffix_next = (level_mag > suffix_limit && suffix_first < 3'd6) ?
-      suffix_first + 3'd1 : suffix_first;
+  wire [4:0] suffix_upper_mask = 5'b11111 >> (suffix_reg - 3'd1);
+  wire suffix_upper_ones = (window[60:56] | suffix_upper_mask) == 5'b11111;
+  reg level_large;
+  always @(*) begin
+    if (prefix >= 6'd15 || (prefix == 6'd14 && suffix_reg == 3'd0)) level_large = 1'b1;
+    else if (suffix_reg == 3'd0) level_large = prefix + (bump ? 6'd2 : 6'd0) >= 6'd6;
+    else level_large = prefix >= 6'd3 || (prefix == 6'd2 && bump && suffix_upper_ones);
+  end
+  wire [2:0] suffix_next = (level_large && suffix_first < 3'd6) ? suffix_first + 3'd1 :
+      suffix_first;
 
   wire [4:0] last_level = total_reg - 5'd1;
   wire ones_phase = count_reg == 5'd0 && ones_reg != 2'd0;
@@ -199,6 +329,8 @@ module ez_cavlc_dec_resid (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The pair's length is summed beside the checks and picked by them.
+  wire [6:0] run_pair_len = {3'd0, run_len} + {3'd0, run_len2};
   wire run_first = count_reg != last_level && zeros_left_reg != 5'd0 && run_hit &&
       {1'b0, run_value} <= zeros_left_reg;
   wire run_second = run_first && count_reg + 5'd1 != last_level && zeros_after != 5'd0 &&
@@ -207,16 +339,16 @@ module ez_cavlc_dec_resid (
   // ELEMENT LENGTHS
   always @(*) begin
     take_len = 7'd0;
-    if (window_ok && !kill) begin
+    if (window_ok && !kill && !error_reg) begin
       case (state_reg)
         R_TOKEN: if (token_hit && token_total <= max_reg) take_len = {2'b00, token_len};
         R_LEVEL: begin
           if (ones_phase) take_len = {5'd0, ones_reg};
-          else if (!prefix_fail && level_range) take_len = level_len;
+          else if (!prefix_fail) take_len = level_len;
         end
         R_ZEROS: if (zeros_hit && {1'b0, zeros_value} <= zeros_room) take_len = {3'd0, zeros_len};
         R_PLACE: begin
-          if (run_first) take_len = {3'd0, run_len} + (run_second ? {3'd0, run_len2} : 7'd0);
+          if (run_first) take_len = run_second ? run_pair_len : {3'd0, run_len};
         end
         default: ;
       endcase
@@ -233,21 +365,21 @@ module ez_cavlc_dec_resid (
   // position. Done is given in that cycle, so the next block can start in the
   // cycle after it. A block with beats is handed to the beat stage at once
   // when that stage is free, with the positions marked in this cycle.
-  wire token_end = state_reg == R_TOKEN && window_ok && !kill && token_hit && token_total == 5'd0;
-  wire place_end = state_reg == R_PLACE && window_ok && !kill &&
+  wire token_end = state_reg == R_TOKEN && window_ok && !kill && !error_reg && token_hit &&
+      token_total == 5'd0;
+  wire place_end = state_reg == R_PLACE && window_ok && !kill && !error_reg &&
       (zeros_left_reg == 5'd0 || count_reg == last_level);
   wire wants_hand = flush_reg && (place_end || (token_end && any_mask));
   wire [15:0] place_mask = zeros_left_reg == 5'd0 ? mask_reg[sub_reg] | fill_mask :
       mask_reg[sub_reg] | (16'd1 << place_reg[3:0]);
-  assign load  = (wants_hand || (state_reg == R_HAND && !kill)) && !emit_busy;
-  assign done  = ((token_end || place_end) && !wants_hand) || load;
-  assign total = state_reg == R_TOKEN ? 5'd0 : total_reg;
+  assign load = (wants_hand || (state_reg == R_HAND && !kill)) && !emit_busy;
+  wire done = ((token_end || place_end) && !wants_hand) || load;
+  wire [4:0] total = state_reg == R_TOKEN ? 5'd0 : total_reg;
 
   // BEAT STAGE
   wire [1023:0] levels_flat;
-  wire [  63:0] masks_flat;
-  wire [  19:0] totals_flat;
-  genvar g;
+  wire [63:0] masks_flat;
+  wire [19:0] totals_flat;
   generate
     for (g = 0; g < 64; g = g + 1) begin : g_levels
       assign levels_flat[16*g+:16] = level_reg[g];
@@ -279,9 +411,34 @@ module ez_cavlc_dec_resid (
   assign busy = state_reg != R_IDLE || emit_busy;
   assign emitting = emit_busy;
 
-  // SEQUENCE
-  wire [5:0] level_at = {sub_reg, count_reg[3:0]};
+  // LEVEL SHIFT
+  // Entry j of the trailing ones takes the one decoded last but j. A level
+  // that fails its checks is shifted in all the same, because the block is
+  // dropped with the error, and the checks stay off the enables.
+  wire ones_write = state_reg == R_LEVEL && window_ok && !kill && ones_phase;
+  wire level_write = state_reg == R_LEVEL && window_ok && !kill && !ones_phase;
+  wire [2:0] ones_signs = window[63:61] >> (2'd3 - ones_reg);
+  integer part;
+  integer entry;
 
+  always @(posedge clk) begin
+    for (part = 0; part < 4; part = part + 1) begin
+      if (part[1:0] == sub_reg) begin
+        if (ones_write) begin
+          for (entry = 0; entry < 3; entry = entry + 1)
+          if (entry < ones_reg) level_reg[16*part+entry] <= ones_signs[entry] ? 16'hffff : 16'd1;
+        end else if (level_write) begin
+          level_reg[16*part] <= level_value;
+          for (entry = 1; entry < 16; entry = entry + 1)
+          level_reg[16*part+entry] <= level_reg[16*part+entry-1];
+        end
+      end
+    end
+  end
+
+  assign error = active && stage_reg == B_WAIT && error_reg;
+
+  // SEQUENCE
   always @(posedge clk) begin
     if (!aresetn) begin
       state_reg <= R_IDLE;
@@ -303,13 +460,15 @@ module ez_cavlc_dec_resid (
         mask_reg[i] <= 16'd0;
         sub_total_reg[i] <= 5'd0;
       end
-      error <= 1'b0;
+      error_reg <= 1'b0;
       error_len <= 7'd0;
     end else begin
-      error <= 1'b0;
+      error_reg <= 1'b0;
       if (kill) begin
         state_reg <= R_IDLE;
         for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
+      end else if (error_reg) begin
+        state_reg <= R_IDLE;
       end else begin
         case (state_reg)
           R_IDLE: begin
@@ -335,11 +494,11 @@ module ez_cavlc_dec_resid (
               suffix_reg <= (token_total > 5'd10 && token_ones != 2'd3) ? 3'd1 : 3'd0;
               sub_total_reg[sub_reg] <= token_total;
               if (!token_hit) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= NO_MATCH_LEN;
                 state_reg <= R_IDLE;
               end else if (token_total > max_reg) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= {2'b00, token_len};
                 state_reg <= R_IDLE;
               end else if (token_total == 5'd0) begin
@@ -355,24 +514,25 @@ module ez_cavlc_dec_resid (
           R_LEVEL: begin
             if (window_ok) begin
               if (ones_phase) begin
-                for (i = 0; i < 3; i = i + 1)
-                if (i < ones_reg) level_reg[{sub_reg, i[3:0]}] <= window[63-i] ? 16'hffff : 16'd1;
                 count_reg <= {3'd0, ones_reg};
               end else if (prefix_fail) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= PREFIX_FAIL_LEN;
                 state_reg <= R_IDLE;
-              end else if (!level_range) begin
-                error <= 1'b1;
-                error_len <= level_len;
-                state_reg <= R_IDLE;
               end else begin
-                level_reg[level_at] <= level_value;
+                // A level out of range has its bits taken and is reported
+                // here, and the block stops in the next cycle, to keep the
+                // range check off the sequence. The read ends where the
+                // position already is.
+                if (!level_range) begin
+                  error_reg <= 1'b1;
+                  error_len <= 7'd0;
+                end
                 suffix_reg <= suffix_next;
-                count_reg <= count_reg + 5'd1;
+                count_reg  <= count_reg + 5'd1;
               end
               if (ones_phase ? {3'd0, ones_reg} == total_reg :
-                  !prefix_fail && level_range && count_reg == last_level) begin
+                  !prefix_fail && count_reg == last_level) begin
                 count_reg <= 5'd0;
                 if (total_reg < max_reg) begin
                   state_reg <= R_ZEROS;
@@ -389,11 +549,11 @@ module ez_cavlc_dec_resid (
           R_ZEROS: begin
             if (window_ok) begin
               if (!zeros_hit) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= NO_MATCH_LEN;
                 state_reg <= R_IDLE;
               end else if ({1'b0, zeros_value} > zeros_room) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= {3'd0, zeros_len};
                 state_reg <= R_IDLE;
               end else begin
@@ -414,11 +574,11 @@ module ez_cavlc_dec_resid (
                 state_reg <= wants_hand && !load ? R_HAND : R_IDLE;
                 if (load) for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
               end else if (!run_hit) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= NO_MATCH_LEN;
                 state_reg <= R_IDLE;
               end else if ({1'b0, run_value} > zeros_left_reg) begin
-                error <= 1'b1;
+                error_reg <= 1'b1;
                 error_len <= {3'd0, run_len};
                 state_reg <= R_IDLE;
               end else begin
@@ -448,6 +608,95 @@ module ez_cavlc_dec_resid (
           default: state_reg <= R_IDLE;
         endcase
       end
+    end
+  end
+
+  // BLOCK SEQUENCE
+  integer k;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      stage_reg <= B_LUMA_DC;
+      kind_reg  <= B_LUMA_DC;
+      block_reg <= 4'd0;
+      for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
+      for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
+    end else if (!kill) begin
+      if (mb_start) begin
+        for (k = 0; k < 16; k = k + 1) total_luma_reg[k] <= 5'd0;
+        for (k = 0; k < 8; k = k + 1) total_chroma_reg[k] <= 5'd0;
+        stage_reg <= B_LUMA_DC;
+        block_reg <= 4'd0;
+      end
+      if (go) begin
+        stage_reg <= i16 ? B_LUMA_DC : B_LUMA;
+        block_reg <= 4'd0;
+      end
+      if (active) begin
+        case (stage_reg)
+          B_WAIT: begin
+            if (done) begin
+              block_reg <= block_reg + 4'd1;
+              stage_reg <= kind_reg;
+              case (kind_reg)
+                B_LUMA_DC: begin
+                  block_reg <= 4'd0;
+                  stage_reg <= B_LUMA;
+                end
+                B_LUMA: begin
+                  total_luma_reg[luma_raster] <= total;
+                  if (block_reg == 4'd15) begin
+                    block_reg <= 4'd0;
+                    stage_reg <= B_CHROMA_DC;
+                  end
+                end
+                B_CHROMA_DC: begin
+                  if (block_reg[0]) begin
+                    block_reg <= 4'd0;
+                    stage_reg <= B_CHROMA_AC;
+                  end
+                end
+                default: total_chroma_reg[block_reg[2:0]] <= total;
+              endcase
+            end
+          end
+          B_LUMA: begin
+            if (luma_coded) begin
+              kind_reg  <= B_LUMA;
+              stage_reg <= B_WAIT;
+            end else if (block_reg[3:2] == 2'd3) begin
+              block_reg <= 4'd0;
+              stage_reg <= B_CHROMA_DC;
+            end else begin
+              block_reg <= block_reg + 4'd4;
+            end
+          end
+          default: begin
+            kind_reg  <= stage_reg;
+            stage_reg <= B_WAIT;
+          end
+        endcase
+      end
+    end
+  end
+
+  // LAST BLOCK
+  always @(*) begin
+    finished = 1'b0;
+    if (active) begin
+      case (stage_reg)
+        B_WAIT: begin
+          if (done) begin
+            case (kind_reg)
+              B_LUMA_DC: ;
+              B_LUMA: finished = block_reg == 4'd15 && !chroma_coded;
+              B_CHROMA_DC: finished = block_reg[0] && cbp_chroma != 2'd2;
+              default: finished = block_reg == 4'd7;
+            endcase
+          end
+        end
+        B_LUMA:  finished = !luma_coded && block_reg[3:2] == 2'd3 && !chroma_coded;
+        default: ;
+      endcase
     end
   end
 

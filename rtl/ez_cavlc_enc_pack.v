@@ -47,7 +47,7 @@ module ez_cavlc_enc_pack (
   output wire [EZ_TOK_W-1:0] tok;
   output reg done_valid;
   output reg [31:0] done_bits;
-  output reg [31:0] done_cycles;
+  output wire [31:0] done_cycles;
 
   reg  [   ACC_W-1:0] acc_reg;  // first bit in the MSB
   reg  [ COUNT_W-1:0] count_reg;
@@ -84,18 +84,36 @@ module ez_cavlc_enc_pack (
     end
   end
 
-  ez_skid #(
-      .WIDTH(EZ_TOK_W)
-  ) u_out_skid (
-      .clk      (clk),
-      .aresetn  (aresetn),
-      .in_valid (out_valid),
-      .in_ready (out_ready),
-      .in_data  (out_tok),
-      .out_valid(tok_valid),
-      .out_ready(tok_ready),
-      .out_data (tok)
-  );
+  // Two token registers behind a read pointer. The packer's ready arrives
+  // late, so it moves only the pointer and the count and enables no data
+  // register.
+  reg [EZ_TOK_W-1:0] token_reg[0:1];
+  reg [1:0] token_count_reg;
+  reg write_ptr_reg;
+  reg read_ptr_reg;
+  wire token_in = out_valid && out_ready;
+  wire token_out = tok_valid && tok_ready;
+
+  assign out_ready = token_count_reg != 2'd2;
+  assign tok_valid = token_count_reg != 2'd0;
+  assign tok = token_reg[read_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      token_count_reg <= 2'd0;
+      write_ptr_reg <= 1'b0;
+      read_ptr_reg <= 1'b0;
+    end else begin
+      if (token_in) write_ptr_reg <= !write_ptr_reg;
+      if (token_out) read_ptr_reg <= !read_ptr_reg;
+      if (token_in && !token_out) token_count_reg <= token_count_reg + 2'd1;
+      else if (token_out && !token_in) token_count_reg <= token_count_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (token_in) token_reg[write_ptr_reg] <= out_tok;
+  end
 
   wire               out_take = out_valid && out_ready;
   wire               bits_out = out_take && !end_token;
@@ -110,6 +128,12 @@ module ez_cavlc_enc_pack (
   wire [ CODE_W-1:0] align_mask = ~({CODE_W{1'b1}} >> align_length);
   wire [  LEN_W-1:0] code_length = (cd_kind == CD_ALIGN) ? {4'd0, align_length} : cd_length;
   wire [ CODE_W-1:0] code_value = (cd_kind == CD_ALIGN) ? cd_value & align_mask : cd_value;
+
+  // The code's length reaches only the low seven bits of the total, and
+  // their carry picks the upper bits or their increment.
+  wire [        7:0] total_low_sum = {1'b0, total_reg[6:0]} + {1'b0, code_length};
+  wire [       24:0] total_high_plus_one = total_reg[31:7] + 25'd1;
+  wire [       24:0] total_high_next = total_low_sum[7] ? total_high_plus_one : total_reg[31:7];
 
   assign cd_ready = !ending_reg && (count_after <= 8'd32);
   wire                    take = cd_valid && cd_ready;
@@ -137,7 +161,7 @@ module ez_cavlc_enc_pack (
         end else begin
           acc_reg   <= acc_after | placed[ACC_W+CODE_W-1-:ACC_W];
           count_reg <= count_after + {1'b0, code_length};
-          total_reg <= total_reg + {25'd0, code_length};
+          total_reg <= {total_high_next, total_low_sum[6:0]};
         end
       end
       if (out_take && end_token) ending_reg <= 1'b0;
@@ -145,7 +169,10 @@ module ez_cavlc_enc_pack (
   end
 
   // DONE
+  // The packer's ready reaches only the done pulse. The bit count and the
+  // cycle count are still from the end code on, and are read with the pulse.
   wire end_sent = tok_valid && tok_ready && tok[EZ_TOK_KIND+:3] == EZ_TOK_END;
+  assign done_cycles = cycles_reg;
 
   always @(posedge clk) begin
     if (!aresetn || job_start) begin
@@ -153,9 +180,9 @@ module ez_cavlc_enc_pack (
       cycles_reg  <= 32'd0;
       done_valid  <= 1'b0;
       done_bits   <= 32'd0;
-      done_cycles <= 32'd0;
     end else begin
       done_valid <= 1'b0;
+      done_bits  <= total_reg + {31'd0, stop_reg};
       if (first_beat && !running_reg) begin
         running_reg <= 1'b1;
         cycles_reg  <= 32'd1;
@@ -165,8 +192,6 @@ module ez_cavlc_enc_pack (
       if (end_sent) begin
         running_reg <= 1'b0;
         done_valid  <= 1'b1;
-        done_bits   <= total_reg + {31'd0, stop_reg};
-        done_cycles <= cycles_reg + 32'd1;
       end
     end
   end
