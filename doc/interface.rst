@@ -311,18 +311,15 @@ order the queue's jobs were picked.
   complete before its completion record is written. Descriptors not yet
   picked stay in the ring and DESC_HEAD points to the first of them.
 * Each engine holds one running job and one lookahead job. The lookahead job
-  is picked when the running job starts, and its input is fetched behind the
-  running job's input, except for a deferred batch job (see Scheduling).
-  The encode engine takes it when the running job is done. The decode engine
-  takes it as soon as the running job's last MB has been decoded, while that
-  job's records still drain, so the next slice's start-code search and
-  context init overlap the drain. An abort of a lookahead job that the
-  engine has not taken marks it, and one that arrives after the hand-over
-  ends it, with the same completion. A marked job is never replaced. A marked
-  deferred batch job whose input has not been requested is never handed over.
-  The scheduler completes it as ABORTED without reading its input or
-  writing any output, so a stream-sink decode queue gets no trailer for it.
-  Dones and completions of an engine stay in pick order.
+  is picked when the running job starts, and its input and header tail are
+  fetched behind the running job's at once, whatever the class of either
+  queue. The encode engine takes it when the running job is done. The decode
+  engine takes it as soon as the running job's last MB has been decoded,
+  while that job's records still drain, so the next slice's start-code
+  search and context init overlap the drain. An abort of a lookahead job
+  that the engine has not taken marks it, and one that arrives after the
+  hand-over ends it, with the same completion. A marked job is never
+  replaced. Dones and completions of an engine stay in pick order.
 * A job whose descriptor fails its checks or whose descriptor read fails
   completes without running and without any DMA transfer. A stream-fed job
   that ends so leaves its ``s_axis`` packet to the queue's next job.
@@ -356,21 +353,35 @@ stream, so its turns last one slice. Three more rules hold:
   in the order above.
 
 A live queue that becomes eligible while the lookahead job is a batch job
-whose input has not been fetched replaces that job. While any live queue of
-the engine is enabled, a batch lookahead job is deferred. Its input is
-fetched only when the engine asks for its next job, which the encode engine
-does in the cycle in which its running job is done and the decode engine as
+replaces that job, until the engine asks for its next job. The encode engine
+asks in the cycle in which its running job is done, and the decode engine as
 soon as the running job's last MB has been decoded. From that cycle on the
-job is no longer replaced. The header bits beyond the first 1,024 are read
-only when a job is handed over, so a replaced batch job has made no read
-for its input or its header. A deferred decode job still starts while the
-running job's records drain. The replaced job's descriptor goes back to the
-head of its queue (DESC_HEAD moves back), its completion slot is released,
-and it runs later with no completion written for the replaced pick. A live
-job of a queue that becomes eligible before the engine asks therefore waits
-at most for the running slice. A batch lookahead job picked while no live
-queue of its engine was enabled fetches its input at once and is not
-replaced.
+lookahead job is no longer replaced. A live lookahead job and a marked one
+are never replaced. On a replacement:
+
+* The read client of the engine's input frees the replaced job's buffer
+  space at once. Its write pointer goes back to the end of the running job's
+  input, beats of the replaced job still in flight are dropped as they
+  return, and the live job's reads are issued at once. A read of the
+  replaced job's header tail is ended the same way.
+* The replaced descriptor goes back to the head of its queue (DESC_HEAD
+  moves back) and the queue's head-cache entry is loaded again from that
+  slot, also when the entry had already been refilled with the next
+  descriptor. The job's completion slot is released and no weight is
+  charged.
+* The replaced pick gets no completion. When the job is picked again its
+  input and header tail are read again, which is harmless because reads of
+  memory have no side effects.
+* A stream-fed encode job that is replaced has read nothing from
+  ``s_axis``. Its packet stays buffered at the head of the stream for the
+  job's next pick.
+
+Every started job gets exactly one completion. A live job of a queue that
+becomes eligible before the engine asks waits at most for the running slice.
+The slice gap bound holds for a next job that was ready (picked, or eligible
+to replace the lookahead job) at least one memory round trip before the
+running slice's last bin. A job that becomes ready later cannot have its
+input in time.
 
 The head cache holds one descriptor per queue. Back-to-back slices of one
 queue therefore wait for a refill of the head entry (a descriptor read and a
@@ -419,15 +430,37 @@ Ordering where requests meet
        eligible stream-fed queue
    * - Abort and a pick of the same queue in one cycle
      - The picked job is aborted too
-   * - Abort of the queue of a deferred batch lookahead job, alone or in the
-       cycle in which the engine asks for its next job or a live queue
-       becomes eligible
-     - The abort wins. The job is neither replaced nor fetched and completes
-       as ABORTED after the jobs picked before it. DESC_HEAD stays past it
+   * - A live queue becoming eligible while the lookahead job is a batch
+       job, before the engine asks for its next job
+     - The live queue replaces the lookahead job (see Scheduling)
    * - A live queue becoming eligible in the cycle in which the engine asks
-       for its next job, with a deferred batch lookahead job
-     - The hand-over wins. The deferred job's input is read, the job is
-       handed over, and the live job is picked after it
+       for its next job, with a batch lookahead job
+     - The ask wins. The lookahead job is not replaced and is handed over,
+       and the live job is picked after it
+   * - Abort of the queue of a batch lookahead job in the cycle in which a
+       live queue would replace it
+     - The abort wins. The job is not replaced, DESC_HEAD stays past it,
+       its input is flushed once and it completes as ABORTED after the jobs
+       picked before it. The live job is picked when the lookahead is free
+   * - Abort of the queue of a batch lookahead job in the cycle in which the
+       engine asks for its next job
+     - The abort wins as for any lookahead job. The job is handed over
+       marked and completes as ABORTED
+   * - Abort of the live queue in the cycle in which it would replace the
+       lookahead job
+     - The live queue is disabled in that cycle, so no replacement is made
+       and the lookahead job stays
+   * - Replacement in the cycle in which the head cache refills the
+       replaced job's queue (refill data or a refill in flight)
+     - The replacement wins. The refill is dropped and the entry is loaded
+       again from the moved-back DESC_HEAD
+   * - Replacement in the cycle in which the engine's running job is
+       aborted
+     - Both take effect. The running job's input is flushed up to its end
+       and the replaced job's buffer space is freed, each once
+   * - Replacement and a pick of the replacing live queue
+     - The replacement frees the lookahead in that cycle, and the live job
+       is picked in a later cycle
    * - CFG weight write and the pick that begins that queue's batch turn
      - The pick uses the weight in effect in its cycle. A write whose
        handshakes complete in the cycle of the pick takes effect at the
@@ -556,13 +589,17 @@ A completion is 32 bytes, aligned to 32 bytes.
    * - 81:64
      - err_mb
      - MB address of the failing MB, 0 when the status is OK
+   * - 95:82
+     - est_bits[45:32]
+     - High bits of the slice estimate
    * - 127:96
      - out_bytes
      - Bytes written at out_addr, or sent on m_axis
    * - 159:128
-     - est_bits
+     - est_bits[31:0]
      - Slice estimate in 1/256 bit (encode CABAC), exact coded bits times 256
-       (encode CAVLC), 0 for decode. Saturates at 0xFFFFFFFF. A regular bin
+       (encode CAVLC), 0 for decode. The field is 46 bits and never wraps
+       (bits 95:82 hold the rest). A regular bin
        is priced like a rate query lane, from the context state that the
        arithmetic encoder reads for that bin. A terminate bin of 0 costs 2.
        A terminate bin of 1 costs nothing beside the ten flush bits that
@@ -580,6 +617,12 @@ A completion is 32 bytes, aligned to 32 bytes.
    * - 255:224
      - user_tag
      - From the descriptor
+
+The estimate never wraps. An MB has at most 24,576 bins and plain bits
+(384 coefficients of at most 46 bins each make 17,664, and the rest of the MB
+stays well below the other 6,912), and no bin costs more than 1,469, so a
+slice of 2^18 MBs sums to at most 2^18 * 24,576 * 1,469, about 9.5 * 10^12,
+which is below 2^44.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -705,8 +748,8 @@ Each decoded MB is emitted as one record, in MB address order, only after all
 of it has been decoded. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
-or failed one too. A job completed without running (a descriptor error, or
-an aborted deferred job) emits none.
+or failed one too. A job completed without running (a descriptor error or a
+failed descriptor read) emits none.
 
 Records
 -------
