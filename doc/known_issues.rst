@@ -27,11 +27,6 @@ these.
        memory, and 2,093 on heavy slices. ``gap``, ``perf_enc``,
        ``perf_enc_p``, ``perf_dec`` and ``perf_dec_p`` fail on the gap
        alone.
-   * - est_bits saturates at about 2 MB of slice data
-     - est_bits is 32 bits in 1/256 bit, so it saturates at 16,777,215 bits.
-       A single-slice picture 8,192 by 4,320 at QP 22 and below can pass
-       that, and its estimate then reads low. Widening the field needs
-       reserved completion bits and has not been done.
    * - Estimate of slices under 1,024 bits outside 2%
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the

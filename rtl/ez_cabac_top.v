@@ -185,6 +185,7 @@ module ez_cabac_top (
   wire [EZ_MB_ADDR_W-1:0] enc_done_err_mb;
   wire [31:0] enc_done_out_bytes;
   wire [31:0] enc_done_est;
+  wire [EZ_EST_W-1:0] enc_done_est_wide;
   wire [31:0] enc_done_bins;
   wire [31:0] enc_done_cycles;
   wire enc_hdr_valid;
@@ -304,7 +305,7 @@ module ez_cabac_top (
       .enc_done_mb_count (enc_done_mb_count),
       .enc_done_err_mb   (enc_done_err_mb),
       .enc_done_out_bytes(enc_done_out_bytes),
-      .enc_done_est      (enc_done_est),
+      .enc_done_est      (enc_done_est_wide),
       .enc_done_bins     (enc_done_bins),
       .enc_done_cycles   (enc_done_cycles),
       .dec_job_valid     (dec_job_valid),
@@ -316,7 +317,7 @@ module ez_cabac_top (
       .dec_done_mb_count (dec_done_mb_count),
       .dec_done_err_mb   (dec_done_err_mb),
       .dec_done_out_bytes(dec_done_out_bytes),
-      .dec_done_est      (32'd0),
+      .dec_done_est      ({EZ_EST_W{1'b0}}),
       .dec_done_bins     (dec_done_bins),
       .dec_done_cycles   (dec_done_cycles),
       .enc_hdr_valid     (enc_hdr_valid),
@@ -403,7 +404,7 @@ module ez_cabac_top (
   wire est_align_valid;
   wire [2:0] est_align_bits;
   wire est_done_valid;
-  wire [31:0] est_done_bits;
+  wire [EZ_EST_W-1:0] est_done_bits;
   wire cv_done_valid;
   wire [31:0] cv_done_bits;
   wire [31:0] cv_done_cycles;
@@ -437,6 +438,13 @@ module ez_cabac_top (
   assign rb_ready = job_cavlc ? cv_rb_ready : bin_rb_ready;
   assign tok_valid = job_cavlc ? cv_tok_valid : bae_tok_valid;
   assign tok = job_cavlc ? cv_tok : bae_tok;
+
+  // WIDE ESTIMATE
+  // The record reader carries only the low 32 bits of the estimate. The full
+  // value is taken from the coders' own done registers, which hold until the
+  // next job starts and so still hold when the reader reports the job done.
+  assign enc_done_est_wide = job_cavlc ? {6'd0, cv_done_bits, 8'd0} :
+      {est_done_bits[EZ_EST_W-1:32], enc_done_est};
 
   // ENCODE JOB CONTROL AND RECORD READER
   ez_enc_rec u_enc_rec (
@@ -481,7 +489,7 @@ module ez_cabac_top (
       .bae_done_bins     (bae_done_bins),
       .bae_done_cycles   (bae_done_cycles),
       .est_done_valid    (est_done_valid),
-      .est_done_bits     (est_done_bits),
+      .est_done_bits     (est_done_bits[31:0]),
       .cv_done_valid     (cv_done_valid),
       .cv_done_bits      (cv_done_bits),
       .cv_done_cycles    (cv_done_cycles),

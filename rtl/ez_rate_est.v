@@ -42,7 +42,7 @@ module ez_rate_est (
   localparam integer BANK_PAD_W = (1 << IDX_W) * SW;
   localparam integer LAST_INDEX = EZ_CTX_COUNT - 1;
   localparam [IDX_W-1:0] LAST_CTX = LAST_INDEX[IDX_W-1:0];
-  localparam integer EST_W = 32;
+  localparam integer EST_W = EZ_EST_W;
   localparam integer INC_W = 17;  // a raw PCM beat adds 32,768
   localparam [COST_W-1:0] TERM_ZERO_COST = 12'd2;  // 1.4 to 2.9 by the range
 
@@ -263,27 +263,19 @@ module ez_rate_est (
     e3_inc_reg <= {5'd0, e2_cost0_reg} + {5'd0, e2_cost1_reg} + {e2_plain_reg, 8'd0};
   end
 
-  // ESTIMATE STAGE 4, SATURATING SUM
-  // The sum wraps and a sticky overflow flag reads it as the top value, which
-  // gives the saturating sum without a compare in the adder's loop.
+  // ESTIMATE STAGE 4, SUM
   reg [EST_W-1:0] sum_reg;
-  reg over_reg;
 
   wire [2:0] header_align = 3'd0 - job_header_phase;
-  wire [EST_W:0] sum = {1'b0, sum_reg} + {{(EST_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
-  wire [EST_W-1:0] estimate = over_reg ? {EST_W{1'b1}} : sum_reg;
 
   // The sum starts from the cabac_alignment_one_bits after the slice header.
   always @(posedge clk) begin
     if (!aresetn) begin
-      sum_reg  <= {EST_W{1'b0}};
-      over_reg <= 1'b0;
+      sum_reg <= {EST_W{1'b0}};
     end else if (job_start) begin
-      sum_reg  <= {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
-      over_reg <= 1'b0;
+      sum_reg <= {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
     end else if (e3_valid_reg) begin
-      sum_reg  <= sum[EST_W-1:0];
-      over_reg <= over_reg || sum[EST_W];
+      sum_reg <= sum_reg + {{(EST_W - INC_W) {1'b0}}, e3_inc_reg};
     end
   end
 
@@ -296,7 +288,7 @@ module ez_rate_est (
       done_est   <= {EST_W{1'b0}};
     end else begin
       done_valid <= tap_end;
-      if (tap_end) done_est <= estimate;
+      if (tap_end) done_est <= sum_reg;
     end
   end
 

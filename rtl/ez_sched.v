@@ -209,7 +209,7 @@ module ez_sched (
   input wire [17:0] enc_done_mb_count;
   input wire [17:0] enc_done_err_mb;
   input wire [31:0] enc_done_out_bytes;
-  input wire [31:0] enc_done_est;
+  input wire [EZ_EST_W-1:0] enc_done_est;
   input wire [31:0] enc_done_bins;
   input wire [31:0] enc_done_cycles;
 
@@ -222,7 +222,7 @@ module ez_sched (
   input wire [17:0] dec_done_mb_count;
   input wire [17:0] dec_done_err_mb;
   input wire [31:0] dec_done_out_bytes;
-  input wire [31:0] dec_done_est;
+  input wire [EZ_EST_W-1:0] dec_done_est;
   input wire [31:0] dec_done_bins;
   input wire [31:0] dec_done_cycles;
 
@@ -634,7 +634,7 @@ module ez_sched (
       .done_mb_count  (dec_done_mb_count),
       .done_err_mb    (dec_done_err_mb),
       .done_out_bytes (dec_done_out_bytes),
-      .done_est       (32'd0),
+      .done_est       ({EZ_EST_W{1'b0}}),
       .done_bins      (dec_done_bins),
       .done_cycles    (dec_done_cycles),
       .hold           (1'b0),

@@ -99,7 +99,7 @@ module ez_sched_engine #(
   input wire [17:0] done_mb_count;
   input wire [17:0] done_err_mb;
   input wire [31:0] done_out_bytes;
-  input wire [31:0] done_est;
+  input wire [EZ_EST_W-1:0] done_est;
   input wire [31:0] done_bins;
   input wire [31:0] done_cycles;
 
@@ -120,7 +120,7 @@ module ez_sched_engine #(
 
   localparam integer TICKET_W = 62;
   localparam integer TICKET_DEPTH = 8;
-  localparam integer DONE_W = 172;
+  localparam integer DONE_W = 186;
   localparam integer DONE_DEPTH = 4;
 
   // LOOKAHEAD JOB
@@ -364,11 +364,11 @@ module ez_sched_engine #(
   assign wd_ready = merge_engine && tk_wr_expected;
 
   wire [ 7:0] merge_status = tk_internal ? tk_status :
-      ((tk_wr_expected && wd_err) ? EZ_ST_BUS_ERR : dn_data[171:164]);
-  wire [17:0] merge_mb_count = tk_internal ? 18'd0 : dn_data[163:146];
-  wire [17:0] merge_err_mb = tk_internal ? 18'd0 : dn_data[145:128];
-  wire [31:0] merge_out_bytes = tk_internal ? 32'd0 : dn_data[127:96];
-  wire [31:0] merge_est = tk_internal ? 32'd0 : dn_data[95:64];
+      ((tk_wr_expected && wd_err) ? EZ_ST_BUS_ERR : dn_data[185:178]);
+  wire [17:0] merge_mb_count = tk_internal ? 18'd0 : dn_data[177:160];
+  wire [17:0] merge_err_mb = tk_internal ? 18'd0 : dn_data[159:142];
+  wire [31:0] merge_out_bytes = tk_internal ? 32'd0 : dn_data[141:110];
+  wire [EZ_EST_W-1:0] merge_est = tk_internal ? {EZ_EST_W{1'b0}} : dn_data[109:64];
   wire [31:0] merge_bins = tk_internal ? 32'd0 : dn_data[63:32];
   wire [31:0] merge_cycles = tk_internal ? 32'd0 : dn_data[31:0];
 
@@ -384,9 +384,9 @@ module ez_sched_engine #(
           tk_user_tag,
           merge_cycles,
           merge_bins,
-          merge_est,
+          merge_est[31:0],
           merge_out_bytes,
-          14'd0,
+          merge_est[EZ_EST_W-1:32],
           merge_err_mb,
           14'd0,
           merge_mb_count,

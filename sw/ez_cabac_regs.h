@@ -131,9 +131,9 @@ struct ez_desc {
 struct ez_cpl {
   uint32_t head; /* status [7:0], queue [11:8], index [31:16] */
   uint32_t mb_count;  /* [17:0] */
-  uint32_t err_mb;    /* [17:0] */
+  uint32_t err_mb;    /* [17:0], est_bits[45:32] in [31:18] */
   uint32_t out_bytes;
-  uint32_t est_bits; /* 1/256 bit */
+  uint32_t est_bits; /* est_bits[31:0], 1/256 bit */
   uint32_t bins;
   uint32_t cycles;
   uint32_t user_tag;
@@ -143,6 +143,13 @@ struct ez_cpl {
 #define EZ_CPL_QUEUE(head) (((head) >> 8) & 0xFu)
 #define EZ_CPL_INDEX(head) (((head) >> 16) & 0xFFFFu)
 #define EZ_CPL_MB_MASK 0x3FFFFu
+#define EZ_CPL_EST_HIGH_SHIFT 18
+
+/* est_bits is 46 bits in 1/256 bit and never wraps */
+static inline uint64_t ez_cpl_est_bits(const struct ez_cpl *cpl)
+{
+  return ((uint64_t)(cpl->err_mb >> EZ_CPL_EST_HIGH_SHIFT) << 32) | cpl->est_bits;
+}
 
 #if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L
 _Static_assert(sizeof(struct ez_desc) == 64, "descriptor is 64 bytes");

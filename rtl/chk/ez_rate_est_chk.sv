@@ -9,7 +9,7 @@ module ez_rate_est_chk (
     input wire        e1_align_valid,
     input wire        e2_valid,
     input wire        e3_valid,
-    input wire [31:0] estimate,
+    input wire [45:0] estimate,  // est_bits, EZ_EST_W wide
     input wire        tap_end,
     input wire        done_valid
 );
@@ -63,7 +63,7 @@ bind ez_rate_est ez_rate_est_chk u_ez_rate_est_chk (
     .e1_align_valid(e1_align_valid_reg),
     .e2_valid      (e2_valid_reg),
     .e3_valid      (e3_valid_reg),
-    .estimate      (estimate),
+    .estimate      (sum_reg),
     .tap_end       (tap_end),
     .done_valid    (done_valid)
 );

@@ -48,12 +48,14 @@ module tb_sched;
   logic [EZ_JOB_W-1:0] enc_job;
   logic [7:0] enc_done_status;
   logic [17:0] enc_done_mb_count, enc_done_err_mb;
-  logic [31:0] enc_done_out_bytes, enc_done_est, enc_done_bins, enc_done_cycles;
+  logic [31:0] enc_done_out_bytes, enc_done_bins, enc_done_cycles;
+  logic [EZ_EST_W-1:0] enc_done_est;
   logic dec_job_valid, dec_job_ready, dec_abort, dec_done_valid;
   logic [EZ_JOB_W-1:0] dec_job;
   logic [7:0] dec_done_status;
   logic [17:0] dec_done_mb_count, dec_done_err_mb;
-  logic [31:0] dec_done_out_bytes, dec_done_est, dec_done_bins, dec_done_cycles;
+  logic [31:0] dec_done_out_bytes, dec_done_bins, dec_done_cycles;
+  logic [EZ_EST_W-1:0] dec_done_est;
   logic enc_hdr_valid, enc_hdr_ready, enc_hdr_last;
   logic [127:0] enc_hdr_data;
 
@@ -488,7 +490,7 @@ module tb_sched;
       enc_done_mb_count  <= 18'd5;
       enc_done_err_mb    <= 18'd0;
       enc_done_out_bytes <= 32'd1000 + j[EZ_J_INDEX+:16];
-      enc_done_est       <= 32'd77;
+      enc_done_est       <= est_of(j[EZ_J_INDEX+:16]);
       enc_done_bins      <= 32'd88;
       enc_done_cycles    <= 32'd99;
       @(posedge clk);
@@ -550,7 +552,7 @@ module tb_sched;
       dec_done_mb_count  <= 18'd6;
       dec_done_err_mb    <= 18'd0;
       dec_done_out_bytes <= 32'd2000 + f.job[EZ_J_INDEX+:16];
-      dec_done_est       <= 32'd0;
+      dec_done_est       <= '0;
       dec_done_bins      <= 32'd55;
       dec_done_cycles    <= 32'd66;
       @(posedge clk);
@@ -763,6 +765,11 @@ module tb_sched;
     for (int i = 0; i < 4; i++) mem[addr+i] = len[8*i+:8];
   endtask
 
+  // The fake encoder reports an estimate past 32 bits that names the job.
+  function automatic logic [EZ_EST_W-1:0] est_of(input logic [15:0] index);
+    return EZ_EST_W'(64'h2345_0000_0000 + 64'(index) * 64'h1_0000_0101);
+  endfunction
+
   // COMPLETION CHECK
   task automatic check_cpl(input int q, input int slot, input logic [7:0] status, input int n,
                            input bit decode);
@@ -778,6 +785,10 @@ module tb_sched;
            ));
     if (status == EZ_ST_OK && c[EZ_C_OUT_BYTES+:32] !== (decode ? 2000 : 1000) + c[EZ_C_INDEX+:16])
       fail($sformatf("q%0d cpl %0d out_bytes %0d", q, slot, c[EZ_C_OUT_BYTES+:32]));
+    if (status == EZ_ST_OK && {c[EZ_C_EST_HIGH+:EZ_EST_W-32], c[EZ_C_EST_BITS+:32]} !==
+        (decode ? '0 : est_of(c[EZ_C_INDEX+:16])))
+      fail($sformatf("q%0d cpl %0d est_bits %h", q, slot,
+                     {c[EZ_C_EST_HIGH+:EZ_EST_W-32], c[EZ_C_EST_BITS+:32]}));
   endtask
 
   task automatic wait_cpl_tail(input int q, input int value, input int limit);
