@@ -49,17 +49,20 @@ these.
        gate-level test from X have not been run. They are release checks
        outside the per-landing CI. ``make synth`` has been run (see the
        README).
-   * - Slice gap of deferred batch jobs above 100 cycles
-     - A batch job picked while a live queue of its engine is enabled reads
-       its input only when the engine asks for its next job, so the memory
-       read latency is not hidden behind the running slice. A decode job
-       still starts while the records of the job before drain. With the gap
-       test's memory timing (reads of 40 to 60 cycles), batch queues and an
-       empty live queue enabled on each engine, the largest gap over seeds
-       44 to 46 is 104 to 130 cycles on encode and 95 to 111 on decode. No
-       test of the list runs this case yet. Hiding the latency needs the
-       input of a replaced job to be read early and flushed, which the
-       interface does not allow.
+   * - Batch lookahead still deferred while a live queue is enabled
+     - The interface specification fetches a batch lookahead job's input and
+       header tail at its pick and lets a live job replace it until the
+       engine asks, with the read client rewinding its buffer to the end of
+       the running job's input. The RTL does not do this yet. A batch job
+       picked while a live queue of its engine is enabled still reads its
+       input only when the engine asks for its next job, only a job with
+       nothing fetched is replaced, and the header tail is read at the
+       hand-over. The read client has no rewind. So the memory read latency
+       is not hidden for such jobs. With the gap test's memory timing (reads
+       of 40 to 60 cycles), batch queues and an empty live queue enabled on
+       each engine, the largest gap over seeds 44 to 46 is 104 to 130 cycles
+       on encode and 95 to 111 on decode. No test of the list runs this case
+       yet.
    * - Decode bin loop short of the synthesis margin
      - Synthesis before wires should leave every path 10% of the period
        (208 ps). The two-bin decode loop does not, and pipelining it would

@@ -99,17 +99,26 @@ module ez_dec_front (
   reg [CHUNK_SEL_W-1:0] chunk_reg;
 
   wire parse_accept;
-  wire [EZ_BYTES_W-1:0] chunk_base = {1'b0, chunk_reg, 2'b00};
-  wire [EZ_BYTES_W-1:0] bytes_left = beat_bytes_reg - chunk_base;
   wire [CHUNK_SEL_W-1:0] last_byte_chunk = beat_bytes_reg[3:2] -
       {1'b0, beat_bytes_reg[1:0] == 2'b00};
   wire [CHUNK_SEL_W-1:0] final_chunk = !beat_last_reg ? LAST_CHUNK :
       (beat_bytes_reg == {EZ_BYTES_W{1'b0}}) ? {CHUNK_SEL_W{1'b0}} : last_byte_chunk;
   wire chunk_final = (chunk_reg == final_chunk);
-  wire [COUNT_W-1:0] chunk_count = !beat_last_reg ? FULL_COUNT :
-      (beat_bytes_reg <= chunk_base) ? {COUNT_W{1'b0}} :
-      (bytes_left >= {2'b00, FULL_COUNT}) ? FULL_COUNT : bytes_left[COUNT_W-1:0];
-  wire [WORD_W-1:0] chunk_data = beat_data_reg[WORD_W*chunk_reg+:WORD_W];
+  // The word and byte count of the current chunk are registered, so the
+  // parse loop starts from flops instead of the chunk select.
+  reg [WORD_W-1:0] chunk_data_reg;
+  reg [COUNT_W-1:0] chunk_count_reg;
+  wire [COUNT_W-1:0] chunk_count = chunk_count_reg;
+  wire [WORD_W-1:0] chunk_data = chunk_data_reg;
+
+  wire [CHUNK_SEL_W-1:0] chunk_after = chunk_reg + 1'b1;
+  wire [EZ_BYTES_W-1:0] after_base = {1'b0, chunk_after, 2'b00};
+  wire [EZ_BYTES_W-1:0] after_left = beat_bytes_reg - after_base;
+  wire [COUNT_W-1:0] after_count = !beat_last_reg ? FULL_COUNT :
+      (beat_bytes_reg <= after_base) ? {COUNT_W{1'b0}} :
+      (after_left >= {2'b00, FULL_COUNT}) ? FULL_COUNT : after_left[COUNT_W-1:0];
+  wire [COUNT_W-1:0] first_count = !rd_last ? FULL_COUNT :
+      (rd_bytes >= {2'b00, FULL_COUNT}) ? FULL_COUNT : rd_bytes[COUNT_W-1:0];
   wire job_end_chunk = beat_last_reg && chunk_final;
 
   wire chunk_take = beat_valid_reg && !discard_reg && parse_accept;
@@ -306,7 +315,21 @@ module ez_dec_front (
       chunk_reg <= {CHUNK_SEL_W{1'b0}};
     end else if (chunk_take) begin
       if (chunk_final) beat_valid_reg <= 1'b0;
-      chunk_reg <= chunk_reg + 1'b1;
+      chunk_reg <= chunk_after;
+    end
+  end
+
+  // CHUNK REGISTER
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      chunk_data_reg  <= {WORD_W{1'b0}};
+      chunk_count_reg <= {COUNT_W{1'b0}};
+    end else if (rd_take) begin
+      chunk_data_reg  <= rd_data[WORD_W-1:0];
+      chunk_count_reg <= first_count;
+    end else if (chunk_take) begin
+      chunk_data_reg  <= beat_data_reg[WORD_W*chunk_after+:WORD_W];
+      chunk_count_reg <= after_count;
     end
   end
 

@@ -171,17 +171,52 @@ module ez_dma_rd_client #(
   wire flush_hit = rd_flush && slot_valid_reg[flush_slot] && !slot_flushed_reg[flush_slot];
 
   // ISSUE SIDE
+  // The next burst of each slot is sized from that slot's own registers, and
+  // the issue pointer only picks between the two results, so that its fan-out
+  // stays out of the size, address and count arithmetic.
   wire issue_slot = issue_ptr_reg;
-  wire [EZ_ADDR_W-1:0] issue_addr = slot_addr_reg[issue_slot];
   wire [BEATS_W-1:0] issue_left = slot_issue_left_reg[issue_slot];
   wire issue_blocked = flush_hit && (flush_slot == issue_slot);
   wire issue_has_beats = slot_valid_reg[issue_slot] && (issue_left != {BEATS_W{1'b0}});
 
-  // Beats up to the 4 KB boundary, 1 to 256.
-  wire [8:0] page_beats = 9'd256 - {1'b0, issue_addr[11:4]};
-  wire left_is_small = (issue_left < {{(BEATS_W - 5) {1'b0}}, BURST_BEATS});
-  wire [4:0] burst_cap = left_is_small ? issue_left[4:0] : BURST_BEATS;
-  wire [4:0] new_beats = (page_beats < {4'd0, burst_cap}) ? page_beats[4:0] : burst_cap;
+  wire [4:0] slot_beats[0:1];
+  wire [1:0] slot_issue_done;
+  wire [EZ_ADDR_W-1:0] slot_addr_next[0:1];
+  wire [BEATS_W-1:0] slot_left_next[0:1];
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_issue
+      wire [EZ_ADDR_W-1:0] addr = slot_addr_reg[b];
+      wire [BEATS_W-1:0] left = slot_issue_left_reg[b];
+
+      // Beats up to the 4 KB boundary, 1 to 256.
+      wire [8:0] page_beats = 9'd256 - {1'b0, addr[11:4]};
+      wire left_is_small = (left < {{(BEATS_W - 5) {1'b0}}, BURST_BEATS});
+      wire [4:0] burst_cap = left_is_small ? left[4:0] : BURST_BEATS;
+      wire [4:0] beats = (page_beats < {4'd0, burst_cap}) ? page_beats[4:0] : burst_cap;
+      assign slot_beats[b] = beats;
+      assign slot_issue_done[b] = (left == {{(BEATS_W - 5) {1'b0}}, beats});
+
+      // A burst never crosses a 4 KB page, so the page number either stays or
+      // steps by one, and its increment is taken from the register alone.
+      wire [EZ_ADDR_W-13:0] page = addr[EZ_ADDR_W-1:12];
+      wire [EZ_ADDR_W-13:0] page_next = page + 1'b1;
+      wire [8:0] offset_next = {1'b0, addr[11:4]} + {4'd0, beats};
+      assign slot_addr_next[b] = {offset_next[8] ? page_next : page, offset_next[7:0], addr[3:0]};
+
+      // The same split for the count: the upper part only ever steps down by one.
+      wire [BEATS_W-6:0] left_high = left[BEATS_W-1:5];
+      wire [BEATS_W-6:0] left_high_less = left_high - 1'b1;
+      wire [5:0] left_low_next = {1'b0, left[4:0]} - {1'b0, beats};
+      assign slot_left_next[b] = {
+        left_low_next[5] ? left_high_less : left_high, left_low_next[4:0]
+      };
+    end
+  endgenerate
+
+  wire [EZ_ADDR_W-1:0] issue_addr = slot_addr_reg[issue_slot];
+  wire [4:0] new_beats = slot_beats[issue_slot];
 
   wire cand_free = !cand_valid_reg || req_grant;
   wire cand_load = cand_free && issue_has_beats && !issue_blocked;
@@ -265,9 +300,9 @@ module ez_dma_rd_client #(
 
       // issue
       if (cand_load) begin
-        slot_addr_reg[issue_slot] <= issue_addr + {{(EZ_ADDR_W - 9) {1'b0}}, new_beats, 4'd0};
-        slot_issue_left_reg[issue_slot] <= issue_left - {{(BEATS_W - 5) {1'b0}}, new_beats};
-        if (issue_left == {{(BEATS_W - 5) {1'b0}}, new_beats}) issue_ptr_reg <= ~issue_ptr_reg;
+        slot_addr_reg[issue_slot] <= slot_addr_next[issue_slot];
+        slot_issue_left_reg[issue_slot] <= slot_left_next[issue_slot];
+        if (slot_issue_done[issue_slot]) issue_ptr_reg <= ~issue_ptr_reg;
       end
 
       // A flush of the command being issued hands the issue side to the next.

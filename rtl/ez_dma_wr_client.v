@@ -272,9 +272,16 @@ module ez_dma_wr_client #(
     end
   end
 
+  // A burst never crosses a 4 KB page, so the page number either stays or
+  // steps by one. Its increment is taken from the register alone, to keep the
+  // 28-bit carry out of the burst size logic.
+  wire [EZ_ADDR_W-13:0] page_next = addr_reg[EZ_ADDR_W-1:12] + 1'b1;
+  wire [8:0] offset_next = {1'b0, addr_reg[11:4]} + {4'd0, form_beats};
+  wire [EZ_ADDR_W-13:0] page_after = offset_next[8] ? page_next : addr_reg[EZ_ADDR_W-1:12];
+
   always @(posedge clk) begin
     if (start_cmd) addr_reg <= cmd_out_addr;
-    else if (form) addr_reg <= addr_reg + {{(EZ_ADDR_W - 9) {1'b0}}, form_beats, 4'd0};
+    else if (form) addr_reg <= {page_after, offset_next[7:0], addr_reg[3:0]};
   end
 
   // CANDIDATE

@@ -80,13 +80,16 @@ module ez_head_cache (
 
   wire [ 1:0] fill_idle;
   wire [ 1:0] fill_cmd;
+  wire [ 1:0] fill_header;
+  wire [ 7:0] hdr_len          [0:FILLS-1];
   wire [15:0] fill_busy_queues;
 
   genvar f;
   generate
     for (f = 0; f < FILLS; f = f + 1) begin : g_fill_state
       assign fill_idle[f] = (state_reg[f] == S_IDLE);
-      assign fill_cmd[f]  = (state_reg[f] == S_DESC_CMD) || (state_reg[f] == S_HDR_CMD);
+      assign fill_cmd[f] = (state_reg[f] == S_DESC_CMD) || (state_reg[f] == S_HDR_CMD);
+      assign fill_header[f] = (state_reg[f] == S_HDR_CMD);
     end
   endgenerate
 
@@ -119,8 +122,11 @@ module ez_head_cache (
   wire cmd_fire = rd0_cmd_valid && rd0_cmd_ready;
 
   assign rd0_cmd_valid = (cmd_lock_reg || fill_cmd != 2'b00) && order_in_ready;
-  assign rd0_cmd_addr  = cmd_addr_reg[cmd_fill];
-  assign rd0_cmd_len   = cmd_len_reg[cmd_fill];
+  // The header command's address and length are taken from the fields of the
+  // descriptor as they were captured, so that no register waits on the last
+  // descriptor beat.
+  assign rd0_cmd_addr  = fill_header[cmd_fill] ? hdr_addr_reg[cmd_fill] : cmd_addr_reg[cmd_fill];
+  assign rd0_cmd_len   = fill_header[cmd_fill] ? {24'd0, hdr_len[cmd_fill]} : cmd_len_reg[cmd_fill];
   assign rd0_flush     = 1'b0;
 
   always @(posedge clk) begin
@@ -199,6 +205,7 @@ module ez_head_cache (
       wire mine = beat && (owner == f);
       wire [10:0] hdr_bytes = {1'b0, hdr_bits_reg[f][12:3]} + {10'd0, |hdr_bits_reg[f][2:0]};
       wire [7:0] hdr_cached_bytes = (hdr_bytes > 11'd128) ? 8'd128 : hdr_bytes[7:0];
+      assign hdr_len[f] = hdr_cached_bytes;
       wire [39:0] desc_addr = cmd_addr_reg[f] + {18'd0, head_reg[f], 6'd0};
 
       always @(posedge clk) begin
@@ -255,14 +262,8 @@ module ez_head_cache (
                   hdr_addr_reg[f] <= rd0_data[EZ_D_HDR_ADDR-128+:40];
                 end
                 if (rd0_last) begin
-                  beat_reg[f] <= 4'd0;
-                  if (want_header) begin
-                    state_reg[f]    <= S_HDR_CMD;
-                    cmd_addr_reg[f] <= hdr_addr_reg[f];
-                    cmd_len_reg[f]  <= {24'd0, hdr_cached_bytes};
-                  end else begin
-                    state_reg[f] <= S_IDLE;
-                  end
+                  beat_reg[f]  <= 4'd0;
+                  state_reg[f] <= want_header ? S_HDR_CMD : S_IDLE;
                 end
               end
             end

@@ -264,18 +264,34 @@ module ez_rate_est (
   end
 
   // ESTIMATE STAGE 4, SUM
-  reg [EST_W-1:0] sum_reg;
+  // The sum is kept in two parts, and the carry out of the low part is added
+  // to the high part one cycle later, to keep 46 bits of carry out of one
+  // cycle. The estimate read at the done adds a carry still pending.
+  localparam integer LOW_W = 24;
+  localparam integer HIGH_W = EST_W - LOW_W;
+
+  reg [LOW_W-1:0] sum_low_reg;
+  reg [HIGH_W-1:0] sum_high_reg;
+  reg carry_reg;
 
   wire [2:0] header_align = 3'd0 - job_header_phase;
+  wire [LOW_W:0] low_next = {1'b0, sum_low_reg} + {{(LOW_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
+  wire [EST_W-1:0] estimate = {sum_high_reg + {{(HIGH_W - 1) {1'b0}}, carry_reg}, sum_low_reg};
 
   // The sum starts from the cabac_alignment_one_bits after the slice header.
   always @(posedge clk) begin
     if (!aresetn) begin
-      sum_reg <= {EST_W{1'b0}};
+      sum_low_reg  <= {LOW_W{1'b0}};
+      sum_high_reg <= {HIGH_W{1'b0}};
+      carry_reg    <= 1'b0;
     end else if (job_start) begin
-      sum_reg <= {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
-    end else if (e3_valid_reg) begin
-      sum_reg <= sum_reg + {{(EST_W - INC_W) {1'b0}}, e3_inc_reg};
+      sum_low_reg  <= {{(LOW_W - 11) {1'b0}}, header_align, 8'd0};
+      sum_high_reg <= {HIGH_W{1'b0}};
+      carry_reg    <= 1'b0;
+    end else begin
+      if (e3_valid_reg) sum_low_reg <= low_next[LOW_W-1:0];
+      carry_reg <= e3_valid_reg && low_next[LOW_W];
+      if (carry_reg) sum_high_reg <= sum_high_reg + 1'b1;
     end
   end
 
@@ -288,7 +304,7 @@ module ez_rate_est (
       done_est   <= {EST_W{1'b0}};
     end else begin
       done_valid <= tap_end;
-      if (tap_end) done_est <= sum_reg;
+      if (tap_end) done_est <= estimate;
     end
   end
 

@@ -63,7 +63,7 @@ bind ez_rate_est ez_rate_est_chk u_ez_rate_est_chk (
     .e1_align_valid(e1_align_valid_reg),
     .e2_valid      (e2_valid_reg),
     .e3_valid      (e3_valid_reg),
-    .estimate      (sum_reg),
+    .estimate      (estimate),
     .tap_end       (tap_end),
     .done_valid    (done_valid)
 );
