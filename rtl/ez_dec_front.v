@@ -104,11 +104,9 @@ module ez_dec_front (
   wire [CHUNK_SEL_W-1:0] final_chunk = !beat_last_reg ? LAST_CHUNK :
       (beat_bytes_reg == {EZ_BYTES_W{1'b0}}) ? {CHUNK_SEL_W{1'b0}} : last_byte_chunk;
   wire chunk_final = (chunk_reg == final_chunk);
-  // The word and byte count of the current chunk are registered, so the
-  // parse loop starts from flops instead of the chunk select.
+  // The word of the current chunk is registered with its byte classes below,
+  // so the parse loop starts from flops instead of the chunk select.
   reg [WORD_W-1:0] chunk_data_reg;
-  reg [COUNT_W-1:0] chunk_count_reg;
-  wire [COUNT_W-1:0] chunk_count = chunk_count_reg;
   wire [WORD_W-1:0] chunk_data = chunk_data_reg;
 
   wire [CHUNK_SEL_W-1:0] chunk_after = chunk_reg + 1'b1;
@@ -119,6 +117,7 @@ module ez_dec_front (
       (after_left >= {2'b00, FULL_COUNT}) ? FULL_COUNT : after_left[COUNT_W-1:0];
   wire [COUNT_W-1:0] first_count = !rd_last ? FULL_COUNT :
       (rd_bytes >= {2'b00, FULL_COUNT}) ? FULL_COUNT : rd_bytes[COUNT_W-1:0];
+
   wire job_end_chunk = beat_last_reg && chunk_final;
 
   wire chunk_take = beat_valid_reg && !discard_reg && parse_accept;
@@ -127,6 +126,35 @@ module ez_dec_front (
   assign rd_ready = active_reg && !in_done_reg && !discard_reg && !fe_drain && beat_free;
   assign rd_flush = active_reg && !in_done_reg && (discard_reg || fe_drain);
   wire rd_take = rd_valid && rd_ready;
+
+  // BYTE CLASSES OF THE NEXT CHUNK
+  // The compares of each byte are registered with the chunk, so the parse
+  // loop below only chains the flags.
+  wire [WORD_W-1:0] next_word = rd_take ? rd_data[WORD_W-1:0] : beat_data_reg[WORD_W*chunk_after+:WORD_W];
+  wire [COUNT_W-1:0] next_count = rd_take ? first_count : after_count;
+  reg [WORD_BYTES-1:0] next_zero;
+  reg [WORD_BYTES-1:0] next_one;
+  reg [WORD_BYTES-1:0] next_three;
+  reg [WORD_BYTES-1:0] next_nal;
+  reg [WORD_BYTES-1:0] next_valid;
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < WORD_BYTES; b = b + 1) begin
+      next_zero[b] = (next_word[8*b+:8] == 8'h00);
+      next_one[b] = (next_word[8*b+:8] == 8'h01);
+      next_three[b] = (next_word[8*b+:8] == 8'h03);
+      next_nal[b]   = !next_word[8*b+7] &&
+          ((next_word[8*b+:5] == NAL_NON_IDR) || (next_word[8*b+:5] == NAL_IDR));
+      next_valid[b] = (b < next_count);
+    end
+  end
+
+  reg [WORD_BYTES-1:0] chunk_zero_reg;
+  reg [WORD_BYTES-1:0] chunk_one_reg;
+  reg [WORD_BYTES-1:0] chunk_three_reg;
+  reg [WORD_BYTES-1:0] chunk_nal_reg;
+  reg [WORD_BYTES-1:0] chunk_valid_reg;
 
   // START CODE, NAL HEADER AND EMULATION PREVENTION REMOVAL
   reg [PHASE_W-1:0] phase_reg;
@@ -154,12 +182,12 @@ module ez_dec_front (
     end else begin
       for (i = 0; i < WORD_BYTES; i = i + 1) begin
         byte_value = chunk_data[8*i+:8];
-        if ((i < chunk_count) && !parse_err) begin
+        if (chunk_valid_reg[i] && !parse_err) begin
           case (phase_next)
             PH_SEARCH: begin
-              if (byte_value == 8'h00) begin
+              if (chunk_zero_reg[i]) begin
                 if (zeros_next != ZEROS_PAIR) zeros_next = zeros_next + 1'b1;
-              end else if ((byte_value == 8'h01) && (zeros_next == ZEROS_PAIR)) begin
+              end else if (chunk_one_reg[i] && (zeros_next == ZEROS_PAIR)) begin
                 phase_next = PH_NAL;
               end else begin
                 parse_err  = 1'b1;
@@ -167,8 +195,7 @@ module ez_dec_front (
               end
             end
             PH_NAL: begin
-              if (byte_value[7] ||
-                  ((byte_value[4:0] != NAL_NON_IDR) && (byte_value[4:0] != NAL_IDR))) begin
+              if (!chunk_nal_reg[i]) begin
                 parse_err  = 1'b1;
                 parse_code = EZ_ST_DEC_NAL_HDR;
               end else begin
@@ -177,12 +204,12 @@ module ez_dec_front (
               end
             end
             PH_PAYLOAD: begin
-              if ((zeros_next == ZEROS_PAIR) && (byte_value == 8'h03)) begin
+              if ((zeros_next == ZEROS_PAIR) && chunk_three_reg[i]) begin
                 zeros_next = {ZEROS_W{1'b0}};
               end else begin
                 kept_data[WORD_W-1-8*kept_count[1:0]-:8] = byte_value;
                 kept_count = kept_count + 1'b1;
-                if (byte_value != 8'h00) zeros_next = {ZEROS_W{1'b0}};
+                if (!chunk_zero_reg[i]) zeros_next = {ZEROS_W{1'b0}};
                 else if (zeros_next != ZEROS_PAIR) zeros_next = zeros_next + 1'b1;
               end
             end
@@ -323,13 +350,18 @@ module ez_dec_front (
   always @(posedge clk) begin
     if (!aresetn) begin
       chunk_data_reg  <= {WORD_W{1'b0}};
-      chunk_count_reg <= {COUNT_W{1'b0}};
-    end else if (rd_take) begin
-      chunk_data_reg  <= rd_data[WORD_W-1:0];
-      chunk_count_reg <= first_count;
-    end else if (chunk_take) begin
-      chunk_data_reg  <= beat_data_reg[WORD_W*chunk_after+:WORD_W];
-      chunk_count_reg <= after_count;
+      chunk_zero_reg  <= {WORD_BYTES{1'b0}};
+      chunk_one_reg   <= {WORD_BYTES{1'b0}};
+      chunk_three_reg <= {WORD_BYTES{1'b0}};
+      chunk_nal_reg   <= {WORD_BYTES{1'b0}};
+      chunk_valid_reg <= {WORD_BYTES{1'b0}};
+    end else if (rd_take || chunk_take) begin
+      chunk_data_reg  <= next_word;
+      chunk_zero_reg  <= next_zero;
+      chunk_one_reg   <= next_one;
+      chunk_three_reg <= next_three;
+      chunk_nal_reg   <= next_nal;
+      chunk_valid_reg <= next_valid;
     end
   end
 
