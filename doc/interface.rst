@@ -316,10 +316,15 @@ order the queue's jobs were picked.
   queue. The encode engine takes it when the running job is done. The decode
   engine takes it as soon as the running job's last MB has been decoded,
   while that job's records still drain, so the next slice's start-code
-  search and context init overlap the drain. An abort of a lookahead job
-  that the engine has not taken marks it, and one that arrives after the
-  hand-over ends it, with the same completion. A marked job is never
-  replaced. Dones and completions of an engine stay in pick order.
+  search and context init overlap the drain. A lookahead job whose queue
+  is aborted before the engine takes it is never replaced and completes as
+  ABORTED without running. Its reads are taken back from the read clients
+  as on a replacement and it writes no output. A job of a stream queue is
+  handed over marked as aborted instead, so that the engine drains its
+  ``s_axis`` packet or sends its ``m_axis`` trailer. An abort that arrives
+  while the engine takes the job, or later, ends it after the hand-over
+  with the same completion. Dones and completions of an engine stay in pick
+  order.
 * A job whose descriptor fails its checks or whose descriptor read fails
   completes without running and without any DMA transfer. A stream-fed job
   that ends so leaves its ``s_axis`` packet to the queue's next job.
@@ -356,8 +361,8 @@ A live queue that becomes eligible while the lookahead job is a batch job
 replaces that job, until the engine asks for its next job. The encode engine
 asks in the cycle in which its running job is done, and the decode engine as
 soon as the running job's last MB has been decoded. From that cycle on the
-lookahead job is no longer replaced. A live lookahead job and a marked one
-are never replaced. On a replacement:
+lookahead job is no longer replaced. A live lookahead job and one whose
+queue is aborted are never replaced. On a replacement:
 
 * The read client of the engine's input frees the replaced job's buffer
   space at once. Its write pointer goes back to the end of the running job's
@@ -440,12 +445,13 @@ Ordering where requests meet
    * - Abort of the queue of a batch lookahead job in the cycle in which a
        live queue would replace it
      - The abort wins. The job is not replaced, DESC_HEAD stays past it,
-       its input is flushed once and it completes as ABORTED after the jobs
-       picked before it. The live job is picked when the lookahead is free
-   * - Abort of the queue of a batch lookahead job in the cycle in which the
-       engine asks for its next job
-     - The abort wins as for any lookahead job. The job is handed over
-       marked and completes as ABORTED
+       its reads are taken back once and it completes as ABORTED after the
+       jobs picked before it. The live job is picked when the lookahead is
+       free
+   * - Abort of the queue of a lookahead job in the cycle in which the engine
+       asks for its next job
+     - The abort wins as for any lookahead job that the engine has not
+       taken (see Jobs and queues)
    * - Abort of the live queue in the cycle in which it would replace the
        lookahead job
      - The live queue is disabled in that cycle, so no replacement is made
@@ -454,6 +460,14 @@ Ordering where requests meet
        replaced job's queue (refill data or a refill in flight)
      - The replacement wins. The refill is dropped and the entry is loaded
        again from the moved-back DESC_HEAD
+   * - Abort of a queue in the cycle in which the head cache refills its
+       entry (refill data or a refill in flight)
+     - The abort wins. The refill is dropped, and the entry is loaded again
+       when the queue is enabled
+   * - The engine asking for its next job in the cycle in which the head
+       cache refills the lookahead job's queue
+     - Both take effect. The lookahead job was copied out of the entry at
+       its pick, so the refill only prepares the queue's next pick
    * - Replacement in the cycle in which the engine's running job is
        aborted
      - Both take effect. The running job's input is flushed up to its end
@@ -748,8 +762,9 @@ Each decoded MB is emitted as one record, in MB address order, only after all
 of it has been decoded. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
-or failed one too. A job completed without running (a descriptor error or a
-failed descriptor read) emits none.
+or failed one too. A job completed without running (a descriptor error, a
+failed descriptor read, or an abort of a DRAM queue before the engine took
+the job) emits none.
 
 Records
 -------

@@ -49,20 +49,14 @@ these.
        gate-level test from X have not been run. They are release checks
        outside the per-landing CI. ``make synth`` has been run (see the
        README).
-   * - Batch lookahead still deferred while a live queue is enabled
-     - The interface specification fetches a batch lookahead job's input and
-       header tail at its pick and lets a live job replace it until the
-       engine asks, with the read client rewinding its buffer to the end of
-       the running job's input. The RTL does not do this yet. A batch job
-       picked while a live queue of its engine is enabled still reads its
-       input only when the engine asks for its next job, only a job with
-       nothing fetched is replaced, and the header tail is read at the
-       hand-over. The read client has no rewind. So the memory read latency
-       is not hidden for such jobs. With the gap test's memory timing (reads
-       of 40 to 60 cycles), batch queues and an empty live queue enabled on
-       each engine, the largest gap over seeds 44 to 46 is 104 to 130 cycles
-       on encode and 95 to 111 on decode. No test of the list runs this case
-       yet.
+   * - Read client rewind outside the formal proofs
+     - The bounded proof of the DMA read client elaborates the client
+       without its rewind, as client 0 of the design is built, and the
+       bound twins of its properties do not model a rewind, so the unit run
+       with them (``dma_sva_1``) turns rewinds off. The rewind of clients 1
+       to 3 is checked only by simulation: ``dma_1`` to ``dma_3`` compare
+       every beat read after a rewind with memory, and ``sched_1`` to
+       ``sched_3`` check the scheduler's side of it.
    * - Decode bin loop short of the synthesis margin
      - Synthesis before wires should leave every path 10% of the period
        (208 ps). The two-bin decode loop does not, and pipelining it would
@@ -80,10 +74,11 @@ these.
        the decode bin loop below. Besides the two loops below, the worst
        endpoints of these units are short of the 208 ps margin before wide
        nets are buffered: the binarizer (-177 ps, ``u_resid/coef_reg``
-       through the bundle former's ready), the DMA (-170 ps, a write
-       client's address), the CAVLC encoder (-142 ps, the walker's run
-       sums), the scheduler (-41 ps, a head-cache command address), the
-       packer (-34 ps), the decoder front end (-17 ps), the context init
+       through the bundle former's ready), the DMA (-77 ps, a read
+       client's flush count flags), the CAVLC encoder (-142 ps, the walker's run
+       sums), the scheduler (-32 ps, the head cache's fill arbiter from the
+       stream head), the packer (-34 ps), the decoder front end (-150 ps,
+       the payload accumulator after the skip count), the context init
        (+4 ps), the stream input (+122 ps) and the decode neighbor store
        (+145 ps). Two rounds of pipelining were run on them and the paths
        above remain.

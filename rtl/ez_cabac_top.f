@@ -48,6 +48,7 @@ rtl/ez_dec_rec.v
 rtl/ez_dec_resid.v
 rtl/ez_dec_resid_emit.v
 rtl/ez_dma.v
+rtl/ez_dma_rd_buf.v
 rtl/ez_dma_rd_client.v
 rtl/ez_dma_wr_client.v
 rtl/ez_enc_bae.v

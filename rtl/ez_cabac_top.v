@@ -113,6 +113,7 @@ module ez_cabac_top (
   wire [EZ_BYTES_W-1:0] rd1_bytes;
   wire rd1_err;
   wire rd1_flush;
+  wire rd1_rewind;
 
   wire rd2_cmd_valid;
   wire rd2_cmd_ready;
@@ -125,6 +126,7 @@ module ez_cabac_top (
   wire [EZ_BYTES_W-1:0] rd2_bytes;
   wire rd2_err;
   wire rd2_flush;
+  wire rd2_rewind;
 
   wire rd3_cmd_valid;
   wire rd3_cmd_ready;
@@ -137,6 +139,7 @@ module ez_cabac_top (
   wire [EZ_BYTES_W-1:0] rd3_bytes;
   wire rd3_err;
   wire rd3_flush;
+  wire rd3_rewind;
 
   wire wr0_cmd_valid;
   wire wr0_cmd_ready;
@@ -258,14 +261,17 @@ module ez_cabac_top (
       .rd1_cmd_ready     (rd1_cmd_ready),
       .rd1_cmd_addr      (rd1_cmd_addr),
       .rd1_cmd_len       (rd1_cmd_len),
+      .rd1_rewind        (rd1_rewind),
       .rd2_cmd_valid     (rd2_cmd_valid),
       .rd2_cmd_ready     (rd2_cmd_ready),
       .rd2_cmd_addr      (rd2_cmd_addr),
       .rd2_cmd_len       (rd2_cmd_len),
+      .rd2_rewind        (rd2_rewind),
       .rd3_cmd_valid     (rd3_cmd_valid),
       .rd3_cmd_ready     (rd3_cmd_ready),
       .rd3_cmd_addr      (rd3_cmd_addr),
       .rd3_cmd_len       (rd3_cmd_len),
+      .rd3_rewind        (rd3_rewind),
       .rd3_valid         (rd3_valid),
       .rd3_ready         (rd3_ready),
       .rd3_data          (rd3_data),
@@ -886,6 +892,7 @@ module ez_cabac_top (
       .rd1_bytes     (rd1_bytes),
       .rd1_err       (rd1_err),
       .rd1_flush     (rd1_flush),
+      .rd1_rewind    (rd1_rewind),
       .rd2_cmd_valid (rd2_cmd_valid),
       .rd2_cmd_ready (rd2_cmd_ready),
       .rd2_cmd_addr  (rd2_cmd_addr),
@@ -897,6 +904,7 @@ module ez_cabac_top (
       .rd2_bytes     (rd2_bytes),
       .rd2_err       (rd2_err),
       .rd2_flush     (rd2_flush),
+      .rd2_rewind    (rd2_rewind),
       .rd3_cmd_valid (rd3_cmd_valid),
       .rd3_cmd_ready (rd3_cmd_ready),
       .rd3_cmd_addr  (rd3_cmd_addr),
@@ -908,6 +916,7 @@ module ez_cabac_top (
       .rd3_bytes     (rd3_bytes),
       .rd3_err       (rd3_err),
       .rd3_flush     (rd3_flush),
+      .rd3_rewind    (rd3_rewind),
       .wr0_cmd_valid (wr0_cmd_valid),
       .wr0_cmd_ready (wr0_cmd_ready),
       .wr0_cmd_addr  (wr0_cmd_addr),

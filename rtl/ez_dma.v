@@ -59,6 +59,7 @@ module ez_dma (
     rd1_bytes,
     rd1_err,
     rd1_flush,
+    rd1_rewind,
     rd2_cmd_valid,
     rd2_cmd_ready,
     rd2_cmd_addr,
@@ -70,6 +71,7 @@ module ez_dma (
     rd2_bytes,
     rd2_err,
     rd2_flush,
+    rd2_rewind,
     rd3_cmd_valid,
     rd3_cmd_ready,
     rd3_cmd_addr,
@@ -81,6 +83,7 @@ module ez_dma (
     rd3_bytes,
     rd3_err,
     rd3_flush,
+    rd3_rewind,
     wr0_cmd_valid,
     wr0_cmd_ready,
     wr0_cmd_addr,
@@ -199,6 +202,7 @@ module ez_dma (
   output wire [EZ_BYTES_W-1:0] rd1_bytes;
   output wire rd1_err;
   input wire rd1_flush;
+  input wire rd1_rewind;  // take back the newest command
 
   // read client 2
   input wire rd2_cmd_valid;
@@ -212,6 +216,7 @@ module ez_dma (
   output wire [EZ_BYTES_W-1:0] rd2_bytes;
   output wire rd2_err;
   input wire rd2_flush;
+  input wire rd2_rewind;  // take back the newest command
 
   // read client 3
   input wire rd3_cmd_valid;
@@ -225,6 +230,7 @@ module ez_dma (
   output wire [EZ_BYTES_W-1:0] rd3_bytes;
   output wire rd3_err;
   input wire rd3_flush;
+  input wire rd3_rewind;  // take back the newest command
 
   // write client 0
   input wire wr0_cmd_valid;
@@ -290,6 +296,7 @@ module ez_dma (
   wire [RD_CLIENTS*EZ_BYTES_W-1:0] rd_bytes;
   wire [RD_CLIENTS-1:0] rd_err;
   wire [RD_CLIENTS-1:0] rd_flush = {rd3_flush, rd2_flush, rd1_flush, rd0_flush};
+  wire [RD_CLIENTS-1:0] rd_rewind = {rd3_rewind, rd2_rewind, rd1_rewind, 1'b0};
 
   assign {rd3_cmd_ready, rd2_cmd_ready, rd1_cmd_ready, rd0_cmd_ready} = rd_cmd_ready;
   assign {rd3_valid, rd2_valid, rd1_valid, rd0_valid} = rd_valid;
@@ -341,7 +348,8 @@ module ez_dma (
 
       ez_dma_rd_client #(
           .BUF_DEPTH(DEPTH),
-          .TAG_DEPTH(16)
+          .TAG_DEPTH(16),
+          .REWIND   ((k == 0) ? 0 : 1)
       ) u_client (
           .clk       (clk),
           .aresetn   (aresetn),
@@ -356,6 +364,7 @@ module ez_dma (
           .rd_bytes  (rd_bytes[k*EZ_BYTES_W+:EZ_BYTES_W]),
           .rd_err    (rd_err[k]),
           .rd_flush  (rd_flush[k]),
+          .rewind    (rd_rewind[k]),
           .req_valid (ar_req[k]),
           .req_addr  (ar_req_addr[k*EZ_ADDR_W+:EZ_ADDR_W]),
           .req_beats (ar_req_beats[k*5+:5]),

@@ -1,7 +1,8 @@
 // One DMA read client: command slots, burst splitter, credits and data buffer.
 module ez_dma_rd_client #(
     parameter integer BUF_DEPTH = 256,
-    parameter integer TAG_DEPTH = 16
+    parameter integer TAG_DEPTH = 16,
+    parameter integer REWIND = 0  // the newest command can be taken back
 ) (
     clk,
     aresetn,
@@ -16,6 +17,7 @@ module ez_dma_rd_client #(
     rd_bytes,
     rd_err,
     rd_flush,
+    rewind,
     req_valid,
     req_addr,
     req_beats,
@@ -48,6 +50,7 @@ module ez_dma_rd_client #(
   output wire [EZ_BYTES_W-1:0] rd_bytes;
   output wire rd_err;
   input wire rd_flush;
+  input wire rewind;  // take back the newest command, which nothing has consumed
 
   // burst request to the AR arbiter
   output wire req_valid;
@@ -92,10 +95,26 @@ module ez_dma_rd_client #(
 
   reg [CREDIT_W-1:0] credit_reg;
 
+  // REWIND
+  // A rewind takes effect one cycle after the request. The newest command is
+  // then the one in the slot before the accept pointer. Its bursts still in
+  // flight are counted, and that many bursts of the slot are dropped as they
+  // return, which works because bursts of one client return in order. The
+  // buffer space it held is given back at once.
+  reg rewind_reg;
+  reg [TAG_COUNT_W-1:0] slot_flight_reg[0:1];  // bursts granted and not yet returned
+  reg [TAG_COUNT_W-1:0] slot_drop_reg[0:1];  // returning bursts to drop
+  reg [CREDIT_W-1:0] slot_held_reg[0:1];  // buffer space of each slot, granted and not popped
+  wire rewind_slot = ~accept_ptr_reg;
+  // The space of the rewound slot is all buffered or in flight, since nothing
+  // of it has been consumed.
+  wire [CREDIT_W-1:0] rewind_credit = rewind_reg ? slot_held_reg[rewind_slot] : {CREDIT_W{1'b0}};
+
   // BUFFERS
   wire buf_out_valid;
   wire [EZ_DATA_W-1:0] buf_out_data;
   wire buf_pop;
+  wire buf_in_valid;
   // Space is reserved before a burst is issued, so a beat always finds room.
   /* verilator lint_off UNUSEDSIGNAL */
   wire buf_in_ready;
@@ -111,20 +130,46 @@ module ez_dma_rd_client #(
   wire [TAG_COUNT_W-1:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ez_fifo #(
-      .WIDTH(EZ_DATA_W),
-      .DEPTH(BUF_DEPTH)
-  ) u_buf (
-      .clk      (clk),
-      .aresetn  (aresetn),
-      .in_valid (beat_valid),
-      .in_ready (buf_in_ready),
-      .in_data  (beat_data),
-      .out_valid(buf_out_valid),
-      .out_ready(buf_pop),
-      .out_data (buf_out_data),
-      .count    (buf_count)
-  );
+  generate
+    if (REWIND != 0) begin : g_rewind_buf
+      ez_dma_rd_buf #(
+          .WIDTH(EZ_DATA_W),
+          .DEPTH(BUF_DEPTH)
+      ) u_buf (
+          .clk        (clk),
+          .aresetn    (aresetn),
+          .in_valid   (buf_in_valid),
+          .in_slot    (tag_out_slot),
+          .in_data    (beat_data),
+          .out_valid  (buf_out_valid),
+          .out_ready  (buf_pop),
+          .out_data   (buf_out_data),
+          .cons_slot  (cons_ptr_reg),
+          .rewind     (rewind_reg),
+          .rewind_slot(rewind_slot),
+          .count      (buf_count)
+      );
+      assign buf_in_ready = 1'b1;
+      assign buf_in_valid = beat_valid && (slot_drop_reg[tag_out_slot] == {TAG_COUNT_W{1'b0}}) &&
+          !(rewind_reg && (tag_out_slot == rewind_slot));
+    end else begin : g_fifo_buf
+      ez_fifo #(
+          .WIDTH(EZ_DATA_W),
+          .DEPTH(BUF_DEPTH)
+      ) u_buf (
+          .clk      (clk),
+          .aresetn  (aresetn),
+          .in_valid (buf_in_valid),
+          .in_ready (buf_in_ready),
+          .in_data  (beat_data),
+          .out_valid(buf_out_valid),
+          .out_ready(buf_pop),
+          .out_data (buf_out_data),
+          .count    (buf_count)
+      );
+      assign buf_in_valid = beat_valid;
+    end
+  endgenerate
 
   // Slot of every burst in flight, in issue order.
   ez_fifo #(
@@ -219,11 +264,12 @@ module ez_dma_rd_client #(
   wire [4:0] new_beats = slot_beats[issue_slot];
 
   wire cand_free = !cand_valid_reg || req_grant;
-  wire cand_load = cand_free && issue_has_beats && !issue_blocked;
+  wire cand_load = cand_free && issue_has_beats && !issue_blocked && !rewind_reg;
   wire cand_flushed = flush_hit && cand_valid_reg && (cand_slot_reg == flush_slot) && !req_grant;
 
   wire credit_ok = (credit_reg >= {{(CREDIT_W - 5) {1'b0}}, cand_beats_reg});
-  assign req_valid = cand_valid_reg && credit_ok && tag_in_ready;
+  wire cand_rewound = rewind_reg && (cand_slot_reg == rewind_slot);
+  assign req_valid = cand_valid_reg && credit_ok && tag_in_ready && !cand_rewound;
   assign req_addr  = cand_addr_reg;
   assign req_beats = cand_beats_reg;
 
@@ -243,22 +289,26 @@ module ez_dma_rd_client #(
       wire cand_here = cand_valid_reg && (cand_slot_reg == k) && !req_grant;
       wire pop_here = buf_pop && (cons_slot == k);
       wire [BEATS_W-1:0] owed = slot_cons_left_reg[k] - slot_issue_left_reg[k];
-      wire [BEATS_W-1:0] owed_cand = owed - {{(BEATS_W - 5) {1'b0}}, cand_beats_reg};
-      wire [BEATS_W-1:0] owed_less = owed - 1'b1;
-      wire [BEATS_W-1:0] owed_cand_less = owed_cand - 1'b1;
-      wire [BEATS_W-1:0] owed_pick = cand_here ? owed_cand : owed;
-      wire owed_pick_one = cand_here ? (owed_cand == ONE) : (owed == ONE);
-      wire owed_pick_two = cand_here ? (owed_cand == TWO) : (owed == TWO);
-      wire owed_pick_zero = cand_here ? (owed_cand == {BEATS_W{1'b0}}) : (owed == {BEATS_W{1'b0}});
-      assign flush_keep[k] = pop_here ? (cand_here ? owed_cand_less : owed_less) : owed_pick;
-      assign flush_one[k]  = pop_here ? owed_pick_two : owed_pick_one;
-      assign flush_zero[k] = pop_here ? owed_pick_one : owed_pick_zero;
+
+      // The low five bits take the candidate and the pop, which arrive late,
+      // and only borrow from the upper part, whose two values are ready early.
+      wire [BEATS_W-6:0] owed_high = owed[BEATS_W-1:5];
+      wire [BEATS_W-6:0] owed_high_less = owed_high - 1'b1;
+      wire owed_high_zero = (owed_high == {(BEATS_W - 5) {1'b0}});
+      wire owed_high_one = (owed_high == {{(BEATS_W - 6) {1'b0}}, 1'b1});
+      wire [4:0] owed_sub = cand_here ? cand_beats_reg : 5'd0;
+      wire [5:0] keep_low = {1'b0, owed[4:0]} + {1'b0, ~owed_sub} + {5'd0, !pop_here};
+      wire keep_borrow = !keep_low[5];
+      wire keep_high_zero = keep_borrow ? owed_high_one : owed_high_zero;
+      assign flush_keep[k] = {keep_borrow ? owed_high_less : owed_high, keep_low[4:0]};
+      assign flush_one[k]  = keep_high_zero && (keep_low[4:0] == 5'd1);
+      assign flush_zero[k] = keep_high_zero && (keep_low[4:0] == 5'd0);
       assign cons_two[k]   = (slot_cons_left_reg[k] == TWO);
     end
   endgenerate
 
   // COMMAND ACCEPT
-  assign cmd_ready = !slot_valid_reg[accept_ptr_reg];
+  assign cmd_ready = !slot_valid_reg[accept_ptr_reg] && !rewind_reg;
   wire cmd_take = cmd_valid && cmd_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EZ_LEN_W:0] cmd_len_round = {1'b0, cmd_len} + 33'd15;
@@ -312,7 +362,7 @@ module ez_dma_rd_client #(
       end
 
       // bus errors of the burst at the head of the tags
-      if (beat_valid && beat_err && tag_out_valid) slot_err_reg[tag_out_slot] <= 1'b1;
+      if (buf_in_valid && beat_err && tag_out_valid) slot_err_reg[tag_out_slot] <= 1'b1;
 
       // consume, flush
       if (buf_pop) begin
@@ -333,6 +383,18 @@ module ez_dma_rd_client #(
         cons_ptr_reg <= ~cons_ptr_reg;
       end
 
+      // rewind, with no accept and no candidate load in its cycle
+      if (rewind_reg) begin
+        slot_valid_reg[rewind_slot] <= 1'b0;
+        slot_issue_left_reg[rewind_slot] <= {BEATS_W{1'b0}};
+        accept_ptr_reg <= rewind_slot;
+        // The older command keeps the issue side only while it has bursts
+        // left, and a flush in this cycle leaves it none.
+        issue_ptr_reg <= (slot_valid_reg[accept_ptr_reg] &&
+            (slot_issue_left_reg[accept_ptr_reg] != {BEATS_W{1'b0}}) &&
+            !(flush_hit && (flush_slot == accept_ptr_reg))) ? accept_ptr_reg : rewind_slot;
+      end
+
     end
   end
 
@@ -343,9 +405,42 @@ module ez_dma_rd_client #(
       credit_reg     <= CREDIT_FULL;
     end else begin
       if (cand_load) cand_valid_reg <= 1'b1;
-      else if (req_grant || cand_flushed) cand_valid_reg <= 1'b0;
+      else if (req_grant || cand_flushed || cand_rewound) cand_valid_reg <= 1'b0;
       credit_reg <= credit_reg - (req_grant ? {{(CREDIT_W - 5) {1'b0}}, cand_beats_reg} : {CREDIT_W{1'b0}})
-          + {{(CREDIT_W - 1) {1'b0}}, buf_pop};
+          + {{(CREDIT_W - 1) {1'b0}}, buf_pop} + rewind_credit;
+    end
+  end
+
+  // REWIND STATE
+  wire burst_end = beat_valid && beat_last;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      rewind_reg <= 1'b0;
+      for (s = 0; s < 2; s = s + 1) begin
+        slot_held_reg[s]   <= {CREDIT_W{1'b0}};
+        slot_flight_reg[s] <= {TAG_COUNT_W{1'b0}};
+        slot_drop_reg[s]   <= {TAG_COUNT_W{1'b0}};
+      end
+    end else begin
+      rewind_reg <= rewind && (REWIND != 0);
+      for (s = 0; s < 2; s = s + 1) begin
+        slot_flight_reg[s] <= slot_flight_reg[s] + {{(TAG_COUNT_W - 1) {1'b0}}, req_grant && cand_slot_reg == s[0]} -
+            {{(TAG_COUNT_W - 1) {1'b0}}, burst_end && tag_out_slot == s[0]};
+        if (rewind_reg && rewind_slot == s[0]) begin
+          slot_held_reg[s] <= {CREDIT_W{1'b0}};
+          // Every burst of the slot still in flight is dropped, less one that
+          // ends in this cycle.
+          slot_drop_reg[s] <= slot_flight_reg[s] -
+              {{(TAG_COUNT_W - 1) {1'b0}}, burst_end && tag_out_slot == s[0]};
+        end else begin
+          slot_held_reg[s] <= slot_held_reg[s] +
+              ((req_grant && cand_slot_reg == s[0]) ? {{(CREDIT_W - 5) {1'b0}}, cand_beats_reg} :
+              {CREDIT_W{1'b0}}) - {{(CREDIT_W - 1) {1'b0}}, buf_pop && cons_slot == s[0]};
+          if (burst_end && tag_out_slot == s[0] && slot_drop_reg[s] != {TAG_COUNT_W{1'b0}})
+            slot_drop_reg[s] <= slot_drop_reg[s] - 1'b1;
+        end
+      end
     end
   end
 

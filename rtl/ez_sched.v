@@ -37,14 +37,17 @@ module ez_sched (
     rd1_cmd_ready,
     rd1_cmd_addr,
     rd1_cmd_len,
+    rd1_rewind,
     rd2_cmd_valid,
     rd2_cmd_ready,
     rd2_cmd_addr,
     rd2_cmd_len,
+    rd2_rewind,
     rd3_cmd_valid,
     rd3_cmd_ready,
     rd3_cmd_addr,
     rd3_cmd_len,
+    rd3_rewind,
     rd3_valid,
     rd3_ready,
     rd3_data,
@@ -156,16 +159,19 @@ module ez_sched (
   input wire rd1_cmd_ready;
   output wire [39:0] rd1_cmd_addr;
   output wire [31:0] rd1_cmd_len;
+  output wire rd1_rewind;
 
   output wire rd2_cmd_valid;
   input wire rd2_cmd_ready;
   output wire [39:0] rd2_cmd_addr;
   output wire [31:0] rd2_cmd_len;
+  output wire rd2_rewind;
 
   output wire rd3_cmd_valid;
   input wire rd3_cmd_ready;
   output wire [39:0] rd3_cmd_addr;
   output wire [31:0] rd3_cmd_len;
+  output wire rd3_rewind;
   input wire rd3_valid;
   output wire rd3_ready;
   input wire [127:0] rd3_data;
@@ -325,8 +331,6 @@ module ez_sched (
   wire [15:0] elig_dec;
   wire [15:0] live_enc;
   wire [15:0] live_dec;
-  wire enc_prefetch_batch;
-  wire dec_prefetch_batch;
   wire enc_replace;
   wire dec_replace;
   wire stream_claim;
@@ -354,7 +358,7 @@ module ez_sched (
       .q_disable          (q_disable),
       .q_take             (q_take),
       .stream_claim       (stream_claim),
-      .claim_queue        (pick_queue),
+      .claim_queue        (loader_queue),
       .loader_busy        (loader_busy),
       .cpl_event_valid    (cpl_event_valid),
       .cpl_event_queue    (cpl_event_queue),
@@ -374,8 +378,6 @@ module ez_sched (
       .elig_dec           (elig_dec),
       .live_enc           (live_enc),
       .live_dec           (live_dec),
-      .enc_prefetch_batch (enc_prefetch_batch),
-      .dec_prefetch_batch (dec_prefetch_batch),
       .enc_replace        (enc_replace),
       .dec_replace        (dec_replace),
       .q_unpick           (q_unpick),
@@ -540,6 +542,10 @@ module ez_sched (
   wire [3:0] dec_running_queue;
   wire dec_lookahead;
   wire dec_handover;
+  wire dec_tail_cmd_valid;
+  wire [39:0] dec_tail_cmd_addr;
+  wire [31:0] dec_tail_cmd_len;
+  wire dec_tail_rewind;
 
   ez_sched_engine #(
       .DECODE(0)
@@ -556,7 +562,6 @@ module ez_sched (
       .load_stream    (loader_stream),
       .load_bad_status(loader_bad),
       .load_live      (loader_live),
-      .prefetch_batch (enc_prefetch_batch),
       .replace        (enc_replace),
       .q_abort        (q_abort),
       .look_free      (enc_look_free),
@@ -565,6 +570,12 @@ module ez_sched (
       .in_cmd_ready   (rd1_cmd_ready),
       .in_cmd_addr    (rd1_cmd_addr),
       .in_cmd_len     (rd1_cmd_len),
+      .in_rewind      (rd1_rewind),
+      .tail_cmd_valid (rd3_cmd_valid),
+      .tail_cmd_ready (rd3_cmd_ready),
+      .tail_cmd_addr  (rd3_cmd_addr),
+      .tail_cmd_len   (rd3_cmd_len),
+      .tail_rewind    (rd3_rewind),
       .out_cmd_valid  (wr1_cmd_valid),
       .out_cmd_ready  (wr1_cmd_ready),
       .out_cmd_addr   (wr1_cmd_addr),
@@ -611,7 +622,6 @@ module ez_sched (
       .load_stream    (loader_stream),
       .load_bad_status(loader_bad),
       .load_live      (loader_live),
-      .prefetch_batch (dec_prefetch_batch),
       .replace        (dec_replace),
       .q_abort        (q_abort),
       .look_free      (dec_look_free),
@@ -620,6 +630,12 @@ module ez_sched (
       .in_cmd_ready   (rd2_cmd_ready),
       .in_cmd_addr    (rd2_cmd_addr),
       .in_cmd_len     (rd2_cmd_len),
+      .in_rewind      (rd2_rewind),
+      .tail_cmd_valid (dec_tail_cmd_valid),
+      .tail_cmd_ready (1'b0),
+      .tail_cmd_addr  (dec_tail_cmd_addr),
+      .tail_cmd_len   (dec_tail_cmd_len),
+      .tail_rewind    (dec_tail_rewind),
       .out_cmd_valid  (wr2_cmd_valid),
       .out_cmd_ready  (wr2_cmd_ready),
       .out_cmd_addr   (wr2_cmd_addr),
@@ -657,16 +673,11 @@ module ez_sched (
       .aresetn      (aresetn),
       .start        (enc_handover),
       .start_bits   (enc_job[EZ_D_HDR_BITS+:13]),
-      .start_addr   (enc_job[EZ_D_HDR_ADDR+:40]),
       .start_slot   (look_slot),
       .rd_request   (hdr_request),
       .rd_grant     (hdr_grant),
       .rd_addr      (hdr_addr),
       .rd_data      (cache_rd_data),
-      .rd3_cmd_valid(rd3_cmd_valid),
-      .rd3_cmd_ready(rd3_cmd_ready),
-      .rd3_cmd_addr (rd3_cmd_addr),
-      .rd3_cmd_len  (rd3_cmd_len),
       .rd3_valid    (rd3_valid),
       .rd3_ready    (rd3_ready),
       .rd3_data     (rd3_data),
@@ -726,7 +737,19 @@ module ez_sched (
   // Byte counts of the write clients are reported by the engines instead, and
   // the room flags are kept for the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{wr1_done_bytes, wr2_done_bytes, dec_done_est, q_cpl_issue, dec_handover, room};
+  wire unused_top = ^{
+    wr1_done_bytes,
+    wr2_done_bytes,
+    dec_done_est,
+    q_cpl_issue,
+    dec_handover,
+    room,
+    dec_tail_cmd_valid,
+    dec_tail_cmd_addr,
+    dec_tail_cmd_len,
+    dec_tail_rewind,
+    pick_queue
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

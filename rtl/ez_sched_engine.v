@@ -14,7 +14,6 @@ module ez_sched_engine #(
     load_stream,
     load_bad_status,
     load_live,
-    prefetch_batch,
     replace,
     q_abort,
     look_free,
@@ -23,6 +22,12 @@ module ez_sched_engine #(
     in_cmd_ready,
     in_cmd_addr,
     in_cmd_len,
+    in_rewind,
+    tail_cmd_valid,
+    tail_cmd_ready,
+    tail_cmd_addr,
+    tail_cmd_len,
+    tail_rewind,
     out_cmd_valid,
     out_cmd_ready,
     out_cmd_addr,
@@ -72,7 +77,6 @@ module ez_sched_engine #(
   input wire load_stream;
   input wire [7:0] load_bad_status;  // nonzero ends the job without running
   input wire load_live;  // picked as a live job
-  input wire prefetch_batch;  // no live queue can replace a batch lookahead job
   input wire replace;  // drop the lookahead job, a live job takes its place
   input wire [15:0] q_abort;
 
@@ -83,6 +87,14 @@ module ez_sched_engine #(
   input wire in_cmd_ready;
   output wire [39:0] in_cmd_addr;
   output wire [31:0] in_cmd_len;
+  output wire in_rewind;  // the read client takes back the replaced job's input
+
+  // header bits past the cached 1,024, encode only
+  output wire tail_cmd_valid;
+  input wire tail_cmd_ready;
+  output wire [39:0] tail_cmd_addr;
+  output wire [31:0] tail_cmd_len;
+  output wire tail_rewind;
 
   output wire out_cmd_valid;
   input wire out_cmd_ready;
@@ -133,7 +145,14 @@ module ez_sched_engine #(
   reg                  look_live_reg;
   reg                  in_cmd_pending_reg;
   reg                  in_cmd_sent_reg;
-  reg                  deferred_reg;
+  reg                  in_orphan_reg;  // command of a replaced job, still offered
+  reg  [         39:0] in_cmd_addr_reg;
+  reg  [         31:0] in_cmd_len_reg;
+  reg                  tail_cmd_pending_reg;
+  reg                  tail_cmd_sent_reg;
+  reg                  tail_orphan_reg;
+  reg  [         39:0] tail_cmd_addr_reg;
+  reg  [         31:0] tail_cmd_len_reg;
   reg                  offered_abort_reg;
 
   reg                  out_cmd_pending_reg;
@@ -152,78 +171,124 @@ module ez_sched_engine #(
   // The encode lookahead job is offered once the running job has reported
   // done. Until then the job bus may still change, so an abort reaches it as
   // EZ_J_ABORT. The decode engine takes its next job while the last records
-  // of the running one drain, so its job is offered as soon as its commands
-  // are out, and an abort after that reaches it as an abort pulse.
-  wire                 engine_free = (DECODE != 0) || !engine_busy;
-  assign job_valid = look_valid_reg && engine_free && !deferred_reg && !in_cmd_pending_reg &&
+  // of the running one drain. Its job is offered in the cycle after the
+  // decoder asks, because a job that may still be replaced must not be
+  // offered, and an abort after the offer reaches it as an abort pulse.
+  reg                  asked_reg;
+  wire                 engine_free = (DECODE != 0) ? (asked_reg || !engine_busy) : !engine_busy;
+  assign job_valid = look_valid_reg && engine_free && !in_cmd_pending_reg && !tail_cmd_pending_reg &&
       !out_cmd_pending_reg && (inflight_reg < 3'd4) && !hold;
   assign handover = job_valid && job_ready;
 
-  // DEFERRED INPUT
-  // A batch job picked while a live queue is enabled fetches its input only
-  // once the engine asks for it: the encoder in the cycle of the running job's
-  // done, the decoder as soon as the running job's last MB is decoded, so that
-  // its start still overlaps the record drain. From the ask on the job can no
-  // longer be replaced. A marked job is never fetched, it completes as ABORTED
-  // here instead because the engine would otherwise drain an input never read.
+  // REPLACEMENT WINDOW
+  // The engine asks for its next job in the cycle of the running job's done
+  // (encode) or as soon as the running job's last MB is decoded (decode). From
+  // then on the lookahead job is no longer replaced. A replaced job's input
+  // command is taken back from the read client. A command still offered
+  // stays offered, because a valid may not drop, and is taken back once the
+  // client takes it. The next job is not loaded before that.
   wire asking = !engine_busy || ((DECODE != 0) ? job_ready : done_valid);
+  wire in_cmd_taken = in_cmd_valid && in_cmd_ready;
+
+  // ABORTED LOOKAHEAD
+  // A lookahead job whose queue is aborted before it is offered is dropped
+  // the same way and completes as ABORTED without running, so an aborted job
+  // never reads a long input through. A job of a stream queue is handed over
+  // marked instead, because only the engine drains an s_axis packet or sends
+  // the m_axis trailer.
   wire look_marked = look_abort_reg || q_abort[look_queue_reg];
-  wire fetch_deferred = look_valid_reg && deferred_reg && asking && !look_marked;
-  wire drop_aborted = look_valid_reg && deferred_reg && look_abort_reg;
+  wire droppable = !look_stream_reg;
+  wire drop_marked = look_valid_reg && look_marked && droppable && !job_valid;
+  wire take_back = replace || drop_marked;
+  wire load_marked = load_abort || q_abort[load_queue];
+  wire load_fetch = !(load_marked && !load_stream);
+  assign in_rewind = (take_back && (in_cmd_sent_reg || in_cmd_taken)) ||
+      (in_orphan_reg && in_cmd_taken);
+
+  // HEADER TAIL
+  // The header bits beyond the 1,024 that the head cache holds are read at
+  // the pick too, and taken back the same way on a replacement.
+  wire [12:0] look_hdr_bits = look_desc_reg[EZ_D_HDR_BITS+:13];
+  wire [10:0] look_hdr_bytes = {1'b0, look_hdr_bits[12:3]} + {10'd0, |look_hdr_bits[2:0]};
+  wire load_tail = (DECODE == 0) && (look_hdr_bytes > 11'd128);
+  wire tail_cmd_taken = tail_cmd_valid && tail_cmd_ready;
+  assign tail_rewind = (take_back && (tail_cmd_sent_reg || tail_cmd_taken)) ||
+      (tail_orphan_reg && tail_cmd_taken);
   assign job = {look_abort_reg, look_stream_reg, look_index_reg, look_queue_reg, look_desc_reg};
 
   always @(posedge clk) begin
     if (load_beat_valid) look_desc_reg[128*load_beat_row+:128] <= load_beat_data;
   end
 
+  // The command fields are held apart from the descriptor, so that a command
+  // left offered by a replacement keeps them while the next job loads.
+  always @(posedge clk) begin
+    if (load_good) begin
+      in_cmd_addr_reg   <= look_desc_reg[EZ_D_IN_ADDR+:40];
+      in_cmd_len_reg    <= look_desc_reg[EZ_D_IN_LEN+:32];
+      tail_cmd_addr_reg <= look_desc_reg[EZ_D_HDR_ADDR+:40] + 40'd128;
+      tail_cmd_len_reg  <= {21'd0, look_hdr_bytes} - 32'd128;
+    end
+  end
+
   always @(posedge clk) begin
     if (!aresetn) begin
-      look_valid_reg      <= 1'b0;
-      look_queue_reg      <= 4'd0;
-      look_index_reg      <= 16'd0;
-      look_abort_reg      <= 1'b0;
-      look_stream_reg     <= 1'b0;
-      look_live_reg       <= 1'b0;
-      in_cmd_pending_reg  <= 1'b0;
-      in_cmd_sent_reg     <= 1'b0;
-      deferred_reg        <= 1'b0;
-      offered_abort_reg   <= 1'b0;
-      out_cmd_pending_reg <= 1'b0;
-      out_cmd_addr_reg    <= 40'd0;
-      engine_jobs_reg     <= 2'd0;
-      running_queue_reg   <= 4'd0;
-      running_err_reg     <= 1'b0;
-      abort_reg           <= 1'b0;
+      look_valid_reg       <= 1'b0;
+      look_queue_reg       <= 4'd0;
+      look_index_reg       <= 16'd0;
+      look_abort_reg       <= 1'b0;
+      look_stream_reg      <= 1'b0;
+      look_live_reg        <= 1'b0;
+      in_cmd_pending_reg   <= 1'b0;
+      in_cmd_sent_reg      <= 1'b0;
+      tail_cmd_pending_reg <= 1'b0;
+      tail_cmd_sent_reg    <= 1'b0;
+      in_orphan_reg        <= 1'b0;
+      tail_orphan_reg      <= 1'b0;
+      offered_abort_reg    <= 1'b0;
+      out_cmd_pending_reg  <= 1'b0;
+      out_cmd_addr_reg     <= 40'd0;
+      engine_jobs_reg      <= 2'd0;
+      running_queue_reg    <= 4'd0;
+      running_err_reg      <= 1'b0;
+      abort_reg            <= 1'b0;
+      asked_reg            <= 1'b0;
     end else begin
       abort_reg <= 1'b0;
+      if (handover) asked_reg <= 1'b0;
+      else if (engine_busy && job_ready) asked_reg <= 1'b1;
 
       // Load
       if (load_good) begin
-        look_valid_reg     <= 1'b1;
-        look_queue_reg     <= load_queue;
-        look_index_reg     <= load_index;
-        look_abort_reg     <= load_abort || q_abort[load_queue];
-        look_stream_reg    <= load_stream;
-        look_live_reg      <= load_live;
-        in_cmd_pending_reg <= load_in_cmd && (load_live || prefetch_batch);
-        in_cmd_sent_reg    <= 1'b0;
-        deferred_reg       <= load_in_cmd && !load_live && !prefetch_batch;
-        offered_abort_reg  <= 1'b0;
+        look_valid_reg       <= 1'b1;
+        look_queue_reg       <= load_queue;
+        look_index_reg       <= load_index;
+        look_abort_reg       <= load_abort || q_abort[load_queue];
+        look_stream_reg      <= load_stream;
+        look_live_reg        <= load_live;
+        in_cmd_pending_reg   <= load_in_cmd && load_fetch;
+        in_cmd_sent_reg      <= 1'b0;
+        tail_cmd_pending_reg <= load_tail && load_fetch;
+        tail_cmd_sent_reg    <= 1'b0;
+        offered_abort_reg    <= 1'b0;
       end
 
-      if (fetch_deferred) begin
-        deferred_reg       <= 1'b0;
-        in_cmd_pending_reg <= 1'b1;
-      end
-
-      if (in_cmd_valid && in_cmd_ready) begin
+      if (in_cmd_taken) begin
         in_cmd_pending_reg <= 1'b0;
         in_cmd_sent_reg    <= 1'b1;
+        in_orphan_reg      <= 1'b0;
       end
 
-      if (replace || drop_aborted) begin
+      if (tail_cmd_taken) begin
+        tail_cmd_pending_reg <= 1'b0;
+        tail_cmd_sent_reg    <= 1'b1;
+        tail_orphan_reg      <= 1'b0;
+      end
+
+      if (take_back) begin
         look_valid_reg <= 1'b0;
-        deferred_reg   <= 1'b0;
+        if (in_cmd_pending_reg && !in_cmd_taken) in_orphan_reg <= 1'b1;
+        if (tail_cmd_pending_reg && !tail_cmd_taken) tail_orphan_reg <= 1'b1;
       end
 
       // The job bus must hold while it is offered, so a late abort is passed
@@ -253,23 +318,26 @@ module ez_sched_engine #(
     end
   end
 
-  assign in_cmd_valid  = in_cmd_pending_reg;
-  assign in_cmd_addr   = look_desc_reg[EZ_D_IN_ADDR+:40];
-  assign in_cmd_len    = look_desc_reg[EZ_D_IN_LEN+:32];
-  assign out_cmd_valid = out_cmd_pending_reg;
-  assign out_cmd_addr  = out_cmd_addr_reg;
-  assign abort         = abort_reg;
+  assign in_cmd_valid   = in_cmd_pending_reg;
+  assign in_cmd_addr    = in_cmd_addr_reg;
+  assign in_cmd_len     = in_cmd_len_reg;
+  assign tail_cmd_valid = tail_cmd_pending_reg;
+  assign tail_cmd_addr  = tail_cmd_addr_reg;
+  assign tail_cmd_len   = tail_cmd_len_reg;
+  assign out_cmd_valid  = out_cmd_pending_reg;
+  assign out_cmd_addr   = out_cmd_addr_reg;
+  assign abort          = abort_reg;
 
   // TICKETS IN PICK ORDER
   // A job that runs gets its ticket at the hand-over, where it can no longer be
   // replaced. A job that ends without running gets it when loaded or, for an
-  // aborted deferred job, when it is dropped. Both are in order because nothing
-  // is picked while a lookahead job is held.
+  // aborted lookahead job, when it is dropped. All are in order because
+  // nothing is picked while a lookahead job is held.
   wire load_bad = load_done && (load_bad_status != EZ_ST_OK);
-  wire tk_in_valid = load_bad || drop_aborted || handover;
+  wire tk_in_valid = load_bad || drop_marked || handover;
   wire [TICKET_W-1:0] tk_in_data = load_bad ? {
     1'b1, load_bad_status, load_queue, load_index, look_desc_reg[EZ_D_USER_TAG+:32], 1'b0
-  } : drop_aborted ? {
+  } : drop_marked ? {
     1'b1, EZ_ST_ABORTED, look_queue_reg, look_index_reg, look_desc_reg[EZ_D_USER_TAG+:32], 1'b0
   } : {
     1'b0, EZ_ST_OK, look_queue_reg, look_index_reg, look_desc_reg[EZ_D_USER_TAG+:32], sink_dram
@@ -406,7 +474,7 @@ module ez_sched_engine #(
   assign cpl_data = cpl_data_reg;
 
   // STATUS
-  assign look_free = !look_valid_reg;
+  assign look_free = !look_valid_reg && !in_orphan_reg && !tail_orphan_reg;
   assign ticket_room = (tk_count < 4'd6);
   assign running = engine_busy;
   assign running_queue = running_queue_reg;
@@ -415,8 +483,7 @@ module ez_sched_engine #(
   assign lookahead_index = look_index_reg;
   // An abort pulse clears the queue's enable in the same cycle, which blocks a
   // replacement without the queue select here.
-  assign replaceable = look_valid_reg && !look_live_reg && !look_abort_reg && !asking &&
-      !in_cmd_pending_reg && !in_cmd_sent_reg;
+  assign replaceable = look_valid_reg && !look_live_reg && !look_marked && !asking && !job_valid;
 
   // Overflow cannot happen, the ready and count outputs are kept for the checkers.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -5,7 +5,6 @@ module ez_sched_hdr (
 
     input wire        start,
     input wire [12:0] start_bits,
-    input wire [39:0] start_addr,
     input wire        start_slot,
 
     output wire         rd_request,
@@ -13,10 +12,6 @@ module ez_sched_hdr (
     output wire [  7:0] rd_addr,
     input  wire [127:0] rd_data,
 
-    output wire         rd3_cmd_valid,
-    input  wire         rd3_cmd_ready,
-    output wire [ 39:0] rd3_cmd_addr,
-    output wire [ 31:0] rd3_cmd_len,
     input  wire         rd3_valid,
     output wire         rd3_ready,
     input  wire [127:0] rd3_data,
@@ -37,27 +32,26 @@ module ez_sched_hdr (
   localparam [7:0] SLOT_BASE = 8'd192;
   localparam integer SLOT_ROWS = 8;
 
-  reg         busy_reg;
-  reg         slot_reg;
-  reg  [ 6:0] total_reg;  // beats of the whole header, 1 to 64
-  reg  [ 3:0] cached_reg;  // beats taken from the slot, 1 to 8
-  reg  [ 3:0] issued_reg;
-  reg  [ 3:0] pushed_reg;
-  reg         inflight_reg;
-  reg         tail_cmd_reg;
-  reg  [39:0] tail_addr_reg;
-  reg  [31:0] tail_len_reg;
+  reg        busy_reg;
+  reg        slot_reg;
+  reg  [6:0] total_reg;  // beats of the whole header, 1 to 64
+  reg  [3:0] cached_reg;  // beats taken from the slot, 1 to 8
+  reg  [3:0] issued_reg;
+  reg  [3:0] pushed_reg;
+  reg        inflight_reg;
+  reg        tail_done_reg;  // the tail's last beat was taken
 
   // LENGTHS
-  wire [ 6:0] start_total = start_bits[12:7] + {5'd0, |start_bits[6:0]};
-  wire [10:0] start_bytes = {1'b0, start_bits[12:3]} + {10'd0, |start_bits[2:0]};
-  wire        start_tail = (start_total > 7'd8);
+  wire [6:0] start_total = start_bits[12:7] + {5'd0, |start_bits[6:0]};
+  wire       start_tail = (start_total > 7'd8);
 
   // SLOT READS
-  wire        fifo_in_ready;
-  wire [ 2:0] fifo_count;
-  wire        slot_phase = busy_reg && (pushed_reg != cached_reg || issued_reg != cached_reg);
-  wire        tail_phase = busy_reg && !slot_phase && (total_reg > 7'd8);
+  wire       fifo_in_ready;
+  wire [2:0] fifo_count;
+  wire       slot_phase = busy_reg && (pushed_reg != cached_reg || issued_reg != cached_reg);
+  // The next job's tail is read ahead on the same client, so the tail phase
+  // ends at this job's last tail beat, not when the header has left.
+  wire       tail_phase = busy_reg && !slot_phase && (total_reg > 7'd8) && !tail_done_reg;
 
   assign rd_request = busy_reg && (issued_reg != cached_reg) &&
       (({1'b0, fifo_count} + {3'd0, inflight_reg}) < 4'd3);
@@ -80,26 +74,22 @@ module ez_sched_hdr (
       issued_reg    <= 4'd0;
       pushed_reg    <= 4'd0;
       inflight_reg  <= 1'b0;
-      tail_cmd_reg  <= 1'b0;
-      tail_addr_reg <= 40'd0;
-      tail_len_reg  <= 32'd0;
+      tail_done_reg <= 1'b0;
     end else begin
+      if (rd3_valid && rd3_ready && rd3_last) tail_done_reg <= 1'b1;
       inflight_reg <= rd_request && rd_grant;
       if (rd_request && rd_grant) issued_reg <= issued_reg + 4'd1;
       if (slot_push) pushed_reg <= pushed_reg + 4'd1;
-      if (rd3_cmd_valid && rd3_cmd_ready) tail_cmd_reg <= 1'b0;
       if (enc_hdr_valid && enc_hdr_ready && enc_hdr_last) busy_reg <= 1'b0;
 
       if (start) begin
-        busy_reg      <= 1'b1;
-        slot_reg      <= start_slot;
-        total_reg     <= start_total;
-        cached_reg    <= start_tail ? SLOT_ROWS[3:0] : start_total[3:0];
-        issued_reg    <= 4'd0;
-        pushed_reg    <= 4'd0;
-        tail_cmd_reg  <= start_tail;
-        tail_addr_reg <= start_addr + 40'd128;
-        tail_len_reg  <= {21'd0, start_bytes} - 32'd128;
+        busy_reg <= 1'b1;
+        slot_reg <= start_slot;
+        total_reg <= start_total;
+        cached_reg <= start_tail ? SLOT_ROWS[3:0] : start_total[3:0];
+        issued_reg <= 4'd0;
+        pushed_reg <= 4'd0;
+        tail_done_reg <= 1'b0;
       end
     end
   end
@@ -122,16 +112,13 @@ module ez_sched_hdr (
       .count    (fifo_count)
   );
 
-  assign enc_hdr_data  = fifo_out_data[127:0];
-  assign enc_hdr_last  = fifo_out_data[128];
+  assign enc_hdr_data = fifo_out_data[127:0];
+  assign enc_hdr_last = fifo_out_data[128];
 
-  assign rd3_cmd_valid = tail_cmd_reg;
-  assign rd3_cmd_addr  = tail_addr_reg;
-  assign rd3_cmd_len   = tail_len_reg;
-  assign rd3_flush     = 1'b0;
+  assign rd3_flush    = 1'b0;
 
-  assign busy          = busy_reg;
-  assign err           = rd3_valid && rd3_ready && rd3_last && rd3_err;
+  assign busy         = busy_reg;
+  assign err          = rd3_valid && rd3_ready && rd3_last && rd3_err;
 
   // The byte count of the last tail beat is implied by header_bits.
   /* verilator lint_off UNUSEDSIGNAL */

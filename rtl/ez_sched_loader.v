@@ -110,7 +110,6 @@ module ez_sched_loader (
   assign enc_take = enc_can && !dec_take;
   assign pick_queue = dec_take ? dec_grant_queue : enc_grant_queue;
   assign q_take = pick ? (16'd1 << pick_queue) : 16'd0;
-  assign stream_claim = enc_take && q_stream[pick_queue] && pick_bad == EZ_ST_OK;
 
   // LOAD
   // A pick reads the descriptor rows into the engine's lookahead register and,
@@ -129,6 +128,7 @@ module ez_sched_loader (
   reg [3:0] data_row_reg;
   reg done_reg;
   reg look_slot_reg;
+  reg picked_reg;
 
   wire [7:0] queue_row = {queue_reg, 3'd0} + {1'b0, queue_reg, 2'd0};
   wire last = data_reg && (data_row_reg + 4'd1 == rows_reg);
@@ -152,7 +152,9 @@ module ez_sched_loader (
       data_row_reg  <= 4'd0;
       done_reg      <= 1'b0;
       pick_turn_reg <= 1'b0;
+      picked_reg    <= 1'b0;
     end else begin
+      picked_reg   <= pick;
       data_reg     <= read;
       data_row_reg <= issue_reg;
       done_reg     <= last;
@@ -188,6 +190,11 @@ module ez_sched_loader (
   assign copy_en = data_reg && (data_row_reg >= 4'd4);
   assign copy_addr = SLOT_BASE + {4'd0, look_slot_reg, 3'd0} + {5'd0, copy_row};
   assign look_slot = look_slot_reg;
+
+  // A good stream-fed encode pick claims the packet at the head of the
+  // stream in the cycle after the pick, from the registered pick. Nothing is
+  // picked or replaced in that cycle, because the loader is busy.
+  assign stream_claim = picked_reg && !decode_reg && stream_reg && (bad_reg == EZ_ST_OK);
 
   assign busy = busy_reg;
   assign load_decode = decode_reg;

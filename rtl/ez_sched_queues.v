@@ -33,8 +33,6 @@ module ez_sched_queues (
     elig_dec,
     live_enc,
     live_dec,
-    enc_prefetch_batch,
-    dec_prefetch_batch,
     enc_replace,
     dec_replace,
     q_unpick,
@@ -86,8 +84,6 @@ module ez_sched_queues (
   output wire [15:0] elig_dec;
   output wire [15:0] live_enc;
   output wire [15:0] live_dec;
-  output wire enc_prefetch_batch;
-  output wire dec_prefetch_batch;
   output wire enc_replace;
   output wire dec_replace;
   output wire [15:0] q_unpick;  // a replaced lookahead job goes back to its ring
@@ -184,12 +180,9 @@ module ez_sched_queues (
 
   // LIVE REPLACES BATCH
   // A live queue that becomes eligible while the lookahead job is a batch job
-  // whose input was not fetched yet sends that job back to its ring. Batch
-  // input is fetched at pick time only while no live queue of the engine is
-  // enabled, so a replacement never has input to discard. A job of a queue
-  // that was disabled or aborted since its pick is never sent back.
-  assign enc_prefetch_batch = ~|(q_enable & ~q_decode & ~q_batch);
-  assign dec_prefetch_batch = ~|(q_enable & q_decode & ~q_batch);
+  // sends that job back to its ring, until the engine asks for its next job.
+  // The engine has the read client take back any input already fetched. A job
+  // of a queue that was disabled or aborted since its pick is never sent back.
   assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] &&
       |(elig_enc & live_enc_reg) && !loader_busy;
   assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] &&
@@ -208,7 +201,8 @@ module ez_sched_queues (
   // error never runs, so it leaves the packet to the queue's next job.
   reg  [15:0] purge_reg;
   reg         purge_keep_reg;
-  wire        claim_unread = sx_claimed_reg && sx_head_valid;
+  wire        claim_unread = (sx_claimed_reg || stream_claim) && sx_head_valid;
+  wire [ 3:0] claim_owner = stream_claim ? claim_queue : sx_claim_queue_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -224,7 +218,7 @@ module ez_sched_queues (
         sx_claimed_reg <= 1'b0;
       end
       purge_reg      <= q_disable;
-      purge_keep_reg <= claim_unread && q_disable[sx_claim_queue_reg];
+      purge_keep_reg <= claim_unread && q_disable[claim_owner];
     end
   end
 

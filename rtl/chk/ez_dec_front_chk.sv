@@ -4,6 +4,7 @@ module ez_dec_front_chk (
     aresetn,
     job_start,
     active,
+    reading,
     rd_valid,
     rd_ready,
     rd_data,
@@ -26,6 +27,7 @@ module ez_dec_front_chk (
   input wire aresetn;
   input wire job_start;
   input wire active;
+  input wire reading;  // the job's input is not all taken yet
   input wire rd_valid;
   input wire rd_ready;
   input wire [127:0] rd_data;
@@ -49,10 +51,12 @@ module ez_dec_front_chk (
   always @(posedge clk) out_of_reset <= aresetn;
 
   // HANDSHAKES
-  // A flush takes the beat on offer away, and a drain the word on offer.
+  // A flush takes the beat on offer away, and a drain the word on offer. A
+  // beat offered while the front is not reading belongs to a job that is not
+  // handed over yet, and a replacement may take it back.
   rd_held :
   assert property (@(posedge clk) disable iff (!aresetn || !out_of_reset)
-      rd_valid && !rd_ready && !rd_flush |=> rd_valid && $stable(
+      rd_valid && !rd_ready && !rd_flush && reading |=> rd_valid && $stable(
       {rd_data, rd_last, rd_bytes, rd_err}
   ))
   else $error("read beat changed before it was taken");
@@ -123,6 +127,7 @@ bind ez_dec_front ez_dec_front_chk u_dec_front_chk (
     .aresetn     (aresetn),
     .job_start   (job_start),
     .active      (active_reg),
+    .reading     (active_reg && !in_done_reg),
     .rd_valid    (rd_valid),
     .rd_ready    (rd_ready),
     .rd_data     (rd_data),

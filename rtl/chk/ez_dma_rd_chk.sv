@@ -18,6 +18,7 @@ module ez_dma_rd_chk #(
     input wire [4:0] rd_bytes,
     input wire       rd_err,
     input wire       rd_flush,
+    input wire       rewind,  // the client takes its newest command back
     input wire [1:0] slot_one,
     input wire [1:0] slot_zero,
     input wire [28:0] slot0_left,
@@ -51,10 +52,11 @@ module ez_dma_rd_chk #(
       (rd_last ? (rd_bytes >= 1 && rd_bytes <= 16) : (rd_bytes == 16 && !rd_err)))
   else $error("beat with %0d bytes, last %b, err %b", rd_bytes, rd_last, rd_err);
 
-  // A flush may drop the beat on offer, so only an unflushed beat must stay.
+  // A flush or a rewind may drop the beat on offer, so only a beat kept by
+  // both must stay.
   client_held :
   assert property (@(posedge clk) disable iff (!aresetn)
-      aresetn && rd_valid && !rd_ready && !rd_flush |=> rd_valid)
+      aresetn && rd_valid && !rd_ready && !rd_flush && !rewind |=> rd_valid)
   else $error("client beat dropped before it was taken");
 
   // SLOT COUNT FLAGS
@@ -86,6 +88,7 @@ bind ez_dma_rd_client ez_dma_rd_chk #(
     .rd_bytes     (rd_bytes),
     .rd_err       (rd_err),
     .rd_flush     (rd_flush),
+    .rewind       (rewind_reg),
     .slot_one     (slot_one_reg),
     .slot_zero    (slot_zero_reg),
     .slot0_left   (slot_cons_left_reg[0]),

@@ -93,10 +93,13 @@ module ez_sched_chk (
     input wire         dec_asking,
     input wire         enc_marked,
     input wire         dec_marked,
-    input wire         enc_fetch_deferred,
-    input wire         dec_fetch_deferred,
-    input wire         enc_deferred_marked,
-    input wire         dec_deferred_marked
+    input wire         enc_in_rewind,
+    input wire         dec_in_rewind,
+    input wire         enc_tail_rewind,
+    input wire         enc_orphan,
+    input wire         dec_orphan,
+    input wire         enc_drop,
+    input wire         dec_drop
 );
 
   // HANDSHAKES
@@ -332,11 +335,11 @@ module ez_sched_chk (
   else $error("decode job offered without a lookahead job");
 
   input_before_job :
-  assert property (@(posedge clk) disable iff (!aresetn) rd1_cmd_valid |-> enc_lookahead && !enc_job_valid)
+  assert property (@(posedge clk) disable iff (!aresetn) rd1_cmd_valid |-> (enc_lookahead || enc_orphan) && !enc_job_valid)
   else $error("encode input command outside its lookahead job");
 
   dec_input_before_job :
-  assert property (@(posedge clk) disable iff (!aresetn) rd2_cmd_valid |-> dec_lookahead && !dec_job_valid)
+  assert property (@(posedge clk) disable iff (!aresetn) rd2_cmd_valid |-> (dec_lookahead || dec_orphan) && !dec_job_valid)
   else $error("decode input command outside its lookahead job");
 
   // ENGINE PROTOCOL
@@ -387,15 +390,27 @@ module ez_sched_chk (
   assert property (@(posedge clk) disable iff (!aresetn) dec_take && (elig_dec & live_dec) != 16'd0 |-> (q_take & live_dec) != 16'd0)
   else $error("decode batch pick while a live queue was eligible");
 
-  enc_replaced_unfetched :
-  assert property (@(posedge clk) disable iff (!aresetn) enc_replace |-> !enc_fetched)
-  else $error("encode lookahead job replaced after its input fetch");
+  // REPLACEMENT
+  // A replaced job whose input command the read client has taken is taken
+  // back, and so is an aborted lookahead job that is dropped. Nothing else
+  // is. A command that was still offered then is taken back when the client
+  // takes it.
+  enc_rewind_on_replace :
+  assert property (@(posedge clk) disable iff (!aresetn) enc_replace && enc_fetched |-> enc_in_rewind)
+  else $error("encode lookahead job replaced without taking back its input");
 
-  dec_replaced_unfetched :
-  assert property (@(posedge clk) disable iff (!aresetn) dec_replace |-> !dec_fetched)
-  else $error("decode lookahead job replaced after its input fetch");
+  dec_rewind_on_replace :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_replace && dec_fetched |-> dec_in_rewind)
+  else $error("decode lookahead job replaced without taking back its input");
 
-  // DEFERRED JOBS
+  enc_rewind_only_on_replace :
+  assert property (@(posedge clk) disable iff (!aresetn) (enc_in_rewind || enc_tail_rewind) |-> enc_replace || enc_orphan || enc_drop)
+  else $error("encode read client rewound with no replacement");
+
+  dec_rewind_only_on_replace :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_in_rewind |-> dec_replace || dec_orphan || dec_drop)
+  else $error("decode read client rewound with no replacement");
+
   enc_replaced_before_ask :
   assert property (@(posedge clk) disable iff (!aresetn) enc_replace |-> !enc_asking && !enc_marked)
   else $error("encode lookahead job replaced after the engine asked or while aborted");
@@ -403,22 +418,6 @@ module ez_sched_chk (
   dec_replaced_before_ask :
   assert property (@(posedge clk) disable iff (!aresetn) dec_replace |-> !dec_asking && !dec_marked)
   else $error("decode lookahead job replaced after the engine asked or while aborted");
-
-  enc_marked_not_fetched :
-  assert property (@(posedge clk) disable iff (!aresetn) enc_fetch_deferred |-> !enc_marked)
-  else $error("input of an aborted deferred encode job fetched");
-
-  dec_marked_not_fetched :
-  assert property (@(posedge clk) disable iff (!aresetn) dec_fetch_deferred |-> !dec_marked)
-  else $error("input of an aborted deferred decode job fetched");
-
-  enc_marked_dropped :
-  assert property (@(posedge clk) disable iff (!aresetn) enc_deferred_marked |=> !enc_lookahead)
-  else $error("aborted deferred encode job kept as the lookahead job");
-
-  dec_marked_dropped :
-  assert property (@(posedge clk) disable iff (!aresetn) dec_deferred_marked |=> !dec_lookahead)
-  else $error("aborted deferred decode job kept as the lookahead job");
 
   control_known :
   assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(
@@ -524,14 +523,17 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .live_dec           (live_dec),
     .enc_replace        (enc_replace),
     .dec_replace        (dec_replace),
-    .enc_fetched        (u_enc.in_cmd_pending_reg || u_enc.in_cmd_sent_reg),
-    .dec_fetched        (u_dec.in_cmd_pending_reg || u_dec.in_cmd_sent_reg),
+    .enc_fetched        (u_enc.in_cmd_sent_reg || u_enc.in_cmd_taken),
+    .dec_fetched        (u_dec.in_cmd_sent_reg || u_dec.in_cmd_taken),
     .enc_asking         (u_enc.asking),
     .dec_asking         (u_dec.asking),
     .enc_marked         (u_enc.look_marked),
     .dec_marked         (u_dec.look_marked),
-    .enc_fetch_deferred (u_enc.fetch_deferred),
-    .dec_fetch_deferred (u_dec.fetch_deferred),
-    .enc_deferred_marked(u_enc.look_valid_reg && u_enc.deferred_reg && u_enc.look_abort_reg),
-    .dec_deferred_marked(u_dec.look_valid_reg && u_dec.deferred_reg && u_dec.look_abort_reg)
+    .enc_in_rewind      (u_enc.in_rewind),
+    .dec_in_rewind      (u_dec.in_rewind),
+    .enc_tail_rewind    (u_enc.tail_rewind),
+    .enc_orphan         (u_enc.in_orphan_reg || u_enc.tail_orphan_reg),
+    .dec_orphan         (u_dec.in_orphan_reg),
+    .enc_drop           (u_enc.drop_marked),
+    .dec_drop           (u_dec.drop_marked)
 );

@@ -3,6 +3,7 @@ rtl/ez_fifo.v
 rtl/ez_skid.v
 rtl/ez_rr_arb.v
 rtl/ez_ram_1r1w.v
+rtl/ez_dma_rd_buf.v
 rtl/ez_dma_rd_client.v
 rtl/ez_dma_wr_client.v
 rtl/ez_dma.v

@@ -39,6 +39,7 @@ module tb_dma;
   logic [39:0] rd_cmd_addr[RD_N];
   logic [31:0] rd_cmd_len [RD_N];
   logic rd_valid[RD_N], rd_ready[RD_N], rd_last[RD_N], rd_err[RD_N], rd_flush[RD_N];
+  logic rd_rewind[RD_N];
   logic [127:0] rd_data [RD_N];
   logic [  4:0] rd_bytes[RD_N];
 
@@ -110,6 +111,7 @@ module tb_dma;
       .rd1_bytes     (rd_bytes[1]),
       .rd1_err       (rd_err[1]),
       .rd1_flush     (rd_flush[1]),
+      .rd1_rewind    (rd_rewind[1]),
       .rd2_cmd_valid (rd_cmd_valid[2]),
       .rd2_cmd_ready (rd_cmd_ready[2]),
       .rd2_cmd_addr  (rd_cmd_addr[2]),
@@ -121,6 +123,7 @@ module tb_dma;
       .rd2_bytes     (rd_bytes[2]),
       .rd2_err       (rd_err[2]),
       .rd2_flush     (rd_flush[2]),
+      .rd2_rewind    (rd_rewind[2]),
       .rd3_cmd_valid (rd_cmd_valid[3]),
       .rd3_cmd_ready (rd_cmd_ready[3]),
       .rd3_cmd_addr  (rd_cmd_addr[3]),
@@ -132,6 +135,7 @@ module tb_dma;
       .rd3_bytes     (rd_bytes[3]),
       .rd3_err       (rd_err[3]),
       .rd3_flush     (rd_flush[3]),
+      .rd3_rewind    (rd_rewind[3]),
       .wr0_cmd_valid (wr_cmd_valid[0]),
       .wr0_cmd_ready (wr_cmd_ready[0]),
       .wr0_cmd_addr  (wr_cmd_addr[0]),
@@ -557,12 +561,30 @@ module tb_dma;
     return 1'b0;
   endfunction
 
+  // REWINDS
+  // Clients 1 to 3 hold their newest command back now and then, as the
+  // scheduler does with a lookahead job's input, and either release it or
+  // take it back. A held command is never consumed or flushed, and no other
+  // command follows it while it is held. The consumer waits while a rewind
+  // takes effect.
+  // The bound twins of the formal properties do not model a rewind, so a run
+  // with them turns rewinds off.
+  bit no_rewind = $test$plusargs("no_rewind");
+  bit held[RD_N];
+  int rewind_wait[RD_N];
+  int rd_rewind_count[RD_N];
+  int rewind_in_flight = 0;  // rewinds with bursts of the client still on the bus
+  int rewind_with_flush = 0;  // rewinds that take effect with a flush
+
   for (genvar g = 0; g < RD_N; g++) begin : g_rd
     always @(posedge clk) begin
       int k;
       k = g;
       if (!aresetn) begin
         rcq[k].delete();
+        held[k] = 1'b0;
+        rewind_wait[k] = 0;
+        rd_rewind[k] <= 1'b0;
         rd_flush[k] <= 1'b0;
         rd_ready[k] <= 1'b0;
         // a command is waiting in the first cycle after reset
@@ -635,6 +657,23 @@ module tb_dma;
           end
         end
 
+        // hold, release or take back the newest command
+        if (u_dut.g_rd[g].u_client.rewind_reg && u_dut.g_rd[g].u_client.flush_hit)
+          rewind_with_flush++;
+        rd_rewind[k] <= 1'b0;
+        if (rewind_wait[k] != 0) rewind_wait[k]--;
+        if (held[k] && !rd_flush[k] && chance(3)) begin
+          if (chance(50)) begin
+            if (trace) $display("%0d rd%0d rewind of %h", now, k, rcq[k][$].addr);
+            void'(rcq[k].pop_back());
+            rd_rewind[k] <= 1'b1;
+            rewind_wait[k] = 3;
+            rd_rewind_count[k]++;
+            if (u_dut.g_rd[g].u_client.tag_count != 0) rewind_in_flight++;
+          end
+          held[k] = 1'b0;
+        end
+
         // flush
         if (rd_flush[k] && took_last) flush_at_last++;
         if (rd_flush[k] && !took_last && rcq[k].size() != 0) begin
@@ -658,8 +697,10 @@ module tb_dma;
           if (reset_q) first_cycle_cmds++;
           rd_cursor[k] = (c.addr + c.len + 15) & ~40'hf;
           rd_cmd_valid[k] <= 1'b0;
+          if (k != 0 && mode == 0 && !no_rewind && chance(30)) held[k] = 1'b1;
         end
-        if ((!rd_cmd_valid[k] || rd_cmd_ready[k]) && !stop_rd && (mode == 0 ? chance(
+        if ((!rd_cmd_valid[k] || rd_cmd_ready[k]) && !stop_rd && !held[k] &&
+            rewind_wait[k] == 0 && (mode == 0 ? chance(
                 30
             ) : k == 1)) begin
           rd_cmd_valid[k] <= 1'b1;
@@ -669,9 +710,12 @@ module tb_dma;
 
         // client speed changes now and then
         if (chance(1)) rd_slow[k] = $urandom_range(0, 3);
-        rd_ready[k] <= (mode == 1) || chance(rd_slow[k] == 3 ? 5 : 100 - 25 * rd_slow[k]);
+        rd_ready[k] <= ((mode == 1) || chance(rd_slow[k] == 3 ? 5 : 100 - 25 * rd_slow[k])) &&
+            !(held[k] && rcq[k].size() == 1) && rewind_wait[k] == 0 && !rd_rewind[k];
         // flushes come at random, and more often when the last beat is next
-        if (mode != 0) rd_flush[k] <= 1'b0;
+        // A flush may meet a rewind, but never targets the held command.
+        if (mode != 0 || (held[k] && rcq[k].size() == 1)) rd_flush[k] <= 1'b0;
+        else if (rewind_wait[k] == 2 && rcq[k].size() != 0) rd_flush[k] <= chance(40);
         else if (rcq[k].size() == 0) rd_flush[k] <= $urandom_range(0, 1999) == 0;
         else if (rcq[k][0].taken == (rcq[k][0].len + 15) / 16 - 1) rd_flush[k] <= chance(2);
         else rd_flush[k] <= $urandom_range(0, 999) == 0;
@@ -1063,6 +1107,14 @@ module tb_dma;
     if (wr_in_flight_max < 8)
       fail($sformatf("only %0d write bursts in flight at most", wr_in_flight_max));
     if (flush_mid == 0) fail("no flush in the middle of a command");
+    $display("rewinds %0d %0d %0d, %0d with bursts in flight, %0d with a flush", rd_rewind_count[1],
+             rd_rewind_count[2], rd_rewind_count[3], rewind_in_flight, rewind_with_flush);
+    if (!no_rewind) begin
+      for (int k = 1; k < RD_N; k++)
+      if (rd_rewind_count[k] == 0) fail($sformatf("read client %0d never rewound", k));
+      if (rewind_in_flight == 0) fail("no rewind with bursts in flight");
+      if (rewind_with_flush == 0) fail("no rewind in the cycle of a flush");
+    end
     if (flush_at_last == 0) fail("no flush together with a last beat");
     if (w_early_max == 0) fail("no W data ahead of its AW");
     if (rd_err_count == 0 || wr_err_count == 0) fail("no bus error reached a client");

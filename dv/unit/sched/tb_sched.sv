@@ -29,6 +29,7 @@ module tb_sched;
   logic [127:0] rd3_data;
   logic [  4:0] rd3_bytes;
   logic rd1_cmd_valid, rd1_cmd_ready, rd2_cmd_valid, rd2_cmd_ready;
+  logic rd1_rewind, rd2_rewind, rd3_rewind;
   logic [39:0] rd1_cmd_addr, rd2_cmd_addr;
   logic [31:0] rd1_cmd_len, rd2_cmd_len;
   logic wr0_cmd_valid, wr0_cmd_ready, wr0_valid, wr0_ready, wr0_last;
@@ -107,14 +108,17 @@ module tb_sched;
       .rd1_cmd_ready     (rd1_cmd_ready),
       .rd1_cmd_addr      (rd1_cmd_addr),
       .rd1_cmd_len       (rd1_cmd_len),
+      .rd1_rewind        (rd1_rewind),
       .rd2_cmd_valid     (rd2_cmd_valid),
       .rd2_cmd_ready     (rd2_cmd_ready),
       .rd2_cmd_addr      (rd2_cmd_addr),
       .rd2_cmd_len       (rd2_cmd_len),
+      .rd2_rewind        (rd2_rewind),
       .rd3_cmd_valid     (rd3_cmd_valid),
       .rd3_cmd_ready     (rd3_cmd_ready),
       .rd3_cmd_addr      (rd3_cmd_addr),
       .rd3_cmd_len       (rd3_cmd_len),
+      .rd3_rewind        (rd3_rewind),
       .rd3_valid         (rd3_valid),
       .rd3_ready         (rd3_ready),
       .rd3_data          (rd3_data),
@@ -226,6 +230,7 @@ module tb_sched;
   } read_cmd_t;
 
   read_cmd_t rd0_q[$];
+  int rd0_delay = 30;  // longest latency of a head-cache read
   read_cmd_t rd3_q[$];
   logic [39:0] rd0_err_addr = 40'hff_ffff_ffff;
 
@@ -244,9 +249,23 @@ module tb_sched;
     rd3_held <= rd3_held + int'(rd3_cmd_valid && rd3_cmd_ready) - int'(rd3_retire);
   end
 
+  // A rewind takes back the newest command of client 3, which may be the one
+  // offered but never taken, since its job was not handed over.
+  int rd3_ids[$];
+  int rd3_accepted = 0;
+  bit rd3_cancel[int];
+
   always @(posedge clk) begin
     if (rd0_cmd_valid && rd0_cmd_ready) rd0_q.push_back('{rd0_cmd_addr, rd0_cmd_len});
-    if (rd3_cmd_valid && rd3_cmd_ready) rd3_q.push_back('{rd3_cmd_addr, rd3_cmd_len});
+    if (rd3_cmd_valid && rd3_cmd_ready) begin
+      rd3_q.push_back('{rd3_cmd_addr, rd3_cmd_len});
+      rd3_ids.push_back(rd3_accepted);
+      rd3_accepted++;
+    end
+    if (rd3_rewind) begin
+      if (rd3_accepted == 0 || rd3_cancel.exists(rd3_accepted - 1)) fail("rewind of client 3 with no command to take back");
+      rd3_cancel[rd3_accepted-1] = 1;
+    end
   end
 
   initial begin
@@ -262,7 +281,7 @@ module tb_sched;
         int beats;
         c = rd0_q[0];
         beats = (c.len + 15) / 16;
-        repeat ($urandom_range(2, 30)) @(posedge clk);
+        repeat ($urandom_range(2, rd0_delay)) @(posedge clk);
         for (int b = 0; b < beats; b++) begin
           rd0_valid <= 1'b1;
           rd0_data  <= mem_beat(c.addr + 16 * b);
@@ -294,17 +313,21 @@ module tb_sched;
       if (rd3_q.size() != 0) begin
         read_cmd_t c;
         int beats;
+        int id;
         c = rd3_q[0];
+        id = rd3_ids[0];
         beats = (c.len + 15) / 16;
         repeat ($urandom_range(2, 30)) @(posedge clk);
-        for (int b = 0; b < beats; b++) begin
+        for (int b = 0; b < beats && !rd3_cancel.exists(id); b++) begin
           rd3_valid <= 1'b1;
           rd3_data  <= mem_beat(c.addr + 16 * b);
           rd3_last  <= (b == beats - 1);
           rd3_bytes <= (b == beats - 1) ? 5'(c.len - 16 * b) : 5'd16;
           @(posedge clk);
-          while (!rd3_ready) @(posedge clk);
+          while (!rd3_ready && !rd3_cancel.exists(id)) @(posedge clk);
+          if (rd3_ready && rd3_cancel.exists(id)) fail("beat of a taken-back header tail was read");
         end
+        void'(rd3_ids.pop_front());
         rd3_valid <= 1'b0;
         rd3_last  <= 1'b0;
         void'(rd3_q.pop_front());
@@ -337,6 +360,16 @@ module tb_sched;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rd3_cmd_valid && rd3_cmd_ready) rd3_log.push_back('{rd3_cmd_addr, rd3_cmd_len});
+  end
+
+  int rd1_rewinds = 0;
+  int rd2_rewinds = 0;
+  int rd3_rewinds = 0;
+
+  always @(posedge clk) begin
+    rd1_rewinds <= rd1_rewinds + int'(rd1_rewind);
+    rd2_rewinds <= rd2_rewinds + int'(rd2_rewind);
+    rd3_rewinds <= rd3_rewinds + int'(rd3_rewind);
   end
 
   always @(posedge clk) begin
@@ -998,6 +1031,7 @@ module tb_sched;
   int jobs_before;
   int live_at;
   int writes_before;
+  int rewinds_before;
   int tags_before;
   int cuts_before;
 
@@ -1118,10 +1152,12 @@ module tb_sched;
     if (dec_jobs.size() != 3) fail("descriptor error job was run");
     expect_reg(qreg(1, EZ_QREG_ERR), {18'd0, EZ_ST_DESC_ERR}, "q1 ERR");
 
-    // Abort of a queue with a running and a lookahead job. Live queue 0 is
-    // enabled, so the batch lookahead job is deferred and ends without running.
+    // Abort of a queue with a running and a lookahead job. The lookahead job's
+    // input was fetched at its pick, and the abort takes it back and ends the
+    // job without a hand-over.
     enc_run_cycles = 2000;
     jobs_before = enc_jobs.size();
+    rewinds_before = rd1_rewinds;
     setup_queue(2, 0, 1, 0, 2, 4, 4);
     for (int n = 0; n < 4; n++) put_desc(2, n, n, 64, 0);
     axil_write(qreg(2, EZ_QREG_DESC_TAIL), 4);
@@ -1133,10 +1169,8 @@ module tb_sched;
     check_cpl(2, 0, EZ_ST_ABORTED, 0, 0);
     check_cpl(2, 1, EZ_ST_ABORTED, 1, 0);
     if (enc_aborts != 1) fail($sformatf("%0d encode abort pulses", enc_aborts));
-    if (enc_jobs.size() != jobs_before + 1) fail("aborted deferred lookahead job handed over");
-    foreach (rd1_log[i])
-    if (rd1_log[i].addr == 40'h40_0000 + 40'd2 * 40'h1_0000 + 40'h100)
-      fail("input of an aborted deferred job fetched");
+    if (enc_jobs.size() != jobs_before + 1) fail("aborted lookahead job handed over");
+    if (rd1_rewinds != rewinds_before + 1) fail("aborted lookahead job's input not taken back");
     expect_reg(qreg(2, EZ_QREG_DESC_HEAD), 2, "q2 DESC_HEAD after abort");
     expect_reg(qreg(2, EZ_QREG_STATUS), 0, "q2 STATUS after abort");
     enc_run_cycles = 20;
@@ -1145,8 +1179,8 @@ module tb_sched;
     check_cpl(2, 2, EZ_ST_OK, 2, 0);
     check_cpl(2, 3, EZ_ST_OK, 3, 0);
 
-    // Decode abort: the lookahead job is already offered while the running
-    // job decodes, so both end through abort pulses.
+    // Decode abort: the running job ends through an abort pulse and the
+    // lookahead job, not yet offered, is dropped with its input taken back.
     dec_run_cycles = 2000;
     setup_queue(6, 1, 0, 0, 1, 4, 4);
     for (int n = 0; n < 4; n++) put_desc(6, n, n, 64, 0);
@@ -1154,17 +1188,20 @@ module tb_sched;
     repeat (300) @(posedge clk);
     axil_read(qreg(6, EZ_QREG_STATUS), data);
     if (data[3:0] != 4'b1111) fail($sformatf("q6 STATUS %h before abort", data));
-    if (!dec_job_valid) fail("decode lookahead job not offered while the running job decodes");
+    // The lookahead job may still be replaced until the decoder asks, so it is
+    // not offered before.
+    if (dec_job_valid) fail("decode lookahead job offered before the decoder asked");
     begin
-      int pulses = dec_aborts;
-      int overlaps = dec_overlaps;
+      automatic int pulses = dec_aborts;
+      automatic int first = dec_jobs.size();
+      automatic int rewinds = rd2_rewinds;
       axil_write(qreg(6, EZ_QREG_CFG), 32'h8000_0000);
       wait_cpl_tail(6, 2, 200);
       check_cpl(6, 0, EZ_ST_ABORTED, 0, 1);
       check_cpl(6, 1, EZ_ST_ABORTED, 1, 1);
-      if (dec_aborts - pulses != 2) fail($sformatf("%0d decode abort pulses", dec_aborts - pulses));
-      if (dec_overlaps == overlaps)
-        fail("aborted lookahead job not taken while the one before drained");
+      if (dec_aborts - pulses != 1) fail($sformatf("%0d decode abort pulses", dec_aborts - pulses));
+      if (dec_jobs.size() != first) fail("aborted decode lookahead job handed over");
+      if (rd2_rewinds != rewinds + 1) fail("aborted decode lookahead job's input not taken back");
     end
     expect_reg(qreg(6, EZ_QREG_DESC_HEAD), 2, "q6 DESC_HEAD after abort");
     expect_reg(qreg(6, EZ_QREG_STATUS), 0, "q6 STATUS after abort");
@@ -1421,8 +1458,11 @@ module tb_sched;
       fail("lookahead job of the re-enabled queue did not drain its own packet");
     axil_write(qreg(4, EZ_QREG_CFG), 32'h0000_0008);
 
-    // A live job replaces a batch lookahead job whose input was not fetched
+    // A live job replaces a batch lookahead job whose input was fetched at its
+    // pick, the read client takes that input back, and the job reads it again
+    // when it is picked again
     enc_run_cycles = 500;
+    rewinds_before = rd1_rewinds;
     setup_queue(13, 0, 0, 0, 0, 3, 3);
     setup_queue(14, 0, 1, 0, 4, 3, 3);
     for (int n = 0; n < 3; n++) put_desc(14, n, n, 64, 0);
@@ -1449,7 +1489,9 @@ module tb_sched;
     writes_before = 0;
     foreach (rd1_log[i])
     if (rd1_log[i].addr == 40'h40_0000 + 40'd14 * 40'h1_0000 + 40'h100) writes_before++;
-    if (writes_before != 1) fail($sformatf("replaced job input fetched %0d times", writes_before));
+    if (writes_before != 2) fail($sformatf("replaced job input fetched %0d times", writes_before));
+    if (rd1_rewinds != rewinds_before + 1)
+      fail($sformatf("%0d input rewinds for one replacement", rd1_rewinds - rewinds_before));
     enc_run_cycles = 20;
 
     // Random traffic: posts, descriptor errors and aborts on four queues
@@ -1541,7 +1583,8 @@ module tb_sched;
     end
 
     // Live queues alternate whatever their weights and all go before the batch
-    // queue, whose lookahead job was fetched before they were enabled
+    // queue, whose lookahead job was fetched before they were enabled and is
+    // replaced
     begin
       automatic qos_queue_t r[3];
       automatic int queues[$] = '{2, 7, 12};
@@ -1565,23 +1608,24 @@ module tb_sched;
         void'(got.pop_front());
         leading++;
       end
-      if (leading != 1) fail($sformatf("%0d batch jobs went before the live jobs", leading));
+      if (leading != 0) fail($sformatf("%0d batch jobs went before the live jobs", leading));
       if (got.size() != 0) begin
         automatic int other = (got[0] == 2) ? 7 : 2;
-        want = '{got[0], other, got[0], other, got[0], other, 12, 12, 12, 12};
+        want = '{got[0], other, got[0], other, got[0], other, 12, 12, 12, 12, 12};
       end
       compare_order("live round robin", got, want);
     end
     enc_run_cycles = 20;
 
-    // Decode: a batch job deferred by an enabled live queue still overlaps the
-    // drain of the job before, and a live job replaces it before its fetch
+    // Decode: a batch job picked while a live queue is enabled overlaps the
+    // drain of the job before, and a live job replaces it after its fetch
     begin
       automatic qos_queue_t live, batch;
       automatic int overlaps;
       automatic int first_job;
       automatic int first_fetch = rd2_log.size();
       automatic int fetches = 0;
+      automatic int rewinds = rd2_rewinds;
       dec_run_cycles = 200;
       live.q = 3;
       batch.q = 15;
@@ -1591,9 +1635,8 @@ module tb_sched;
       post_jobs(batch, 4);
       wait_all_done(batch, 400);
       if (dec_overlaps - overlaps != 3)
-        fail($sformatf("%0d of 3 deferred batch jobs overlapped the drain", dec_overlaps - overlaps
-             ));
-      else $display("deferred batch decode jobs: 3 of 3 taken while the job before drained");
+        fail($sformatf("%0d of 3 batch jobs overlapped the drain", dec_overlaps - overlaps));
+      else $display("batch decode jobs beside a live queue: 3 of 3 taken while the job before drained");
 
       dec_run_cycles = 600;
       first_job = dec_jobs.size();
@@ -1617,11 +1660,11 @@ module tb_sched;
           fail("replaced decode job did not run after the live job");
       end
       for (int i = first_fetch; i < rd2_log.size(); i++) begin
-        if (rd2_log[i].addr[19:16] == 4'd15 && !rd2_asked[i])
-          fail("deferred decode input fetched before the decoder asked for a job");
         if (rd2_log[i].addr == 40'h40_0000 + 40'd15 * 40'h1_0000 + 40'h500) fetches++;
       end
-      if (fetches != 1) fail($sformatf("replaced decode job input fetched %0d times", fetches));
+      if (fetches != 2) fail($sformatf("replaced decode job input fetched %0d times", fetches));
+      if (rd2_rewinds != rewinds + 1)
+        fail($sformatf("%0d decode input rewinds for one replacement", rd2_rewinds - rewinds));
       dec_run_cycles = 20;
     end
 
@@ -1629,11 +1672,13 @@ module tb_sched;
     for (int q = 0; q < 16; q++) axil_write(qreg(q, EZ_QREG_CFG), 32'd0);
     repeat (100) @(posedge clk);
 
-    // An aborted deferred job completes ABORTED without its input read, and
-    // a live job posted after the abort finds the lookahead free
+    // An aborted batch lookahead job with a long input has its reads taken
+    // back, completes ABORTED without a hand-over, and a live job posted after
+    // the abort finds the lookahead free
     begin
       automatic qos_queue_t live, run, batch;
       automatic int first = enc_jobs.size();
+      automatic int rewinds = rd1_rewinds;
       live.q  = 1;
       run.q   = 9;
       batch.q = 8;
@@ -1660,8 +1705,8 @@ module tb_sched;
       check_cpl(9, run.cpl, EZ_ST_OK, 0, 0);
       expect_reg(qreg(8, EZ_QREG_DESC_HEAD), (batch.head + 1) % 64, "q8 DESC_HEAD after the abort");
       if (enc_jobs.size() != first + 2 || enc_jobs[first+1][EZ_J_QUEUE+:4] != 1)
-        fail("aborted deferred encode job was handed over or the live job did not follow");
-      foreach (rd1_log[i]) if (rd1_log[i].len == 32'h40_0000) fail("aborted deferred job read");
+        fail("aborted encode lookahead job was handed over or the live job did not follow");
+      if (rd1_rewinds != rewinds + 1) fail("aborted lookahead job's long input not taken back");
       enc_run_cycles = 20;
 
       // Decode, with no live job: the engine asks and finds nothing
@@ -1669,6 +1714,7 @@ module tb_sched;
       run.q   = 14;
       batch.q = 15;
       first   = dec_jobs.size();
+      rewinds = rd2_rewinds;
       dec_run_cycles = 400;
       fresh_queue(live, 1, 0, 1);
       fresh_queue(run, 1, 1, 1);
@@ -1688,17 +1734,18 @@ module tb_sched;
       post_jobs(run, 1);
       wait_all_done(run, 200);
       if (dec_jobs.size() != first + 2 || dec_jobs[first+1][EZ_J_QUEUE+:4] != 14)
-        fail("aborted deferred decode job was handed over");
-      foreach (rd2_log[i]) if (rd2_log[i].len == 32'h40_0000) fail("aborted deferred job read");
+        fail("aborted decode lookahead job was handed over");
+      if (rd2_rewinds != rewinds + 1) fail("aborted decode lookahead job's input not taken back");
       dec_run_cycles = 20;
     end
 
-    // A replaced job has read no header tail, so the live job's tail is the
-    // only one on client 3 until the replaced job is handed over
+    // A replaced job's header tail is read at its pick, taken back at the
+    // replacement and read again at its next pick, after the live job's
     begin
       automatic qos_queue_t live, run, batch;
       automatic int first = enc_jobs.size();
       automatic int tails = rd3_log.size();
+      automatic int rewinds = rd3_rewinds;
       enc_run_cycles = 400;
       live.q  = 1;
       run.q   = 9;
@@ -1720,14 +1767,19 @@ module tb_sched;
       check_cpl(8, batch.cpl, EZ_ST_OK, 0, 0);
       check_cpl(1, live.cpl, EZ_ST_OK, 0, 0);
       if (enc_jobs.size() != first + 3 || enc_jobs[first+1][EZ_J_QUEUE+:4] != 1)
-        fail("long-header live job did not replace the deferred job");
-      if (rd3_log.size() != tails + 2) begin
-        fail($sformatf("%0d header tail reads for two jobs", rd3_log.size() - tails));
+        fail("long-header live job did not replace the batch job");
+      if (rd3_rewinds != rewinds + 1)
+        fail($sformatf("%0d header tail rewinds for one replacement", rd3_rewinds - rewinds));
+      if (rd3_log.size() != tails + 3) begin
+        fail($sformatf("%0d header tail reads for two jobs and one replacement",
+                       rd3_log.size() - tails));
       end else begin
-        if (rd3_log[tails].addr != hdr_addr_of(1, live.head) + 128 || rd3_log[tails].len != 22)
-          fail("first header tail read is not the live job's");
-        if (rd3_log[tails+1].addr != hdr_addr_of(8, batch.head) + 128 || rd3_log[tails+1].len != 60)
-          fail("second header tail read is not the replaced job's");
+        if (rd3_log[tails].addr != hdr_addr_of(8, batch.head) + 128 || rd3_log[tails].len != 60)
+          fail("first header tail read is not the batch job's at its pick");
+        if (rd3_log[tails+1].addr != hdr_addr_of(1, live.head) + 128 || rd3_log[tails+1].len != 22)
+          fail("second header tail read is not the live job's");
+        if (rd3_log[tails+2].addr != hdr_addr_of(8, batch.head) + 128 || rd3_log[tails+2].len != 60)
+          fail("third header tail read is not the replaced job's again");
       end
       enc_run_cycles = 20;
     end
@@ -1778,6 +1830,216 @@ module tb_sched;
       if (!seen.exists(0) || !seen.exists(-1) || !seen.exists(1))
         fail("replacement and done never met in one cycle");
       else $display("replacement against the done: cycles -1, 0 and +1 seen");
+    end
+
+    // REPLACEMENTS AROUND THE HEAD CACHE, A SMALL COMPLETION RING AND ABORTS
+    for (int q = 0; q < 16; q++) axil_write(qreg(q, EZ_QREG_CFG), 32'd0);
+    repeat (100) @(posedge clk);
+
+    // A replacement while the head cache still refills the replaced job's
+    // queue, and one after it has refilled the entry with the next
+    // descriptor. Either way the replaced job runs once, right after the live
+    // job, and its queue's next job after it.
+    for (int refilled = 0; refilled < 2; refilled++) begin
+      automatic qos_queue_t live, run, batch;
+      automatic int first = enc_jobs.size();
+      automatic int rewinds = rd1_rewinds;
+      automatic int got[$];
+      enc_run_cycles = 3000;
+      live.q  = 1;
+      run.q   = 9;
+      batch.q = 8;
+      fresh_queue(live, 0, 0, 1);
+      fresh_queue(run, 0, 1, 1);
+      fresh_queue(batch, 0, 1, 1);
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      post_jobs(batch, 2);
+      while (!(dut.u_enc.look_valid_reg && dut.u_enc.look_queue_reg == 4'd8)) @(posedge clk);
+      if (refilled) begin
+        while (!dut.q_cached[8]) @(posedge clk);
+      end else begin
+        // a slow memory keeps the refill in flight past the replacement
+        rd0_delay = 400;
+      end
+      if (dut.q_cached[8] != refilled[0])
+        fail($sformatf("q8 entry cached %b at the replacement", dut.q_cached[8]));
+      post_jobs(live, 1);
+      repeat (100) @(posedge clk);
+      rd0_delay = 30;
+      enc_run_cycles = 100;
+      wait_all_done(batch, 4000);
+      wait_all_done(live, 4000);
+      wait_all_done(run, 4000);
+      check_cpl(1, live.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(8, batch.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(8, (batch.cpl + 1) % 32, EZ_ST_OK, 1, 0);
+      expect_reg(qreg(8, EZ_QREG_DESC_HEAD), (batch.head + 2) % 64, "q8 DESC_HEAD after both jobs");
+      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+      compare_order(refilled ? "replacement after the refill" : "replacement during the refill",
+                    got, '{9, 1, 8, 8});
+      if (got.size() == 4 && (enc_jobs[first+2][EZ_J_INDEX+:16] != batch.head ||
+          enc_jobs[first+3][EZ_J_INDEX+:16] != (batch.head + 1) % 64))
+        fail("replaced job and the one behind it ran out of ring order");
+      if (rd1_rewinds != rewinds + 1)
+        fail($sformatf("%0d input rewinds for one replacement", rd1_rewinds - rewinds));
+    end
+
+    // Four replacements in a row of the same job on a four-entry completion
+    // ring. Each one releases the job's completion slot, so the queue's three
+    // jobs still fit the ring afterwards.
+    begin
+      automatic qos_queue_t live, run;
+      automatic int ring4 = -1;
+      automatic logic [3:0] ring_queue;
+      automatic int head;
+      automatic int first = enc_jobs.size();
+      automatic int rewinds = rd1_rewinds;
+      automatic int got[$];
+      logic [31:0] value;
+      // Quick jobs bring queue 10's completion ring round to slot 0 first
+      begin
+        automatic qos_queue_t wrap;
+        wrap.q = 10;
+        enc_run_cycles = 20;
+        fresh_queue(wrap, 0, 1, 1);
+        if (wrap.cpl != 0) begin
+          post_jobs(wrap, 32 - wrap.cpl);
+          wait_all_done(wrap, 8000);
+        end
+        axil_read(qreg(10, EZ_QREG_CPL_TAIL), value);
+        if (value == 0) ring4 = 10;
+        first   = enc_jobs.size();
+        rewinds = rd1_rewinds;
+      end
+      if (ring4 < 0) begin
+        fail("queue 10's completion ring did not come round to slot 0");
+      end else begin
+        ring_queue = ring4;
+        enc_run_cycles = 600;
+        live.q = 1;
+        run.q  = 9;
+        fresh_queue(live, 0, 0, 1);
+        fresh_queue(run, 0, 1, 1);
+        axil_write(qreg(ring4, EZ_QREG_CFG), 32'd0);
+        axil_read(qreg(ring4, EZ_QREG_DESC_HEAD), value);
+        head = value;
+        axil_write(qreg(ring4, EZ_QREG_DESC_TAIL), head);
+        axil_write(qreg(ring4, EZ_QREG_CPL_HEAD), 0);
+        setup_queue(ring4, 0, 1, 0, 1, 6, 2);
+        post_jobs(run, 1);
+        while (enc_jobs.size() == first) @(posedge clk);
+        for (int n = 0; n < 3; n++) put_desc(ring4, (head + n) % 64, n, 64, 0);
+        axil_write(qreg(ring4, EZ_QREG_DESC_TAIL), (head + 3) % 64);
+        for (int r = 0; r < 4; r++) begin
+          automatic int jobs = enc_jobs.size();
+          while (!(dut.u_enc.look_valid_reg && dut.u_enc.look_queue_reg == ring_queue)) @(posedge clk);
+          post_jobs(live, 1);
+          while (enc_jobs.size() == jobs) @(posedge clk);
+          if (enc_jobs[jobs][EZ_J_QUEUE+:4] != 1) fail($sformatf("replacement %0d did not happen", r));
+        end
+        enc_run_cycles = 100;
+        wait_all_done(live, 4000);
+        wait_cpl_tail(ring4, 3, 4000);
+        for (int n = 0; n < 3; n++) check_cpl(ring4, n, EZ_ST_OK, n, 0);
+        expect_reg(qreg(ring4, EZ_QREG_DESC_HEAD), (head + 3) % 64, "DESC_HEAD of the ring4 ring");
+        for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+        compare_order("four replacements in a row", got, '{9, 1, 1, 1, 1, ring4, ring4, ring4});
+        if (rd1_rewinds != rewinds + 4)
+          fail($sformatf("%0d input rewinds for four replacements", rd1_rewinds - rewinds));
+        axil_write(qreg(ring4, EZ_QREG_CFG), 32'd0);
+      end
+    end
+
+    // Abort of the lookahead job's queue against a live stream-fed queue
+    // becoming eligible. The abort is swept around the packet's arrival, so
+    // the two meet in one cycle. The abort wins when they meet: the job is
+    // not replaced and completes ABORTED. A job replaced before the abort
+    // gets no completion and stays in its ring.
+    begin
+      automatic qos_queue_t run, batch;
+      automatic bit seen[int];
+      automatic int same_cycle = 0;
+      logic [31:0] value;
+      enc_run_cycles = 800;
+      for (int delay = 0; delay < 12; delay++) begin
+        automatic int first = enc_jobs.size();
+        automatic int rewinds = rd1_rewinds;
+        automatic int abort_at = -1;
+        automatic int elig_at = -1;
+        automatic bit replaced = 0;
+        automatic bit met = 0;
+        automatic int live_head;
+        run.q   = 9;
+        batch.q = 8;
+        fresh_queue(run, 0, 1, 1);
+        fresh_queue(batch, 0, 1, 1);
+        axil_write(qreg(3, EZ_QREG_CFG), 32'd0);
+        axil_read(qreg(3, EZ_QREG_DESC_HEAD), value);
+        live_head = value;
+        axil_write(qreg(3, EZ_QREG_DESC_TAIL), live_head);
+        axil_read(qreg(3, EZ_QREG_CPL_TAIL), value);
+        axil_write(qreg(3, EZ_QREG_CPL_HEAD), value);
+        setup_queue(3, 0, 0, 1, 1, 6, 5);
+        post_jobs(run, 1);
+        while (enc_jobs.size() == first) @(posedge clk);
+        post_jobs(batch, 1);
+        while (!(dut.u_enc.look_valid_reg && dut.u_enc.look_queue_reg == 4'd8)) @(posedge clk);
+        put_desc(3, live_head, delay, 64, 0);
+        axil_write(qreg(3, EZ_QREG_DESC_TAIL), (live_head + 1) % 64);
+        repeat (10) @(posedge clk);
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            axil_write(qreg(8, EZ_QREG_CFG), 32'h8000_0000);
+          end
+          send_packet(3, delay, 2);
+          while (abort_at < 0 || elig_at < 0) begin
+            @(posedge clk);
+            if (dut.q_abort[8] && abort_at < 0) abort_at = cycle;
+            if ((dut.elig_enc[3] && dut.live_enc[3]) && elig_at < 0) elig_at = cycle;
+            if (dut.enc_replace) replaced = 1;
+            // the job could be replaced but for the abort in this cycle
+            if (dut.q_abort[8] && dut.elig_enc[3] && dut.live_enc[3] &&
+                dut.u_enc.look_valid_reg && !dut.u_enc.look_abort_reg && !dut.u_enc.asking &&
+                !dut.u_enc.job_valid)
+              met = 1;
+          end
+        join
+        enc_run_cycles = 100;
+        wait_cpl_tail(3, (value + 1) % 32, 3000);
+        wait_all_done(run, 3000);
+        repeat (100) @(posedge clk);
+        enc_run_cycles = 800;
+        seen[elig_at-abort_at] = 1;
+        if (trace) $display("abort sweep %0d: eligible %0d cycles after the abort, replaced %0d",
+                            delay, elig_at - abort_at, replaced);
+        if (met) begin
+          same_cycle++;
+          if (replaced) fail("replacement won over an abort in the same cycle");
+        end
+        if (replaced) begin
+          expect_reg(qreg(8, EZ_QREG_DESC_HEAD), batch.head, "q8 DESC_HEAD after a replacement");
+          expect_reg(qreg(8, EZ_QREG_CPL_TAIL), batch.cpl, "q8 CPL_TAIL after a replacement");
+          if (rd1_rewinds != rewinds + 1) fail("replaced job's input not taken back once");
+        end else begin
+          wait_all_done(batch, 1000);
+          check_cpl(8, batch.cpl, EZ_ST_ABORTED, 0, 0);
+          expect_reg(qreg(8, EZ_QREG_DESC_HEAD), (batch.head + 1) % 64, "q8 DESC_HEAD after the abort");
+          if (rd1_rewinds != rewinds + 1) fail("aborted lookahead job's input not taken back once");
+        end
+        if (elig_at - abort_at < 0 && !replaced)
+          fail($sformatf("live queue eligible %0d cycles before the abort did not replace",
+                         abort_at - elig_at));
+        if (elig_at - abort_at >= 0 && replaced)
+          fail($sformatf("replacement %0d cycles after the abort", elig_at - abort_at));
+      end
+      axil_write(qreg(3, EZ_QREG_CFG), 32'd0);
+      if (!seen.exists(0) || !seen.exists(-1) || !seen.exists(1) || same_cycle == 0)
+        fail("abort and replacement never met in one cycle");
+      else $display("replacement against an abort: cycles -1, 0 and +1 seen, %0d in one cycle",
+                    same_cycle);
+      enc_run_cycles = 20;
     end
 
     // A replaced pick that began a turn keeps the turn and the weight it read
