@@ -81,6 +81,7 @@ module ez_dma_rd_client #(
   reg [EZ_ADDR_W-1:0] slot_addr_reg[0:1];
   reg [BEATS_W-1:0] slot_issue_left_reg[0:1];
   reg [BEATS_W-1:0] slot_cons_left_reg[0:1];
+  reg [BEATS_W-1:0] slot_owed_reg[0:1];  // requested and not yet taken, cons less issue left
   reg [1:0] slot_one_reg;  // slot_cons_left_reg is 1
   reg [1:0] slot_zero_reg;  // slot_cons_left_reg is 0
   reg accept_ptr_reg;
@@ -282,18 +283,21 @@ module ez_dma_rd_client #(
   wire [1:0] flush_one;
   wire [1:0] flush_zero;
   wire [1:0] cons_two;
+  wire [BEATS_W-1:0] owed_next[0:1];
 
   genvar k;
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_flush
       wire cand_here = cand_valid_reg && (cand_slot_reg == k) && !req_grant;
       wire pop_here = buf_pop && (cons_slot == k);
-      wire [BEATS_W-1:0] owed = slot_cons_left_reg[k] - slot_issue_left_reg[k];
+      wire [BEATS_W-1:0] owed = slot_owed_reg[k];
 
       // The low five bits take the candidate and the pop, which arrive late,
-      // and only borrow from the upper part, whose two values are ready early.
+      // and only borrow from or carry into the upper part, whose values are
+      // ready early.
       wire [BEATS_W-6:0] owed_high = owed[BEATS_W-1:5];
       wire [BEATS_W-6:0] owed_high_less = owed_high - 1'b1;
+      wire [BEATS_W-6:0] owed_high_more = owed_high + 1'b1;
       wire owed_high_zero = (owed_high == {(BEATS_W - 5) {1'b0}});
       wire owed_high_one = (owed_high == {{(BEATS_W - 6) {1'b0}}, 1'b1});
       wire [4:0] owed_sub = cand_here ? cand_beats_reg : 5'd0;
@@ -304,6 +308,14 @@ module ez_dma_rd_client #(
       assign flush_one[k]  = keep_high_zero && (keep_low[4:0] == 5'd1);
       assign flush_zero[k] = keep_high_zero && (keep_low[4:0] == 5'd0);
       assign cons_two[k]   = (slot_cons_left_reg[k] == TWO);
+
+      // A burst formed for this slot adds to what is owed, a beat taken
+      // removes one.
+      wire [4:0] owed_add = (cand_load && (issue_slot == k)) ? slot_beats[k] : 5'd0;
+      wire [6:0] owed_low = {2'b00, owed[4:0]} + {2'b00, owed_add} - {6'd0, pop_here};
+      assign owed_next[k] = {
+        owed_low[6] ? owed_high_less : (owed_low[5] ? owed_high_more : owed_high), owed_low[4:0]
+      };
     end
   endgenerate
 
@@ -395,6 +407,20 @@ module ez_dma_rd_client #(
             !(flush_hit && (flush_slot == accept_ptr_reg))) ? accept_ptr_reg : rewind_slot;
       end
 
+    end
+  end
+
+  // OWED BEATS
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      slot_owed_reg[0] <= {BEATS_W{1'b0}};
+      slot_owed_reg[1] <= {BEATS_W{1'b0}};
+    end else begin
+      for (s = 0; s < 2; s = s + 1) begin
+        if (cmd_take && accept_ptr_reg == s[0]) slot_owed_reg[s] <= {BEATS_W{1'b0}};
+        else if (flush_hit && flush_slot == s[0]) slot_owed_reg[s] <= flush_keep[s];
+        else slot_owed_reg[s] <= owed_next[s];
+      end
     end
   end
 

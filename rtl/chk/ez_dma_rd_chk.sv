@@ -22,7 +22,8 @@ module ez_dma_rd_chk #(
     input wire [1:0] slot_one,
     input wire [1:0] slot_zero,
     input wire [28:0] slot0_left,
-    input wire [28:0] slot1_left
+    input wire [28:0] slot1_left,
+    input wire        owed_kept  // the owed count of each valid slot agrees with its counts
 );
 
   // BUFFER SPACE
@@ -59,6 +60,10 @@ module ez_dma_rd_chk #(
       aresetn && rd_valid && !rd_ready && !rd_flush && !rewind |=> rd_valid)
   else $error("client beat dropped before it was taken");
 
+  owed_count :
+  assert property (@(posedge clk) disable iff (!aresetn) owed_kept)
+  else $error("owed beats disagree with the slot counts");
+
   // SLOT COUNT FLAGS
   slot_flags :
   assert property (@(posedge clk) disable iff (!aresetn)
@@ -92,5 +97,8 @@ bind ez_dma_rd_client ez_dma_rd_chk #(
     .slot_one     (slot_one_reg),
     .slot_zero    (slot_zero_reg),
     .slot0_left   (slot_cons_left_reg[0]),
-    .slot1_left   (slot_cons_left_reg[1])
+    .slot1_left   (slot_cons_left_reg[1]),
+    .owed_kept    ((!slot_valid_reg[0] ||
+        slot_owed_reg[0] == slot_cons_left_reg[0] - slot_issue_left_reg[0]) &&
+        (!slot_valid_reg[1] || slot_owed_reg[1] == slot_cons_left_reg[1] - slot_issue_left_reg[1]))
 );
