@@ -74,11 +74,12 @@ these.
        the decode bin loop below. Besides the two loops below, the worst
        endpoints of these units are short of the 208 ps margin before wide
        nets are buffered: the binarizer (-177 ps, ``u_resid/coef_reg``
-       through the bundle former's ready), the DMA (-77 ps, a read
-       client's flush count flags), the CAVLC encoder (-142 ps, the walker's run
-       sums), the scheduler (-32 ps, the head cache's fill arbiter from the
-       stream head), the packer (-34 ps), the decoder front end (-150 ps,
-       the payload accumulator after the skip count), the context init
+       through the bundle former's ready), the DMA (-45 ps, a write
+       client's count of buffered beats), the CAVLC encoder (-142 ps, the walker's run
+       sums), the scheduler (-76 ps, the head cache's fill arbiter from the
+       stream head, and the completion address), the packer (-34 ps), the
+       decoder front end (-68 ps, the accumulator fill count after the skip
+       count), the context init
        (+4 ps), the stream input (+122 ps) and the decode neighbor store
        (+145 ps). Two rounds of pipelining were run on them and the paths
        above remain.

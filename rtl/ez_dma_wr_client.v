@@ -233,6 +233,17 @@ module ez_dma_wr_client #(
   // forms in between, because end_out_valid holds form_open off.
   wire [BEATS_W-1:0] learned_rem = rem_reg - built_reg;
 
+  // A burst moves either count by at most 16, so the upper parts only step by
+  // one, and those steps are taken from the registers alone.
+  wire [BEATS_W-6:0] built_high = built_reg[BEATS_W-1:5];
+  wire [BEATS_W-6:0] built_high_more = built_high + 1'b1;
+  wire [5:0] built_low = {1'b0, built_reg[4:0]} + {1'b0, form_beats};
+  wire [BEATS_W-1:0] built_after = {built_low[5] ? built_high_more : built_high, built_low[4:0]};
+  wire [BEATS_W-6:0] rem_high = rem_reg[BEATS_W-1:5];
+  wire [BEATS_W-6:0] rem_high_less = rem_high - 1'b1;
+  wire [5:0] rem_low = {1'b0, rem_reg[4:0]} - {1'b0, form_beats};
+  wire [BEATS_W-1:0] rem_after = {rem_low[5] ? rem_high_less : rem_high, rem_low[4:0]};
+
   always @(posedge clk) begin
     if (!aresetn) begin
       active_reg    <= 1'b0;
@@ -258,8 +269,8 @@ module ez_dma_wr_client #(
       end
       if (form) begin
         first_reg <= 1'b0;
-        built_reg <= built_reg + {{(BEATS_W - 5) {1'b0}}, form_beats};
-        rem_reg   <= rem_reg - {{(BEATS_W - 5) {1'b0}}, form_beats};
+        built_reg <= built_after;
+        rem_reg   <= rem_after;
         if (form_last) begin
           active_reg    <= 1'b0;
           rem_valid_reg <= 1'b0;
