@@ -42,7 +42,7 @@ module ez_rate_est (
   localparam integer BANK_PAD_W = (1 << IDX_W) * SW;
   localparam integer LAST_INDEX = EZ_CTX_COUNT - 1;
   localparam [IDX_W-1:0] LAST_CTX = LAST_INDEX[IDX_W-1:0];
-  localparam integer EST_W = 32;
+  localparam integer EST_W = EZ_EST_W;
   localparam integer INC_W = 17;  // a raw PCM beat adds 32,768
   localparam [COST_W-1:0] TERM_ZERO_COST = 12'd2;  // 1.4 to 2.9 by the range
 
@@ -263,27 +263,35 @@ module ez_rate_est (
     e3_inc_reg <= {5'd0, e2_cost0_reg} + {5'd0, e2_cost1_reg} + {e2_plain_reg, 8'd0};
   end
 
-  // ESTIMATE STAGE 4, SATURATING SUM
-  // The sum wraps and a sticky overflow flag reads it as the top value, which
-  // gives the saturating sum without a compare in the adder's loop.
-  reg [EST_W-1:0] sum_reg;
-  reg over_reg;
+  // ESTIMATE STAGE 4, SUM
+  // The sum is kept in two parts, and the carry out of the low part is added
+  // to the high part one cycle later, to keep 46 bits of carry out of one
+  // cycle. The estimate read at the done adds a carry still pending.
+  localparam integer LOW_W = 24;
+  localparam integer HIGH_W = EST_W - LOW_W;
+
+  reg [LOW_W-1:0] sum_low_reg;
+  reg [HIGH_W-1:0] sum_high_reg;
+  reg carry_reg;
 
   wire [2:0] header_align = 3'd0 - job_header_phase;
-  wire [EST_W:0] sum = {1'b0, sum_reg} + {{(EST_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
-  wire [EST_W-1:0] estimate = over_reg ? {EST_W{1'b1}} : sum_reg;
+  wire [LOW_W:0] low_next = {1'b0, sum_low_reg} + {{(LOW_W + 1 - INC_W) {1'b0}}, e3_inc_reg};
+  wire [EST_W-1:0] estimate = {sum_high_reg + {{(HIGH_W - 1) {1'b0}}, carry_reg}, sum_low_reg};
 
   // The sum starts from the cabac_alignment_one_bits after the slice header.
   always @(posedge clk) begin
     if (!aresetn) begin
-      sum_reg  <= {EST_W{1'b0}};
-      over_reg <= 1'b0;
+      sum_low_reg  <= {LOW_W{1'b0}};
+      sum_high_reg <= {HIGH_W{1'b0}};
+      carry_reg    <= 1'b0;
     end else if (job_start) begin
-      sum_reg  <= {{(EST_W - 11) {1'b0}}, header_align, 8'd0};
-      over_reg <= 1'b0;
-    end else if (e3_valid_reg) begin
-      sum_reg  <= sum[EST_W-1:0];
-      over_reg <= over_reg || sum[EST_W];
+      sum_low_reg  <= {{(LOW_W - 11) {1'b0}}, header_align, 8'd0};
+      sum_high_reg <= {HIGH_W{1'b0}};
+      carry_reg    <= 1'b0;
+    end else begin
+      if (e3_valid_reg) sum_low_reg <= low_next[LOW_W-1:0];
+      carry_reg <= e3_valid_reg && low_next[LOW_W];
+      if (carry_reg) sum_high_reg <= sum_high_reg + 1'b1;
     end
   end
 

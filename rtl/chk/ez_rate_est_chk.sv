@@ -9,7 +9,7 @@ module ez_rate_est_chk (
     input wire        e1_align_valid,
     input wire        e2_valid,
     input wire        e3_valid,
-    input wire [31:0] estimate,
+    input wire [45:0] estimate,  // est_bits, EZ_EST_W wide
     input wire        tap_end,
     input wire        done_valid
 );
