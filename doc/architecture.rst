@@ -136,6 +136,36 @@ eligible as a batch queue. A replacement gives the slice back and restores
 the turn, and the turn is not ended in the cycle after, whose registered
 eligibility still shows the ring before DESC_HEAD moved back.
 
+Coder probe points
+------------------
+
+The testbench counts the slice gap at the coders through these handshakes.
+A job's count starts at the coder's job start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Instance
+     - One bin or element
+     - Job start
+   * - CABAC encode
+     - ``u_enc_bae`` (``ez_enc_bae``)
+     - ``bnd_valid && bnd_ready``, one bundle into the arithmetic encoder
+     - ``job_start``
+   * - CAVLC encode
+     - ``u_cavlc_enc.u_pack`` (``ez_cavlc_enc_pack``)
+     - ``cd_valid && cd_ready``, one coded syntax element
+     - ``job_start``
+   * - CABAC decode
+     - ``u_dec_cabac.u_bad`` (``ez_dec_bad``)
+     - ``req_valid && req_ready``, one bin or a pair
+     - ``flush``
+   * - CAVLC decode
+     - ``u_dec_cabac.u_cavlc`` (``ez_cavlc_dec``)
+     - ``beat_valid && beat_ready``, one record beat to the record emitter
+     - ``start`` or ``kill``
+
 Internal interfaces
 -------------------
 

@@ -866,8 +866,8 @@ packet with ``tid`` equal to the queue.
 Performance
 -----------
 
-Throughput and the slice gap are counted at the ports, per slice, in clock
-cycles.
+Throughput is counted at the ports and the slice gap at the coders, per
+slice, in clock cycles.
 
 .. list-table::
    :header-rows: 1
@@ -886,18 +886,33 @@ cycles.
      - the cycle in which the job's last record beat is taken (the trailer
        on ``m_axis``, or the last W beat on ID 2)
    * - Slice gap
-     - the last output beat of one slice
-     - the first output beat of the next slice on the same path, when the
-       two slices belong to different queues
+     - the last bin or syntax element of one slice at the engine's coder
+     - the first bin or syntax element of the next slice on the same engine,
+       when the two slices belong to different queues
+   * - First output
+     - the job's first input beat, as for its throughput
+     - the job's first output beat (``m_axis``, or the first W beat of its
+       output)
 
-The lookahead reads a slice's input while the slice before it is still
-being coded, so a slice's count starts at the later of its first input beat
-and the cycle after the last output beat of the slice before it on the same
-path. Every cycle of a run of back-to-back slices is then counted exactly
-once, and a run's cycles are the sum of its slices' cycles. The figures are
-defined for runs whose slices use one output port (all to memory, or all
-to ``m_axis``), and a count never starts before the DESC_TAIL write that
-posted the job.
+The coders are the arithmetic encoder, the CAVLC encoder's packer, the
+arithmetic decoder and the CAVLC decoder. The architecture note names the
+handshake counted at each. The first output is reported with no target. It
+holds the coding of the slice's first MB, which the throughput count
+already holds.
+
+The lookahead reads a slice's input while the slice before it is still being
+coded, so a slice's throughput count starts at the later of its first input
+beat and the cycle after the last output beat of the slice before it on the
+same path. Every cycle of a run of back-to-back slices is then counted
+exactly once, and a run's cycles are the sum of its slices' cycles. The
+figures are defined for runs whose slices use one output port (all to
+memory, or all to ``m_axis``), and a count never starts before the
+DESC_TAIL write that posted the job.
+
+The slice gap target of 100 cycles holds for a next job that was ready
+(picked, or eligible to replace the lookahead job) at least one memory round
+trip before the running slice's last bin. A job that becomes ready later
+cannot have its input in time.
 
 The bins of a slice are those of the CABAC syntax of its slice data, regular,
 bypass and terminate, as the reference model counts them. The targets hold

@@ -13,20 +13,6 @@ these.
 
    * - Issue
      - Reason and figure
-   * - Slice gap counted at the ports above 100 cycles
-     - Throughput meets its targets (lowest slice 2.12 bins per cycle on
-       encode, 1.63 on decode), but the gap between slices of different
-       queues does not. The lookahead reads the next slice's input long
-       before the gap, so the gap is the time to code that slice's first
-       output. On encode, the write client issues the first burst a few
-       cycles after the first bitstream beat reaches it. The gap is 74 to
-       114 cycles in ``gap`` and ``perf_enc``, nearly all of it spent before
-       that beat arrives. On decode, the first record waits for the whole
-       first MB, about 0.6 cycles per bin of that MB, which gives up to 584
-       cycles on 6-MB slices, whether the records go to ``m_axis`` or to
-       memory, and 2,093 on heavy slices. ``gap``, ``perf_enc``,
-       ``perf_enc_p``, ``perf_dec`` and ``perf_dec_p`` fail on the gap
-       alone.
    * - est_bits saturates at about 2 MB of slice data
      - est_bits is 32 bits in 1/256 bit, so it saturates at 16,777,215 bits.
        A single-slice picture 8,192 by 4,320 at QP 22 and below can pass
@@ -57,14 +43,15 @@ these.
    * - Slice gap of deferred batch jobs above 100 cycles
      - A batch job picked while a live queue of its engine is enabled reads
        its input only when the engine asks for its next job, so the memory
-       read latency is not hidden behind the running slice. A decode job
-       still starts while the records of the job before drain. With the gap
-       test's memory timing (reads of 40 to 60 cycles), batch queues and an
-       empty live queue enabled on each engine, the largest gap over seeds
-       44 to 46 is 104 to 130 cycles on encode and 95 to 111 on decode. No
-       test of the list runs this case yet. Hiding the latency needs the
-       input of a replaced job to be read early and flushed, which the
-       interface does not allow.
+       read latency is not hidden behind the running slice. The last round
+       of ``gap`` runs batch queues beside an empty live queue on each
+       engine and counts the gap at the coders. With reads of 40 to 60
+       cycles the largest gap is 98 cycles on seed 44 and 138 on seed 45
+       (encode). With reads of 128 cycles it is 176 on encode and 169 on
+       decode. Every other round of ``gap`` and every throughput test stays
+       under 100 cycles at either latency, so ``gap`` fails on this round
+       alone. The fix is the replacement of a batch lookahead job whose
+       input was read at its pick.
    * - Decode bin loop short of the synthesis margin
      - Synthesis before wires should leave every path 10% of the period
        (208 ps). The two-bin decode loop does not, and pipelining it would

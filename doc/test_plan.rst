@@ -25,8 +25,8 @@ Checks
   completion per picked job and the ring invariants in every run.
 - The context banks agree with the model after every MB, in every top-level
   test (see Context agreement below).
-- Throughput and slice gaps are counted at the ports as the interface
-  specification defines them (see Performance below).
+- Throughput is counted at the ports and slice gaps at the coders, as the
+  interface specification defines them (see Performance below).
 - Every test runs from random initial state, resets in mid-traffic are in
   ``reset_mid`` and port use in the first cycle after reset in
   ``reg_access``.
@@ -73,9 +73,17 @@ wrong first bank cannot pass unseen.
 Performance
 -----------
 
-The testbench counts throughput and slice gaps at the ports, with the
-memory model, the ``s_axis`` driver and the ``m_axis`` sink noting the
-time of each beat they exchange, and takes bins from the model. The
+The testbench counts throughput at the ports, with the memory model, the
+``s_axis`` driver and the ``m_axis`` sink noting the time of each beat they
+exchange, and takes bins from the model. It counts the slice gap with
+``ez_bin_probe``, a probe bound into each coder at the handshakes of the
+architecture note. The probe opens a run at each job start and notes the
+time of the first and last bin or element of the run. The runs that coded
+anything are given, in time order, to the engine's jobs that completed OK,
+taken in the order of their first output beat. A run that lies outside its
+job's first input beat and last output beat, or a count of runs that
+differs from the count of jobs, fails the test. The design's own counters
+are never read. The
 throughput tests run slices of at least 40 MBs with 10% random stall on
 ``m_axis`` and on W, on two queues in turn so that every hand-over is also
 a gap between streams. ``perf_enc`` and ``perf_dec`` measure random
@@ -93,12 +101,16 @@ back-to-back run, and fails below 2.0 bins per cycle (encode), 1.4
 run do not add up to the run's cycles from its first input beat to its last
 output beat, so that no cycle is counted twice or dropped.
 
-``gap`` runs 6-MB slices on four queues per path with reads of 40 to 60
-cycles. The decoded records go to ``m_axis``, or to memory with
-``+DEC_MEMORY``. The gap and throughput tests print a ``GAP`` line for
-every gap. It gives the cycles from the last output beat of the slice before
-to the next slice's first input beat, first AW, first and last output beat,
-with the slice's output bytes and the bins of its first MB.
+``gap`` runs 6-MB slices in four rounds, with every job posted before the
+first slice starts: CABAC on four live queues per engine, CAVLC on two,
+records from ``s_axis`` with CABAC and CAVLC slices in turn, and two batch
+queues per engine beside an enabled, empty live queue. Reads take 40 to 60
+cycles, or exactly the value of ``+READ_LATENCY`` (128 in the list), which
+the throughput tests also take. The decoded records go to ``m_axis``, or to
+memory with ``+DEC_MEMORY``. The gap and throughput tests print a ``GAP``
+line for every gap, with the first output time, and a ``PORTS`` line with
+the next slice's first input beat, first AW and first and last output beat
+after the last output beat of the slice before.
 
 Estimates
 ---------

@@ -1040,15 +1040,77 @@ class ez_env;
     done.sort(job) with (output_first(job));
   endfunction
 
-  // Cycles from each slice's last output beat to the next slice's first on the same path, for
-  // slices of different queues.
-  function void slice_gaps(ez_job jobs[$], ref real gaps[$]);
+  // CODER PROBES
+  // Runs that coded at least one bin or element on one engine, in time order. The CABAC and CAVLC
+  // coders of an engine take its jobs one after the other, so their runs are merged.
+  function void coder_runs(bit decode, ref ez_bin_run runs[$]);
+    runs.delete();
+    for (int path = decode ? 2 : 0; path < (decode ? 4 : 2); path++)
+      foreach (ez_bin_log::runs[path][i])
+        if (ez_bin_log::runs[path][i].count > 0) runs.push_back(ez_bin_log::runs[path][i]);
+    runs.sort(run) with (run.first);
+  endfunction
+
+  // Each run is given to a job by order. The engine's jobs are the posted jobs of its direction
+  // that completed OK, taken in the order of their first output beat at the ports. A run must lie
+  // between its job's first input beat and last output beat, or the attribution fails.
+  function bit attribute_runs(bit decode, ref ez_bin_run run_of[ez_job]);
+    ez_job mine[$];
+    ez_job order[$];
+    ez_bin_run runs[$];
+    run_of.delete();
+    foreach (posted[i]) if (posted[i].decode == decode) mine.push_back(posted[i]);
+    output_order(mine, order);
+    coder_runs(decode, runs);
+    if (runs.size() != order.size()) begin
+      ez_log::error($sformatf("%s coder probes saw %0d slices with bins, the ports %0d finished slices",
+                              decode ? "decode" : "encode", runs.size(), order.size()));
+      return 0;
+    end
+    foreach (order[i]) begin
+      realtime start = input_start(order[i]);
+      if (start < 0 || runs[i].first < start || runs[i].last > output_last(order[i])) begin
+        ez_log::error($sformatf("%s: the coder run of %0d bins from %0.0f to %0.0f ns lies outside its ports' window",
+                                order[i].name, runs[i].count, runs[i].first, runs[i].last));
+        return 0;
+      end
+      run_of[order[i]] = runs[i];
+    end
+    return 1;
+  endfunction
+
+  // Cycles from the last bin of each slice to the first bin of the next slice on the same engine,
+  // for slices of different queues. A job's first output beat follows its first input beat by a
+  // latency that is reported beside the gaps.
+  function void coder_gaps(string label, ez_job jobs[$], ref real gaps[$]);
+    ez_bin_run run_of[ez_job];
     ez_job done[$];
+    real latency_max = 0.0;
     gaps.delete();
+    if (jobs.size() == 0) return;
+    if (!attribute_runs(jobs[0].decode, run_of)) return;
     output_order(jobs, done);
-    for (int i = 1; i < done.size(); i++)
-      if (done[i].queue != done[i-1].queue)
-        gaps.push_back((output_first(done[i]) - output_last(done[i-1])) / period);
+    for (int i = 0; i < done.size(); i++) begin
+      real latency = to_cycles(output_first(done[i]) - input_start(done[i]));
+      if (latency > latency_max) latency_max = latency;
+      if (i == 0 || done[i].queue == done[i-1].queue) continue;
+      gaps.push_back(to_cycles(run_of[done[i]].first - run_of[done[i-1]].last));
+      $display("GAP %s %s q%0d->q%0d: %0.0f cycles from the last bin to the first, %0d bins or elements, first output %0.0f cycles after the first input beat",
+               label, done[i].name, done[i-1].queue, done[i].queue, gaps[$], run_of[done[i]].count,
+               latency);
+    end
+    $display("METRIC %s_first_output_cycles_max %0.0f", label, latency_max);
+  endfunction
+
+  // Read latency of the gap and throughput tests, which +READ_LATENCY sets to one value.
+  function void read_latency(int low, int high);
+    int fixed;
+    mem.read_latency_min = low;
+    mem.read_latency_max = high;
+    if ($value$plusargs("READ_LATENCY=%d", fixed)) begin
+      mem.read_latency_min = fixed;
+      mem.read_latency_max = fixed;
+    end
   endfunction
 
   // PORT TRACE OF A GAP
@@ -1067,7 +1129,7 @@ class ez_env;
       int size = job.decode ? 16 * job.expect_records.size() : job.expect_bytes.size();
       string line;
       if (job.queue == done[i-1].queue) continue;
-      line = $sformatf("GAP %s %s q%0d->q%0d: gap %0.0f, first input beat %0.0f", label, job.name,
+      line = $sformatf("PORTS %s %s q%0d->q%0d: first output beat %0.0f, first input beat %0.0f", label, job.name,
                        done[i-1].queue, job.queue, after(output_first(job), origin),
                        after(input_start(job), origin));
       if (!(job.decode && job.stream))

@@ -110,3 +110,37 @@ class ez_queue;
     return {28'd0, stream, batch, decode, enabled} | (weight << EZ_CFG_WEIGHT);
   endfunction
 endclass
+
+// Bins or elements of one job at one coder, as the bound probes saw them.
+class ez_bin_run;
+  int path;
+  realtime opened;
+  realtime first = -1.0;
+  realtime last = -1.0;
+  int count;
+endclass
+
+// Runs of every coder, filled by ez_bin_probe. Paths: 0 CABAC encode, 1 CAVLC encode, 2 CABAC
+// decode, 3 CAVLC decode.
+class ez_bin_log;
+  static ez_bin_run runs[4][$];
+
+  static function void clear(int path);
+    runs[path].delete();
+  endfunction
+
+  static function void open(int path, realtime now);
+    ez_bin_run run = new();
+    run.path = path;
+    run.opened = now;
+    runs[path].push_back(run);
+  endfunction
+
+  // A bin before any job start opens a run of its own, so that it is never lost.
+  static function void bin(int path, realtime now);
+    if (runs[path].size() == 0) open(path, now);
+    if (runs[path][$].count == 0) runs[path][$].first = now;
+    runs[path][$].last = now;
+    runs[path][$].count++;
+  endfunction
+endclass

@@ -191,7 +191,8 @@ class ez_test_b2b extends ez_test;
   endtask
 endclass
 
-// Throughput on coefficient-heavy slices and the gap between them, counted at the ports.
+// Throughput on coefficient-heavy slices, counted at the ports, and the gap between them, counted
+// at the coders.
 class ez_test_perf extends ez_test;
   bit decode;
   bit inter;
@@ -201,7 +202,7 @@ class ez_test_perf extends ez_test;
   real rate_min = 1.0e9;
   real rate_sum = 0.0;
   int rate_count = 0;
-  real gap_max = 0.0;
+  real gap_max = -1.0e9;
 
   function new(ez_env env, bit decode, bit inter = 0);
     super.new(env);
@@ -263,7 +264,7 @@ class ez_test_perf extends ez_test;
                                 path, source, window_sum, span));
     end
 
-    env.slice_gaps(jobs, gaps);
+    env.coder_gaps({path, "_", source}, jobs, gaps);
     foreach (gaps[i]) if (gaps[i] > gap_max) gap_max = gaps[i];
     env.trace_gaps({path, "_", source}, jobs);
   endfunction
@@ -312,8 +313,7 @@ class ez_test_perf extends ez_test;
     ez_job jobs[$];
     string streams[$];
     string prefixes[$];
-    env.mem.read_latency_min = 10;
-    env.mem.read_latency_max = 20;
+    env.read_latency(10, 20);
     env.mem.write_latency_min = 10;
     env.mem.write_latency_max = 10;
     foreach (queues[k]) env.host.setup_queue(queues[k], decode, decode, 0, 1, 4, 4);
@@ -350,6 +350,7 @@ class ez_test_perf extends ez_test;
     if (rate_min < target)
       ez_log::error($sformatf("%s bins per cycle %0.3f below the target %0.1f", path, rate_min,
                               target));
+    if (gap_max < 0.0) ez_log::error($sformatf("%s: no gap between slices was measured", path));
     if (gap_max > 100.0)
       ez_log::error($sformatf("%s gap between slices %0.1f cycles above 100", path, gap_max));
   endtask
@@ -502,64 +503,118 @@ class ez_test_reencode extends ez_test;
   endtask
 endclass
 
-// Gap between back-to-back short slices of different queues, on each path.
+// Gap between back-to-back short slices of different queues, counted at the coders. Every job is
+// posted before the first slice starts, so each next job is ready long before the last bin of the
+// slice ahead of it.
 class ez_test_gap extends ez_test;
+  real engine_max[2] = '{-1.0e9, -1.0e9};
+  bit records_to_memory = $test$plusargs("DEC_MEMORY");
+
   function new(ez_env env);
     super.new(env);
   endfunction
 
-  task measure(string path, ez_job jobs[$]);
+  task measure(string label, ez_job jobs[$]);
     real gaps[$];
     real gap_max = -1.0e9;
     real gap_sum = 0.0;
-    env.slice_gaps(jobs, gaps);
+    env.coder_gaps(label, jobs, gaps);
     if (gaps.size() == 0) begin
-      ez_log::error($sformatf("%s: too few slices to measure a gap", path));
+      ez_log::error($sformatf("%s: too few slices to measure a gap", label));
       return;
     end
     foreach (gaps[i]) begin
       gap_sum += gaps[i];
       if (gaps[i] > gap_max) gap_max = gaps[i];
     end
-    $display("METRIC %s_gap_cycles_max %0.1f", path, gap_max);
-    $display("METRIC %s_gap_cycles_mean %0.1f", path, gap_sum / gaps.size());
-    env.trace_gaps(path, jobs);
+    $display("METRIC %s_gap_cycles_max %0.1f", label, gap_max);
+    $display("METRIC %s_gap_cycles_mean %0.1f", label, gap_sum / gaps.size());
+    if (gap_max > engine_max[jobs[0].decode]) engine_max[jobs[0].decode] = gap_max;
     if (gap_max > 100.0)
-      ez_log::error($sformatf("%s: gap between slices of %0.1f cycles, above 100", path, gap_max));
+      ez_log::error($sformatf("%s: gap between slices of %0.1f cycles, above 100", label, gap_max));
+  endtask
+
+  function ez_job short_job(bit decode, bit stream, bit cavlc);
+    ez_slice slice = small_slice(6);
+    slice.mb_count = 6;
+    slice.first_mb = 0;
+    slice.width = 6;
+    slice.height = 2;
+    slice.entropy = cavlc;
+    return decode ? env.decode_job(slice, stream) : env.encode_job(slice, stream);
+  endfunction
+
+  // Three slices on each queue, in turn. A CAVLC share of 2 alternates CABAC and CAVLC slices.
+  task post_round(int queues[$], bit decode, bit stream, int cavlc, ref ez_job jobs[$]);
+    for (int i = 0; i < 3; i++)
+      foreach (queues[k]) begin
+        bit entropy = cavlc == 2 ? (i * queues.size() + k) % 2 : cavlc;
+        jobs.push_back(short_job(decode, stream, entropy));
+        env.post(queues[k], jobs[$], 0);
+      end
+  endtask
+
+  task setup(int queues[$], bit decode, bit stream, bit batch);
+    foreach (queues[k]) env.host.setup_queue(queues[k], decode, stream, batch, 1, 4, 4);
+  endtask
+
+  task release_tails(int queues[$]);
+    foreach (queues[k]) env.host.write_tail(queues[k]);
   endtask
 
   virtual task body();
     ez_job encodes[$];
     ez_job decodes[$];
-    bit records_to_memory = $test$plusargs("DEC_MEMORY");
-    env.mem.read_latency_min = 40;
-    env.mem.read_latency_max = 60;
+    bit dec_stream = !records_to_memory;
+    env.read_latency(40, 60);
     env.mem.write_latency_min = 10;
     env.mem.write_latency_max = 10;
-    for (int q = 0; q < 4; q++) begin
-      env.host.setup_queue(q, 0, 0, 0, 1, 4, 4);
-      env.host.setup_queue(8 + q, 1, !records_to_memory, 0, 1, 4, 4);
-    end
-    for (int i = 0; i < 3; i++)
-      for (int q = 0; q < 4; q++) begin
-        ez_slice slice = small_slice(6);
-        slice.mb_count = 6;
-        slice.first_mb = 0;
-        slice.width = 6;
-        slice.height = 2;
-        encodes.push_back(env.encode_job(slice, 0));
-        env.post(q, encodes[$], 0);
-        slice.gen_seed++;
-        decodes.push_back(env.decode_job(slice, !records_to_memory));
-        env.post(8 + q, decodes[$], 0);
-      end
-    for (int q = 0; q < 4; q++) begin
-      env.host.write_tail(q);
-      env.host.write_tail(8 + q);
-    end
+
+    // CABAC, live queues, input from memory
+    setup('{0, 1, 2, 3}, 0, 0, 0);
+    setup('{8, 9, 10, 11}, 1, dec_stream, 0);
+    post_round('{0, 1, 2, 3}, 0, 0, 0, encodes);
+    post_round('{8, 9, 10, 11}, 1, dec_stream, 0, decodes);
+    release_tails('{0, 1, 2, 3, 8, 9, 10, 11});
     env.wait_done(max_cycles);
-    measure("enc", encodes);
-    measure("dec", decodes);
+    measure("enc_cabac", encodes);
+    measure("dec_cabac", decodes);
+
+    // CAVLC
+    encodes.delete();
+    decodes.delete();
+    setup('{4, 5}, 0, 0, 0);
+    setup('{12, 13}, 1, dec_stream, 0);
+    post_round('{4, 5}, 0, 0, 1, encodes);
+    post_round('{12, 13}, 1, dec_stream, 1, decodes);
+    release_tails('{4, 5, 12, 13});
+    env.wait_done(max_cycles);
+    measure("enc_cavlc", encodes);
+    measure("dec_cavlc", decodes);
+
+    // records from s_axis, CABAC and CAVLC in turn
+    encodes.delete();
+    setup('{6, 7}, 0, 1, 0);
+    post_round('{6, 7}, 0, 1, 2, encodes);
+    release_tails('{6, 7});
+    env.wait_done(max_cycles);
+    measure("enc_stream", encodes);
+
+    // Batch queues beside an enabled, empty live queue of each engine. Queues 0 and 8 stay
+    // enabled from the first round.
+    encodes.delete();
+    decodes.delete();
+    setup('{14, 15}, 0, 0, 1);
+    setup('{12, 13}, 1, dec_stream, 1);
+    post_round('{14, 15}, 0, 0, 2, encodes);
+    post_round('{12, 13}, 1, dec_stream, 2, decodes);
+    release_tails('{14, 15, 12, 13});
+    env.wait_done(max_cycles);
+    measure("enc_batch", encodes);
+    measure("dec_batch", decodes);
+
+    $display("METRIC enc_gap_cycles_max %0.1f", engine_max[0]);
+    $display("METRIC dec_gap_cycles_max %0.1f", engine_max[1]);
   endtask
 endclass
 
