@@ -105,10 +105,11 @@ extern "C" {
 #define EZ_RES_REG_BINS 101
 #define EZ_RES_BYP_BINS 102
 #define EZ_RES_TERM_BINS 103
-#define EZ_RES_EST_BITS 104     /* slice estimate in 1/256 bit (encode), 0 for decode */
+#define EZ_RES_EST_BITS 104     /* est_bits[31:0], slice estimate in 1/256 bit (encode), 0 for decode */
 #define EZ_RES_DATA_BITS 105    /* bits from the first slice_data() bit to the stop bit, inclusive */
 #define EZ_RES_MAX_OUTSTANDING 106 /* longest run of outstanding bits in the arithmetic encoder (encode CABAC) */
 #define EZ_RES_EP_BYTES 107     /* emulation prevention bytes in the NAL unit (encode) */
+#define EZ_RES_EST_BITS_HI 108  /* est_bits above bit 31; est_bits is 46 bits and never wraps */
 
 /* BUFFERS */
 #define EZ_BUF_REC 0            /* encode input records, 128-bit beats */

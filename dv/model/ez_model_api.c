@@ -168,7 +168,7 @@ static int *param_slot(int id)
     case EZ_G_PCM_EP_PCT: return &m.k.pcm_ep_pct;
     case EZ_G_STEER: return &m.k.steer;
     default:
-        if (id >= EZ_RES_STATUS && id <= EZ_RES_EP_BYTES)
+        if (id >= EZ_RES_STATUS && id <= EZ_RES_EST_BITS_HI)
             return &m.res[id - EZ_RES_STATUS];
         return NULL;
     }
@@ -655,12 +655,13 @@ static void set_results(int status, int mb_count, int err_mb, int out_bytes, con
     m.res[EZ_RES_ERR_MB - EZ_RES_STATUS] = status == EZ_ST_OK ? 0 : err_mb;
     m.res[EZ_RES_OUT_BYTES - EZ_RES_STATUS] = out_bytes;
     if (r) {
-        double est = r->est;
+        uint64_t est = r->est;
         m.res[EZ_RES_BINS - EZ_RES_STATUS] = (int)(r->reg_bins + r->byp_bins + r->term_bins);
         m.res[EZ_RES_REG_BINS - EZ_RES_STATUS] = (int)r->reg_bins;
         m.res[EZ_RES_BYP_BINS - EZ_RES_STATUS] = (int)r->byp_bins;
         m.res[EZ_RES_TERM_BINS - EZ_RES_STATUS] = (int)r->term_bins;
-        m.res[EZ_RES_EST_BITS - EZ_RES_STATUS] = est > 4294967295.0 ? -1 : (int)(uint32_t)(est + 0.5);
+        m.res[EZ_RES_EST_BITS - EZ_RES_STATUS] = (int)(uint32_t)est;
+        m.res[EZ_RES_EST_BITS_HI - EZ_RES_STATUS] = (int)(uint32_t)(est >> 32);
         m.res[EZ_RES_DATA_BITS - EZ_RES_STATUS] = (int)r->data_bits;
         m.res[EZ_RES_MAX_OUTSTANDING - EZ_RES_STATUS] = (int)r->max_outstanding;
     }
@@ -903,6 +904,7 @@ int ez_model_decode(void)
     ez_beats_push(&m.dec, trailer);
     set_results(status, mb_count, err_mb, m.dec.count * 16, status == EZ_ST_DESC_ERR ? NULL : &res);
     m.res[EZ_RES_EST_BITS - EZ_RES_STATUS] = 0;
+    m.res[EZ_RES_EST_BITS_HI - EZ_RES_STATUS] = 0;
     return status;
 }
 

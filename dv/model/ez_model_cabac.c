@@ -225,7 +225,7 @@ int ez_cabac_bin(ez_cabac *c, int ctx_idx, int bin)
         c->range = lps;
     }
 
-    c->est += ez_rate_cost_of(read_state, bin);
+    c->est += (uint64_t)ez_rate_cost_of(read_state, bin);
     if (bin != mps) {
         if (p_state == 0)
             mps = 1 - mps;

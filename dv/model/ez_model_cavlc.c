@@ -585,7 +585,7 @@ int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, i
     } else {
         res->data_bits = out->bits - start;
     }
-    res->est = 256.0 * (double)res->data_bits;
+    res->est = 256 * (uint64_t)res->data_bits;
     free(x->nbr);
     free(mb);
     free(x);

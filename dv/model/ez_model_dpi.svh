@@ -62,6 +62,7 @@ localparam int EZ_RES_EST_BITS = 104;
 localparam int EZ_RES_DATA_BITS = 105;
 localparam int EZ_RES_MAX_OUTSTANDING = 106;
 localparam int EZ_RES_EP_BYTES = 107;
+localparam int EZ_RES_EST_BITS_HI = 108;
 localparam int EZ_BUF_REC = 0;
 localparam int EZ_BUF_HDR = 1;
 localparam int EZ_BUF_NAL = 2;

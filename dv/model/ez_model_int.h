@@ -162,7 +162,7 @@ typedef struct {
     uint32_t extra_bits;
     uint32_t max_outstanding;
     int steer; /* generator only: pick free bypass bits of large levels to extend outstanding runs */
-    double est;
+    uint64_t est; /* 1/256 bit */
 } ez_cabac;
 
 /* TABLES */
@@ -211,7 +211,7 @@ typedef struct {
     uint32_t reg_bins;
     uint32_t byp_bins;
     uint32_t term_bins;
-    double est;
+    uint64_t est; /* 1/256 bit */
     uint32_t extra_bits;
     uint32_t max_outstanding;
     size_t data_bits;

@@ -1171,7 +1171,7 @@ static void fill_result(const ez_cabac *c, ez_slice_result *res)
     res->byp_bins = c->byp_bins;
     res->term_bins = c->term_bins;
     res->max_outstanding = c->max_outstanding;
-    res->est = c->est + 256.0 * c->extra_bits;
+    res->est = c->est + 256 * (uint64_t)c->extra_bits;
 }
 
 int ez_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, int complete, ez_bitw *out,

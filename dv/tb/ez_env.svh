@@ -504,7 +504,7 @@ class ez_env;
     job.mb_count = ez_model_get(EZ_RES_MB_COUNT);
     job.err_mb = ez_model_get(EZ_RES_ERR_MB);
     job.out_bytes = ez_model_get(EZ_RES_OUT_BYTES);
-    job.est_bits = ez_model_get(EZ_RES_EST_BITS);
+    job.est_bits = {32'(ez_model_get(EZ_RES_EST_BITS_HI)), 32'(ez_model_get(EZ_RES_EST_BITS))};
     job.bin_count = ez_model_get(EZ_RES_BINS);
     job.data_bits = ez_model_get(EZ_RES_DATA_BITS);
     first_mb_bins[job] = ez_model_mb_bins(job.decode ? EZ_PATH_DEC : EZ_PATH_ENC, 0);
@@ -1045,9 +1045,10 @@ class ez_env;
   // coders of an engine take its jobs one after the other, so their runs are merged.
   function void coder_runs(bit decode, ref ez_bin_run runs[$]);
     runs.delete();
-    for (int path = decode ? 2 : 0; path < (decode ? 4 : 2); path++)
-      foreach (ez_bin_log::runs[path][i])
-        if (ez_bin_log::runs[path][i].count > 0) runs.push_back(ez_bin_log::runs[path][i]);
+    for (int path = decode ? 2 : 0; path < (decode ? 4 : 2); path++) begin
+      ez_bin_run all[$] = ez_bin_log::runs[path];
+      foreach (all[i]) if (all[i].count > 0) runs.push_back(all[i]);
+    end
     runs.sort(run) with (run.first);
   endfunction
 

@@ -121,8 +121,8 @@ class ez_scoreboard;
     if (record[EZ_C_OUT_BYTES+:32] != job.out_bytes)
       fail(job, $sformatf("out_bytes %0d, expected %0d", record[EZ_C_OUT_BYTES+:32],
                           job.out_bytes));
-    if (job.decode && record[EZ_C_EST_BITS+:32] != 0)
-      fail(job, $sformatf("decode est_bits %0d", record[EZ_C_EST_BITS+:32]));
+    if (job.decode && est_bits(record) != 0)
+      fail(job, $sformatf("decode est_bits %0d", est_bits(record)));
     if (!job.decode && job.check_est) check_estimate(job, record, job.est_bits);
     if (!entropy && record[EZ_C_BINS+:32] != job.bin_count)
       fail(job, $sformatf("bins %0d, model %0d", record[EZ_C_BINS+:32], job.bin_count));
@@ -169,7 +169,7 @@ class ez_scoreboard;
   endfunction
 
   // The model's estimate of a job built without it, from the job's descriptor, header and records.
-  function bit [31:0] model_estimate(ez_job job);
+  function bit [63:0] model_estimate(ez_job job);
     ez_model_init();
     void'(ez_model_set_desc(job.desc));
     ez_model_buf_clear(EZ_BUF_HDR);
@@ -178,11 +178,17 @@ class ez_scoreboard;
     ez_model_buf_clear(EZ_BUF_REC);
     foreach (job.records[i]) ez_model_buf_push_beat(EZ_BUF_REC, job.records[i]);
     if (ez_model_encode() != EZ_ST_OK) fail(job, "the model does not encode the job's records");
-    return ez_model_get(EZ_RES_EST_BITS);
+    return {32'(ez_model_get(EZ_RES_EST_BITS_HI)), 32'(ez_model_get(EZ_RES_EST_BITS))};
   endfunction
 
-  function void check_estimate(ez_job job, bit [255:0] record, bit [31:0] expected);
-    bit [31:0] seen = record[EZ_C_EST_BITS+:32];
+  // est_bits is 46 bits, split over two completion fields.
+  localparam int EST_BITS_HI = 82;  // est_bits[45:32]
+  function bit [63:0] est_bits(bit [255:0] record);
+    return {18'd0, record[EST_BITS_HI+:14], record[EZ_C_EST_BITS+:32]};
+  endfunction
+
+  function void check_estimate(ez_job job, bit [255:0] record, bit [63:0] expected);
+    bit [63:0] seen = est_bits(record);
     int data_bits = nal_data_bits(job, record[EZ_C_OUT_BYTES+:32]);
     real coded = 256.0 * data_bits;
     real error = seen > coded ? seen - coded : coded - seen;
@@ -190,6 +196,8 @@ class ez_scoreboard;
     int slice_type = job.desc[EZ_D_SLICE_TYPE+:2];
     string text;
     estimates_checked++;
+    if (expected >= 64'd1 << 46)
+      fail(job, $sformatf("the model's estimate %0d does not fit est_bits", expected));
     if (seen != expected) fail(job, $sformatf("est_bits %0d, model %0d", seen, expected));
     if (data_bits <= 0) begin
       fail(job, "no stop bit in the NAL unit written");

@@ -43,7 +43,7 @@ class ez_job;
   int mb_count;
   int err_mb;
   int out_bytes;
-  bit [31:0] est_bits;
+  bit [63:0] est_bits;
   bit [31:0] bin_count;
   int data_bits;
   bit check_est = 1;

@@ -303,9 +303,9 @@ class ez_cavlc_test extends ez_test;
       bits = slice_data_bits(job, job.completion[EZ_C_OUT_BYTES+:32]);
       outputs_checked++;
       if (bits <= 0) ez_log::error($sformatf("%s: no stop bit in the NAL unit written", job.name));
-      else if (job.completion[EZ_C_EST_BITS+:32] != 256 * bits)
+      else if (env.sb.est_bits(job.completion) != 256 * longint'(bits))
         ez_log::error($sformatf("%s: est_bits %0d, the NAL unit written has %0d slice data bits",
-                                job.name, job.completion[EZ_C_EST_BITS+:32], bits));
+                                job.name, env.sb.est_bits(job.completion), bits));
     end
     $display("%0d CAVLC encode outputs checked", outputs_checked);
   endfunction
