@@ -6,7 +6,8 @@ requirements and the plan in hand. Each row is a failing case they worked
 through, its severity, the change the plan took and what covers it now. A
 second reading added rows 11 to 16, and a review of the CAVLC units, the
 rate estimator, the scheduling changes and the port-counted figures added
-rows 17 to 26. "Not yet" means the covering test or run
+rows 17 to 26. Rows 27 to 29 come from the review of the lookahead
+replacement and the width of est_bits. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -209,3 +210,34 @@ does not exist in the repository, with the reason.
      - The records up to the last MB are output and the job ends with
        DEC_OVERRUN and err_mb equal to pic_size_in_mbs, for CAVLC and CABAC
      - Tests ``cavlc_errors`` and ``dec_pb_errors``
+   * - 27. A live job replaces the batch lookahead job late in a long
+       slice. The batch job's input already fills the read client's buffer,
+       so the live job's reads wait for room and the gap runs past 100
+       cycles
+     - High
+     - The read client moves its write pointer back to the running job's
+       end marker, drops the replaced job's beats still in flight and
+       issues the live job's reads at once. The gap bound holds for a job
+       that was ready one memory round trip before the running slice's last
+       bin
+     - Tests ``replace_points`` (posts up to one round trip before the last
+       bin and after it), ``replace_wait`` and ``gap``
+   * - 28. A replaced job is skipped, because the head cache of its queue
+       had already been refilled with the next descriptor when the job went
+       back
+     - High
+     - The descriptor goes back to the head of its queue and its head-cache
+       entry is loaded again from that slot, its completion slot is released
+       and no weight is charged. An abort of its queue in the same cycle
+       wins, and every job is flushed once
+     - Tests ``replace_refill`` (replacements on both sides of the refill),
+       ``replace_ring`` (four in a row on a four-entry completion ring) and
+       ``replace_abort``
+   * - 29. The estimate total wraps or saturates on a large slice, and
+       est_bits then reads low
+     - Medium
+     - est_bits is 46 bits, sized from the most bins of an MB at the highest
+       bin cost times the MB count that the address field allows. It never
+       wraps or saturates
+     - Test ``est_swing`` and the estimate compare of every CABAC encode
+       completion

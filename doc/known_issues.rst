@@ -13,11 +13,13 @@ these.
 
    * - Issue
      - Reason and figure
-   * - est_bits saturates at about 2 MB of slice data
-     - est_bits is 32 bits in 1/256 bit, so it saturates at 16,777,215 bits.
-       A single-slice picture 8,192 by 4,320 at QP 22 and below can pass
-       that, and its estimate then reads low. Widening the field needs
-       reserved completion bits and has not been done.
+   * - est_bits above 32 bits not reached by a test
+     - est_bits is 46 bits, and the model and the scoreboard compare all 46.
+       A slice needs more than 16,777,215 bits of estimate (about 2 MB of
+       slice data) to set bit 32, which would take millions of cycles, so
+       no test of the list sets the upper field (completion bits 95:82).
+       ``est_swing`` compares a slice whose price swings from MB to MB, far
+       below that size.
    * - Estimate of slices under 1,024 bits outside 2%
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the

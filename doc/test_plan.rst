@@ -259,10 +259,57 @@ CAVLC
 Scheduling
 ----------
 
-``sched_deferred_abort`` aborts a deferred batch job before its input read
-and checks that it completes ABORTED with no read while the live job runs.
+``sched_deferred_abort`` aborts a batch lookahead job beside an enabled live
+queue and checks that it completes ABORTED once, ahead of a live job posted
+after the abort. Since the lookahead's input is read at its pick, the reads
+made for it are reported and not judged.
 The scheduler's own testbench covers the hand-over meeting a replacement,
 weight writes in a turn and a replaced pick that began a turn.
+
+Replacement
+-----------
+
+The replacement tests run batch queues on one engine at a time, with an
+enabled live queue of the same engine, and post live jobs while a batch
+slice runs. The model decides every job's data and completion, and the
+scoreboard checks one completion for every started job and none for a
+replaced pick. The batch slices of a test code the same records, so one
+slice run alone gives the time at which a later one ends. Each live post is
+matched by the coder probes with the slice running at the post and the
+slice that follows it. A live job posted at least a round trip (twice the
+longest read plus 64 cycles) before the running slice's last bin must be
+that next slice, and start within 100 cycles of that bin. One posted later
+may follow one more slice. A ``REPLACE`` line reports each post.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Live posts
+   * - ``replace_points``
+     - At 5%, 50% and 90% of a 24-MB heavy slice, one round trip before its
+       last bin and 16 cycles before it
+   * - ``replace_refill``
+     - From 60 cycles before the running slice's last bin to 240 after it,
+       with reads of 20 to 250 cycles. Each round is classed by whether the
+       live descriptor came back before or after the batch queue's next
+       descriptor read. The port cannot tell the pick's head-cache refill
+       from the reload of a replaced slot, so the classes are reported and
+       not judged, and the test does not show that both sides of the refill
+       were reached
+   * - ``replace_ring``
+     - Four replacements in a row on a batch queue with a four-entry
+       completion ring
+   * - ``replace_abort``
+     - The batch queue is aborted from 6 cycles before to 5 after the return
+       of the live descriptor, then enabled again so that the jobs left in
+       its ring run. Every job must complete once, as OK or ABORTED
+   * - ``replace_wait``
+     - At a random point of each of ten batch slices
+
+``est_swing`` codes a 32-MB slice of I_16x16 MBs whose coefficients are all
+present, with levels of 2 and 15 in turn from MB to MB, and compares the
+46-bit est_bits with the model's.
 
 Planted faults
 --------------

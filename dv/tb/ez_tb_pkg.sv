@@ -16,6 +16,7 @@ package ez_tb_pkg;
   `include "ez_tests_rate.svh"
   `include "ez_tests_cavlc.svh"
   `include "ez_tests_sched.svh"
+  `include "ez_tests_replace.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -184,6 +185,9 @@ package ez_tb_pkg;
           "cavlc_errors", "cavlc_perf":
       return make_cavlc_test(name, env);
       "sched_deferred_abort": return make_sched_test(name, env);
+      "replace_points", "replace_refill", "replace_ring", "replace_abort", "replace_wait",
+          "est_swing":
+      return make_replace_test(name, env);
       default: return null;
     endcase
   endfunction
