@@ -1,15 +1,10 @@
-// REPLACEMENT OF A BATCH LOOKAHEAD JOB
-// Batch queues keep an engine busy while a live queue of the same engine is enabled and empty. A
-// live job posted while a batch slice runs must replace the batch lookahead job, so that the live
-// job is the next slice on the engine. The scoreboard checks every completion and its data, one
-// completion for every job and none for a replaced pick. A job is timed at the coders.
+// A live job posted while a batch slice runs replaces the batch lookahead job and is the next slice
+// on the engine.
 class ez_test_replace extends ez_test;
   string mode;
   bit decode;
   int batch_queue = 12;
   int live_queue = 2;
-  int other_batch = 13;
-  int rounds;
   int cpl_log2 = 4;
   ez_job live_jobs[$];
   realtime live_posted[$];
@@ -308,7 +303,6 @@ class ez_test_replace extends ez_test;
     live_case.delete();
     refill_posted.delete();
     batch_queue = decode ? 12 : 4;
-    other_batch = decode ? 13 : 5;
     live_queue = decode ? 10 : 2;
     env.host.setup_queue(live_queue, decode, 0, 0, 1, 4, 4);
     env.host.setup_queue(batch_queue, decode, 0, 1, 1, 4, cpl_log2);
