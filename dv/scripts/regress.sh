@@ -8,6 +8,8 @@
 # Top-level lines: NAME  SEED  [plusargs...]   (tb_top, with the reference model)
 # Environment: BUILD (unit logs in $BUILD/regress), TB_OUT (top-level build and logs, default
 # build/tb), FILELIST (another top-level file list), RANDOM_INIT=0 (start the DUT from X), SIM.
+# Each run keeps the seconds of every line in TB_OUT/durations.txt, and the next run starts the
+# longest lines first.
 set -u
 lists=()
 names=()
@@ -41,6 +43,16 @@ if [ ${#names[@]} -gt 0 ]; then
   all=$(echo "$all" | grep -E "${pattern%|}")
 fi
 top_list=$(echo "$all" | awk '$2 ~ /^[0-9]+$/')
+
+# LONGEST FIRST
+# Lines start in the order of their times in the last run, longest first, so that a long test does
+# not start last and run alone. A line with no time yet starts first.
+durations=${TB_OUT:-build/tb}/durations.txt
+if [ -f "$durations" ]; then
+  all=$(echo "$all" | awk 'NR == FNR { time[$1 " " $2] = $3; next }
+    NF { key = $1 " " $2; print (key in time ? time[key] : 999999) "\t" $0 }' "$durations" - |
+    sort -t "$(printf '\t')" -k1,1nr -s | cut -f2-)
+fi
 unit_list=$(echo "$all" | awk 'NF > 0 && $2 !~ /^[0-9]+$/')
 
 # TOP-LEVEL BUILD
@@ -185,12 +197,22 @@ run_top() {
 }
 
 run_line() {
+  local start=$SECONDS
   if [[ $2 =~ ^[0-9]+$ ]]; then run_top "$@"; else run_unit "$@"; fi
+  echo "$1 $2 $((SECONDS - start))" >>"$out/durations.new"
 }
 export -f verdict run_unit run_top run_line
 export SIM build out logs model_c files random_init use_verilator top_failed
 
+mkdir -p "$out"
+rm -f "$out/durations.new"
 results=$(echo "$all" | grep -v '^$' | xargs -r -P "$jobs" -L 1 bash -c 'run_line "$@"' _)
+if [ -f "$out/durations.new" ]; then
+  cat "$durations" "$out/durations.new" 2>/dev/null |
+    awk '{ time[$1 " " $2] = $3 } END { for (key in time) print key, time[key] }' |
+    sort >"$durations.tmp" && mv "$durations.tmp" "$durations"
+  rm -f "$out/durations.new"
+fi
 
 # FFMPEG CHECK
 # Every slice the RTL encoded must decode in ffmpeg.
@@ -199,12 +221,17 @@ if [ -n "$top_list" ] && [ -z "$streams" ] && echo "$top_list" | grep -q '^enc_'
   results="$results
 FAIL ffmpeg_check: encode tests ran but left no encoded slice"
 elif [ -n "$top_list" ] && [ -n "$streams" ]; then
-  bad=0
-  : >$logs/ffmpeg_check.log
-  for nal in $streams; do
-    sh dv/scripts/ffmpeg_check.sh "${nal%.nal}.params" "$nal" $out/ffmpeg >>$logs/ffmpeg_check.log 2>&1 ||
-      { bad=$((bad + 1)); echo "ffmpeg rejects $nal" >>$logs/ffmpeg_check.log; }
-  done
+  # The slices are checked in parallel. The model's tool is built first, so that the checks do not
+  # build it at once.
+  make -s -f dv/model/model.mk build/model/ez_model_cli >$logs/ffmpeg_check.log 2>&1
+  rm -rf $out/ffmpeg_logs
+  mkdir -p $out/ffmpeg_logs
+  echo "$streams" | xargs -r -P "$jobs" -I '{}' sh -c 'nal=$1
+    log=$2/$(basename "$nal" .nal).log
+    sh dv/scripts/ffmpeg_check.sh "${nal%.nal}.params" "$nal" "$3" >"$log" 2>&1 ||
+      echo "ffmpeg rejects $nal" >>"$log"' _ '{}' $out/ffmpeg_logs $out/ffmpeg
+  cat $out/ffmpeg_logs/*.log >>$logs/ffmpeg_check.log 2>/dev/null
+  bad=$(grep -c '^ffmpeg rejects ' $logs/ffmpeg_check.log)
   count=$(echo "$streams" | wc -w)
   if [ $bad = 0 ]; then
     results="$results
