@@ -301,6 +301,36 @@ start from: the first bin's state and both of its successors, the window
 states of both second-bin candidates and the bank slot as it loads. The
 bins then only select among the looked-up states.
 
+Coder probe points
+------------------
+
+The testbench counts the slice gap at the coders through these handshakes.
+A job's count starts at the coder's job start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Instance
+     - One bin or element
+     - Job start
+   * - CABAC encode
+     - ``u_enc_bae`` (``ez_enc_bae``)
+     - ``bnd_valid && bnd_ready``, one bundle into the arithmetic encoder
+     - ``job_start``
+   * - CAVLC encode
+     - ``u_cavlc_enc.u_pack`` (``ez_cavlc_enc_pack``)
+     - ``cd_valid && cd_ready``, one coded syntax element
+     - ``job_start``
+   * - CABAC decode
+     - ``u_dec_cabac.u_bad`` (``ez_dec_bad``)
+     - ``req_valid && req_ready``, one bin or a pair
+     - ``flush``
+   * - CAVLC decode
+     - ``u_dec_cabac.u_cavlc`` (``ez_cavlc_dec``)
+     - ``beat_valid && beat_ready``, one record beat to the record emitter
+     - ``start`` or ``kill``
+
 Internal interfaces
 -------------------
 

@@ -13,21 +13,13 @@ these.
 
    * - Issue
      - Reason and figure
-   * - Slice gap counted at the ports above 100 cycles
-     - Throughput meets its targets (lowest slice 2.12 bins per cycle on
-       encode, 1.59 on decode), but the gap between slices of different
-       queues does not. The lookahead reads the next slice's input long
-       before the gap, so the gap is the time to code that slice's first
-       output. On encode, the write client issues the first burst a few
-       cycles after the first bitstream beat reaches it. The gap is 74 to
-       114 cycles in ``gap`` and ``perf_enc``, nearly all of it spent before
-       that beat arrives, and 115 in ``perf_enc`` since the encode path
-       gained its table stage and two skid buffers. On decode, the first record waits for the whole
-       first MB, about 0.6 cycles per bin of that MB, which gives up to 584
-       cycles on 6-MB slices, whether the records go to ``m_axis`` or to
-       memory, and 2,155 on heavy slices. ``gap``, ``perf_enc``,
-       ``perf_enc_p``, ``perf_dec`` and ``perf_dec_p`` fail on the gap
-       alone.
+   * - est_bits above 32 bits not reached by a test
+     - est_bits is 46 bits, and the model and the scoreboard compare all 46.
+       A slice needs more than 16,777,215 bits of estimate (about 2 MB of
+       slice data) to set bit 32, which would take millions of cycles, so
+       no test of the list sets the upper field (completion bits 95:82).
+       ``est_swing`` compares a slice whose price swings from MB to MB, far
+       below that size.
    * - Estimate of slices under 1,024 bits outside 2%
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the

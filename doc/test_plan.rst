@@ -25,8 +25,8 @@ Checks
   completion per picked job and the ring invariants in every run.
 - The context banks agree with the model after every MB, in every top-level
   test (see Context agreement below).
-- Throughput and slice gaps are counted at the ports as the interface
-  specification defines them (see Performance below).
+- Throughput is counted at the ports and slice gaps at the coders, as the
+  interface specification defines them (see Performance below).
 - Every test runs from random initial state, resets in mid-traffic are in
   ``reset_mid`` and port use in the first cycle after reset in
   ``reg_access``.
@@ -73,9 +73,17 @@ wrong first bank cannot pass unseen.
 Performance
 -----------
 
-The testbench counts throughput and slice gaps at the ports, with the
-memory model, the ``s_axis`` driver and the ``m_axis`` sink noting the
-time of each beat they exchange, and takes bins from the model. The
+The testbench counts throughput at the ports, with the memory model, the
+``s_axis`` driver and the ``m_axis`` sink noting the time of each beat they
+exchange, and takes bins from the model. It counts the slice gap with
+``ez_bin_probe``, a probe bound into each coder at the handshakes of the
+architecture note. The probe opens a run at each job start and notes the
+time of the first and last bin or element of the run. The runs that coded
+anything are given, in time order, to the engine's jobs that completed OK,
+taken in the order of their first output beat. A run that lies outside its
+job's first input beat and last output beat, or a count of runs that
+differs from the count of jobs, fails the test. The design's own counters
+are never read. The
 throughput tests run slices of at least 40 MBs with 10% random stall on
 ``m_axis`` and on W, on two queues in turn so that every hand-over is also
 a gap between streams. ``perf_enc`` and ``perf_dec`` measure random
@@ -93,12 +101,16 @@ back-to-back run, and fails below 2.0 bins per cycle (encode), 1.4
 run do not add up to the run's cycles from its first input beat to its last
 output beat, so that no cycle is counted twice or dropped.
 
-``gap`` runs 6-MB slices on four queues per path with reads of 40 to 60
-cycles. The decoded records go to ``m_axis``, or to memory with
-``+DEC_MEMORY``. The gap and throughput tests print a ``GAP`` line for
-every gap. It gives the cycles from the last output beat of the slice before
-to the next slice's first input beat, first AW, first and last output beat,
-with the slice's output bytes and the bins of its first MB.
+``gap`` runs 6-MB slices in four rounds, with every job posted before the
+first slice starts: CABAC on four live queues per engine, CAVLC on two,
+records from ``s_axis`` with CABAC and CAVLC slices in turn, and two batch
+queues per engine beside an enabled, empty live queue. Reads take 40 to 60
+cycles, or exactly the value of ``+READ_LATENCY`` (128 in the list), which
+the throughput tests also take. The decoded records go to ``m_axis``, or to
+memory with ``+DEC_MEMORY``. The gap and throughput tests print a ``GAP``
+line for every gap, with the first output time, and a ``PORTS`` line with
+the next slice's first input beat, first AW and first and last output beat
+after the last output beat of the slice before.
 
 Estimates
 ---------
@@ -247,10 +259,57 @@ CAVLC
 Scheduling
 ----------
 
-``sched_deferred_abort`` aborts a deferred batch job before its input read
-and checks that it completes ABORTED with no read while the live job runs.
+``sched_deferred_abort`` aborts a batch lookahead job beside an enabled live
+queue and checks that it completes ABORTED once, ahead of a live job posted
+after the abort. Since the lookahead's input is read at its pick, the reads
+made for it are reported and not judged.
 The scheduler's own testbench covers the hand-over meeting a replacement,
 weight writes in a turn and a replaced pick that began a turn.
+
+Replacement
+-----------
+
+The replacement tests run batch queues on one engine at a time, with an
+enabled live queue of the same engine, and post live jobs while a batch
+slice runs. The model decides every job's data and completion, and the
+scoreboard checks one completion for every started job and none for a
+replaced pick. The batch slices of a test code the same records, so one
+slice run alone gives the time at which a later one ends. Each live post is
+matched by the coder probes with the slice running at the post and the
+slice that follows it. A live job posted at least a round trip (twice the
+longest read plus 64 cycles) before the running slice's last bin must be
+that next slice, and start within 100 cycles of that bin. One posted later
+may follow one more slice. A ``REPLACE`` line reports each post.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Live posts
+   * - ``replace_points``
+     - At 5%, 50% and 90% of a 24-MB heavy slice, one round trip before its
+       last bin and 16 cycles before it
+   * - ``replace_refill``
+     - From 60 cycles before the running slice's last bin to 240 after it,
+       with reads of 20 to 250 cycles. Each round is classed by whether the
+       live descriptor came back before or after the batch queue's next
+       descriptor read. The port cannot tell the pick's head-cache refill
+       from the reload of a replaced slot, so the classes are reported and
+       not judged, and the test does not show that both sides of the refill
+       were reached
+   * - ``replace_ring``
+     - Four replacements in a row on a batch queue with a four-entry
+       completion ring
+   * - ``replace_abort``
+     - The batch queue is aborted from 6 cycles before to 5 after the return
+       of the live descriptor, then enabled again so that the jobs left in
+       its ring run. Every job must complete once, as OK or ABORTED
+   * - ``replace_wait``
+     - At a random point of each of ten batch slices
+
+``est_swing`` codes a 32-MB slice of I_16x16 MBs whose coefficients are all
+present, with levels of 2 and 15 in turn from MB to MB, and compares the
+46-bit est_bits with the model's.
 
 Planted faults
 --------------
