@@ -229,23 +229,24 @@ bitstream are queued behind N's in the client buffer, with the client's
 soon as the parser has handed the running job's trailer to the record
 emitter, which keeps the finished job's status until its last record beat
 has left, so its done and completion still come in order. A lookahead job that
-is aborted before it starts is still handed to the engine with the abort bit
-set once its input read has been issued. The engine drains that input up to
-the boundary and reports ABORTED. A deferred job (below) that is aborted
-before its read is issued never reaches the engine. The scheduler drops it
-and queues an ABORTED completion behind those of the jobs picked before it. The
+is aborted before it starts is handed to the engine with the abort bit set,
+and the engine drains its input up to the boundary and reports ABORTED. An
+aborted lookahead job of a DRAM-fed queue is instead completed by the
+scheduler without running, and the read client takes back its reads. The
 scheduler issues the output write command when it hands a job to the engine
 and writes the completion after the engine's done and the write command's
 done have both arrived.
 
-While a live queue of the engine is enabled, a batch lookahead job holds its
-input read until the engine can take it: for encode in the cycle of the
-running job's done, for decode once ``dec_job_ready`` shows that the parser
-has handed over the running job's trailer. Until then a live pick can still
-send it back to its ring with nothing fetched, and a deferred decode job still
-overlaps the record drain of the job before. The header tail on read client 3
-is requested by the header stream at the hand-over, so a replaced job has
-made no read at all. Each arbiter keeps the batch turn (queue and
+The lookahead job's input and header tail are read at its pick, whatever
+its class. A live queue that becomes eligible before the engine asks for its
+next job replaces a batch lookahead job. The read client that feeds the
+engine (clients 1 to 3 build their data buffer as ``ez_dma_rd_buf``) then
+moves its write pointer back to the end of the running job's input, drops the replaced job's
+beats still in flight as they return and frees their space at once, so the
+live job's reads go out in the next cycles. The replaced descriptor goes
+back to DESC_HEAD and its head-cache entry is loaded again from that slot.
+
+Each arbiter keeps the batch turn (queue and
 remaining slices) in two registers. A turn starts with the weight the queue
 has at its first pick and ends early in any cycle in which the queue is not
 eligible as a batch queue. A replacement gives the slice back and restores

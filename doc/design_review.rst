@@ -144,7 +144,9 @@ does not exist in the repository, with the reason.
      - High
      - A deferred job aborted before its input read goes out is completed
        ABORTED by the scheduler in pick order, with no hand-over and no
-       read
+       read. Since batch lookahead jobs are no longer deferred (row 27), an
+       aborted lookahead job of a DRAM-fed queue is completed so and the read
+       client takes back its reads
      - The scheduler's unit test and the top-level test
        ``sched_deferred_abort``
    * - 18. A deferred batch job with a 1,500-bit header is replaced by a
@@ -152,7 +154,9 @@ does not exist in the repository, with the reason.
        been read at pick time, the live job's NAL unit would take it
      - High
      - Read client 3 reads a header tail at the hand-over, so a replaced job
-       has made no read, and the specification says so
+       has made no read. Since the tail is read at the pick (row 27), a
+       replacement takes back the replaced job's header tail read as it
+       takes back its input
      - The scheduler's unit test and ``sched_deferred_abort``
    * - 19. A 1-MB P slice whose only MB is skipped codes 9 bits, but a
        terminate bin of 1 priced at 1,469 plus ten flush bits gives 16.4.
@@ -166,8 +170,9 @@ does not exist in the repository, with the reason.
    * - 20. est_bits is 32 bits in 1/256 bit and saturates at 16,777,215
        bits, which a single-slice picture 8,192 by 4,320 at QP 22 can pass
      - Medium
-     - None yet. The field needs reserved completion bits to grow
-     - Listed in the known issues
+     - est_bits is 46 bits, with bits 45:32 in completion bits 95:82 (row 29)
+     - The unit tests ``rate_1`` and ``rate_2``, which drive the estimator
+       past 32 bits, and ``est_swing``
    * - 21. A CAVLC decode yields a record that CABAC cannot code: an 8x8
        transform MB with a luma CBP bit and no coefficients in that 8x8
        block, or P_8x8ref0. Re-encoding it in a CABAC job had no defined
@@ -230,14 +235,17 @@ does not exist in the repository, with the reason.
        entry is loaded again from that slot, its completion slot is released
        and no weight is charged. An abort of its queue in the same cycle
        wins, and every job is flushed once
-     - Tests ``replace_refill`` (replacements on both sides of the refill),
-       ``replace_ring`` (four in a row on a four-entry completion ring) and
-       ``replace_abort``
+     - The scheduler's unit test (replacement before and after the refill,
+       four in a row on a four-entry completion ring, and an abort in the
+       same cycle), and the top-level tests ``replace_refill``,
+       ``replace_ring`` and ``replace_abort``. The top-level test cannot see
+       at the ports which side of the refill a replacement fell on
    * - 29. The estimate total wraps or saturates on a large slice, and
        est_bits then reads low
      - Medium
      - est_bits is 46 bits, sized from the most bins of an MB at the highest
        bin cost times the MB count that the address field allows. It never
        wraps or saturates
-     - Test ``est_swing`` and the estimate compare of every CABAC encode
+     - The unit tests ``rate_1`` and ``rate_2`` (past the old 32-bit limit),
+       ``est_swing`` and the estimate compare of every CABAC encode
        completion

@@ -49,9 +49,9 @@ module tb_bae;
   localparam int MODE_OUTSTANDING = 2;
   localparam int MODE_COEFF = 3;
   localparam int MODE_FAILED = 4;
-  localparam int MODE_SATURATE = 5;
+  localparam int MODE_WIDE = 5;
   // Raw PCM beats, at 32,768 each, that take the estimate past 0xFFFFFFFF.
-  localparam int SATURATE_BEATS = 131073;
+  localparam int WIDE_BEATS = 131073;
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -121,7 +121,7 @@ module tb_bae;
   logic est_align_valid;
   logic [2:0] est_align_bits;
   logic est_done_valid;
-  logic [31:0] est_done_bits;
+  logic [EZ_EST_W-1:0] est_done_bits;
   logic query_valid = 1'b0;
   logic [EZ_RATE_LANES*EZ_CTX_IDX_W-1:0] query_ctx = '0;
   logic [EZ_RATE_LANES-1:0] query_bin = '0;
@@ -763,7 +763,7 @@ module tb_bae;
     int qp = $urandom_range(51);
     int pcm_at = (mode == MODE_RANDOM) ? $urandom_range(
         bundles - 1
-    ) : (mode == MODE_SATURATE) ? 0 : -1;
+    ) : (mode == MODE_WIDE) ? 0 : -1;
     int done_before = done_seen;
     int est_before = est_seen;
     int wait_cycles = 0;
@@ -797,7 +797,7 @@ module tb_bae;
       bit mb_end = $urandom_range(15) == 0;
       if (i == pcm_at) begin
         if ($urandom_range(1) == 1) outstanding_bins(1 + $urandom_range(3));
-        if (mode == MODE_SATURATE) pcm_mb(SATURATE_BEATS);
+        if (mode == MODE_WIDE) pcm_mb(WIDE_BEATS);
         else pcm_mb(($urandom_range(1) == 1) ? EZ_PCM_BEATS_420 : EZ_PCM_BEATS_400);
       end else if (mode == MODE_COEFF) coeff_bins(mb_end);
       else random_bins(mode, mb_end);
@@ -838,7 +838,6 @@ module tb_bae;
     compare_bits($sformatf("job mode %0d", mode));
     begin
       automatic longint expect_est = bae_ref_estimate() + 256 * ((8 - job_header_phase) % 8);
-      if (expect_est > 64'hffff_ffff) expect_est = 64'hffff_ffff;
       if (est_seen != est_before + 1) fail("no estimate for the job");
       else if (last_est != expect_est)
         fail($sformatf("estimate %0d, expected %0d", last_est, expect_est));
@@ -883,8 +882,8 @@ module tb_bae;
 
     run_job(MODE_OUTSTANDING, 200);
     run_job(MODE_FAILED, 150);
-    run_job(MODE_SATURATE, 20);
-    if (last_est != 64'hffff_ffff) fail("the estimate did not saturate");
+    run_job(MODE_WIDE, 20);
+    if (last_est <= 64'hffff_ffff) fail("the estimate did not pass 32 bits");
     for (int j = 0; j < jobs; j++) begin
       automatic int mode = (j % 3 == 2) ? MODE_EXTREME : MODE_RANDOM;
       run_job(mode, bundles_per_job);
