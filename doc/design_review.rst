@@ -175,7 +175,7 @@ does not exist in the repository, with the reason.
      - Medium
      - Both are ENC_RECORD for CABAC jobs, which the record reader already
        did, and the specification now lists them
-     - Not yet: no test sends these records to a CABAC encode job
+     - Test ``cabac_cavlc_records``
    * - 22. The running job ends in the cycle in which a DESC_TAIL write makes
        a live queue eligible, with a deferred batch job as the lookahead.
        Hand-over and replacement were both possible

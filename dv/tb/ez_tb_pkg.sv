@@ -176,7 +176,7 @@ package ez_tb_pkg;
         return enc_errors;
       end
       "stream_batch_head", "long_header", "reenable_quick", "long_outstanding", "cut_running",
-          "dec_alignment":
+          "dec_alignment", "cabac_cavlc_records":
       return make_review_test(name, env);
       "rate_query", "qos_weights_enc", "qos_weights_dec", "qos_live_enc", "qos_live_dec", "qos_rr_enc",
           "qos_rr_dec":

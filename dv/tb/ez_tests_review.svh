@@ -424,6 +424,79 @@ class ez_test_dec_alignment extends ez_test;
   endtask
 endclass
 
+// Records that only CAVLC can code, sent to CABAC encode jobs (P_8x8ref0, and an 8x8 transform
+// MB with a luma CBP bit and no category 5 block for it). Each must end with ENC_RECORD at its MB,
+// and the good slice behind it must code.
+class ez_test_cabac_cavlc_records extends ez_test;
+  function new(ez_env env);
+    super.new(env);
+  endfunction
+
+  // Change one MB of a generated P slice. Returns 0 when the slice has no MB to change.
+  function bit make_cavlc_only(int kind);
+    for (int k = 0; k < ez_model_get(EZ_RES_MB_COUNT); k++) begin
+      int start = ez_model_rec_start(EZ_BUF_REC, k);
+      bit [127:0] header;
+      ez_model_buf_beat(EZ_BUF_REC, start, header);
+      if (header[EZ_R_SKIP]) continue;
+      if (kind == 0 && header[EZ_R_MB_TYPE+:6] == 6'd3) begin
+        header[EZ_R_MB_TYPE+:6] = 6'd4;
+        ez_model_buf_set_beat(EZ_BUF_REC, start, header);
+        return 1;
+      end
+      if (kind == 1 && header[EZ_R_T8X8] && header[EZ_R_CBP+:4] != 4'hf) begin
+        for (int block = 0; block < 4; block++)
+          if (!header[EZ_R_CBP+block]) begin
+            header[EZ_R_CBP+block] = 1'b1;
+            break;
+          end
+        ez_model_buf_set_beat(EZ_BUF_REC, start, header);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function ez_job cavlc_only_job(int kind, bit stream);
+    ez_slice slice = small_slice(12);
+    ez_job job = env.new_job(kind == 0 ? "encref0" : "enc8x8empty", slice, 0, stream);
+    bit found = 0;
+    slice.slice_type = EZ_SLICE_P;
+    slice.idr = 0;
+    slice.intra_pct = 0;
+    slice.skip_pct = 0;
+    slice.t8x8 = 1;
+    slice.t8x8_pct = 100;
+    slice.nref0 = $urandom_range(3);
+    for (int draw = 0; draw < 64 && !found; draw++) begin
+      slice.gen_seed++;
+      env.model_setup(slice);
+      void'(ez_model_gen_slice(slice.gen_seed));
+      void'(ez_model_write_header());
+      found = make_cavlc_only(kind);
+    end
+    if (!found) ez_log::error($sformatf("%s: no slice with an MB to change", job.name));
+    job.write_out = 0;
+    job.status = ez_model_encode();
+    if (job.status != EZ_ST_ENC_RECORD)
+      ez_log::error($sformatf("%s: the model codes the record with status %h", job.name,
+                              job.status));
+    env.finish_encode_job(job, slice);
+    return job;
+  endfunction
+
+  virtual task body();
+    env.host.setup_queue(0, 0, 0, 0, 1, 4, 4);
+    env.host.setup_queue(6, 0, 1, 0, 1, 4, 4);
+    for (int i = 0; i < 8; i++) begin
+      int q = (i % 2) ? 6 : 0;
+      env.post(q, cavlc_only_job(i / 2 % 2, q == 6));
+      env.post(q, small_job(0, q == 6, 6));
+    end
+    env.wait_done(max_cycles);
+  endtask
+endclass
+
 function automatic ez_test make_review_test(string name, ez_env env);
   ez_test_stream_batch_head stream_batch_head;
   ez_test_long_header long_header;
@@ -431,6 +504,7 @@ function automatic ez_test make_review_test(string name, ez_env env);
   ez_test_long_outstanding long_outstanding;
   ez_test_cut_running cut_running;
   ez_test_dec_alignment dec_alignment;
+  ez_test_cabac_cavlc_records cabac_cavlc_records;
   case (name)
     "stream_batch_head": begin
       stream_batch_head = new(env);
@@ -455,6 +529,10 @@ function automatic ez_test make_review_test(string name, ez_env env);
     "dec_alignment": begin
       dec_alignment = new(env);
       return dec_alignment;
+    end
+    "cabac_cavlc_records": begin
+      cabac_cavlc_records = new(env);
+      return cabac_cavlc_records;
     end
     default: return null;
   endcase
