@@ -185,6 +185,35 @@ int ez_model_rec_start(int buf, int k);
 /* Nonzero coefficients of the records in a beat buffer, up to the first invalid record. */
 int ez_model_rec_coeffs(int buf);
 
+/*
+ * Syntax counts of a slice. The CAVLC counts are those of the last CAVLC slice
+ * coded or decoded. The MB counts are those of the last ez_model_syntax_scan,
+ * which walks the records in EZ_BUF_REC with the descriptor set and returns
+ * the number of valid records.
+ */
+#define EZ_SYN_NC_CLASS 0            /* 5 counts: coeff_token of nC 0-1, 2-3, 4-7, 8 up, -1 */
+#define EZ_SYN_NC_UNAVAILABLE_COUNT 5 /* nC of a luma or chroma AC block with a neighbor unavailable */
+#define EZ_SYN_NC_SKIPPED_COUNT 6    /* ... with a skipped neighbor MB */
+#define EZ_SYN_NC_PCM_COUNT 7        /* ... with an I_PCM neighbor MB */
+#define EZ_SYN_LEVEL_PREFIX_15 8
+#define EZ_SYN_LEVEL_PREFIX_16 9     /* level_prefix 16 and above */
+#define EZ_SYN_ONE_NEGATIVE 10       /* trailing_ones_sign_flag 1 */
+#define EZ_SYN_ONE_POSITIVE 11
+#define EZ_SYN_DC_TOTAL_ZEROS 12     /* 4 counts: total_zeros 0 to 3 of a chroma DC block */
+#define EZ_SYN_CAVLC_COUNT 16
+#define EZ_SYN_P_TYPE 16             /* 5 counts: P mb_type 0 to 4 */
+#define EZ_SYN_B_TYPE 21             /* 23 counts: B mb_type 0 to 22 */
+#define EZ_SYN_P_SUB 44              /* 4 counts: P sub_mb_type 0 to 3 */
+#define EZ_SYN_B_SUB 48              /* 13 counts: B sub_mb_type 0 to 12 */
+#define EZ_SYN_REF_ONE 61            /* a partition of a list with one reference */
+#define EZ_SYN_REF_TWO 62            /* ref_idx 1 of a list with two references */
+#define EZ_SYN_REF_SIXTEEN 63        /* a nonzero ref_idx of a list with 16 references */
+#define EZ_SYN_REF_FIFTEEN 64        /* ref_idx 15 */
+#define EZ_SYN_MVD_LONG 65           /* an mvd component of magnitude 1,033 or more */
+#define EZ_SYN_COUNT 66
+int ez_model_syntax_scan(void);
+int ez_model_syntax_count(int id);
+
 /* Raw files: beats as 16 little-endian bytes. Return the length read or written, or -1. */
 int ez_model_buf_save(int buf, const char *path);
 int ez_model_buf_load(int buf, const char *path);

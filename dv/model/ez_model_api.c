@@ -498,6 +498,55 @@ int ez_model_rec_coeffs(int buf)
     return coeffs;
 }
 
+static int syntax_counts[EZ_SYN_COUNT];
+
+int ez_model_syntax_scan(void)
+{
+    ez_mb *mbs;
+    int count, err_mb;
+
+    ensure_init();
+    memset(syntax_counts, 0, sizeof syntax_counts);
+    ez_rec_parse(&m.s, &m.rec, &mbs, &count, &err_mb, NULL);
+    for (int k = 0; k < count; k++) {
+        const ez_mb *mb = &mbs[k];
+        int p = m.s.slice_type == EZ_SLICE_P, b = m.s.slice_type == EZ_SLICE_B;
+        int inter = !mb->skip && ((p && mb->mb_type <= 4) || (b && mb->mb_type <= 22));
+        int p8x8 = (p && mb->mb_type >= 3) || (b && mb->mb_type == 22);
+
+        if (!inter)
+            continue;
+        syntax_counts[(p ? EZ_SYN_P_TYPE : EZ_SYN_B_TYPE) + mb->mb_type]++;
+        for (int i = 0; i < 4 && p8x8; i++)
+            syntax_counts[(p ? EZ_SYN_P_SUB : EZ_SYN_B_SUB) + (mb->sub_type[i] & 15)]++;
+        for (int list = 0; list < 1 + b; list++) {
+            int refs = m.s.nref[list] + 1;
+            if (refs == 1 && list == 0 && (p || mb->mb_type != 0))
+                syntax_counts[EZ_SYN_REF_ONE]++;
+            for (int i = 0; i < 4; i++) {
+                int ref = mb->ref[list][i];
+                syntax_counts[EZ_SYN_REF_TWO] += refs == 2 && ref == 1;
+                syntax_counts[EZ_SYN_REF_SIXTEEN] += refs == 16 && ref > 0;
+                syntax_counts[EZ_SYN_REF_FIFTEEN] += refs == 16 && ref == 15;
+            }
+        }
+        for (int i = 0; i < mb->mvd_count; i++)
+            for (int c = 0; c < 2; c++)
+                syntax_counts[EZ_SYN_MVD_LONG] += abs(mb->mvd[i][c]) >= 1033;
+    }
+    free(mbs);
+    return count;
+}
+
+int ez_model_syntax_count(int id)
+{
+    if (id < 0 || id >= EZ_SYN_COUNT)
+        return -1;
+    if (id < EZ_SYN_CAVLC_COUNT)
+        return ez_cavlc_counts[id];
+    return syntax_counts[id];
+}
+
 int ez_model_buf_save(int buf, const char *path)
 {
     FILE *f = fopen(path, "wb");

@@ -19,7 +19,15 @@ typedef struct {
     ez_mb *mb;
     ez_mbinfo info;
     int mvd_next;
+    int nc_from; /* neighbor kinds of the last block_nc */
 } cav;
+
+#define NC_FROM_UNAVAILABLE 1
+#define NC_FROM_SKIPPED 2
+#define NC_FROM_PCM 4
+
+/* Syntax counts of the last slice coded, read with ez_model_syntax_count */
+int ez_cavlc_counts[EZ_SYN_CAVLC_COUNT];
 
 static void fail(cav *x, int status)
 {
@@ -119,10 +127,23 @@ static int luma_count(ez_nbr *n, int idx)
     return n->tc_luma[idx];
 }
 
+/* Where a neighbor's count came from, for the syntax counts. */
+static void note_neighbor(cav *x, const ez_nbr *nb)
+{
+    if (!nb)
+        x->nc_from |= NC_FROM_UNAVAILABLE;
+    else if (nb != &x->nbr[x->cur] && nb->skip)
+        x->nc_from |= NC_FROM_SKIPPED;
+    else if (nb != &x->nbr[x->cur] && nb->pcm)
+        x->nc_from |= NC_FROM_PCM;
+}
+
 /* nC of a luma 4x4 block or, with chroma set, of an AC block of iCbCr chroma */
 static int block_nc(cav *x, int idx, int chroma)
 {
     int n[2], avail[2];
+
+    x->nc_from = 0;
 
     for (int top = 0; top < 2; top++) {
         ez_nbr *nb;
@@ -140,6 +161,7 @@ static int block_nc(cav *x, int idx, int chroma)
                 by &= 1;
             }
             avail[top] = nb != NULL;
+            note_neighbor(x, nb);
             n[top] = nb ? (nb->pcm ? 16 : nb->tc_chroma[c][by * 2 + bx]) : 0;
         } else {
             int bx = 2 * ((idx / 4) & 1) + (idx & 1), by = 2 * (idx / 8) + ((idx / 2) & 1);
@@ -155,6 +177,7 @@ static int block_nc(cav *x, int idx, int chroma)
                 by &= 3;
             }
             avail[top] = nb != NULL;
+            note_neighbor(x, nb);
             n[top] = nb ? luma_count(nb, 8 * (by / 2) + 4 * (bx / 2) + 2 * (by & 1) + (bx & 1)) : 0;
         }
     }
@@ -221,6 +244,10 @@ static int code_level(cav *x, int level, int *suffix_length, int bump)
         if (value < -32768 || value > 32767)
             fail(x, EZ_ST_DEC_SYNTAX);
     }
+    if (prefix == 15)
+        ez_cavlc_counts[EZ_SYN_LEVEL_PREFIX_15]++;
+    else if (prefix >= 16)
+        ez_cavlc_counts[EZ_SYN_LEVEL_PREFIX_16]++;
     if (sl == 0)
         sl = 1;
     if (abs(value) > (3 << (sl - 1)) && sl < 6)
@@ -267,6 +294,10 @@ static int code_block(cav *x, int nc, int max_coeff, int16_t *coef)
     token = code_vlc(x, codes, cls == 4 ? 20 : 68, 4 * total + ones);
     total = token / 4;
     ones = token % 4;
+    ez_cavlc_counts[EZ_SYN_NC_CLASS + cls]++;
+    for (int bit = 0; bit < 3; bit++)
+        if (cls != 4 && (x->nc_from & (1 << bit)))
+            ez_cavlc_counts[EZ_SYN_NC_UNAVAILABLE_COUNT + bit]++;
     if (total > max_coeff)
         fail(x, EZ_ST_DEC_SYNTAX);
     if (total == 0)
@@ -277,16 +308,20 @@ static int code_block(cav *x, int nc, int max_coeff, int16_t *coef)
         if (i < ones) {
             int sign = (int)code_u(x, 1, level[i] < 0);
             level[i] = sign ? -1 : 1;
+            ez_cavlc_counts[sign ? EZ_SYN_ONE_NEGATIVE : EZ_SYN_ONE_POSITIVE]++;
         } else {
             level[i] = code_level(x, x->decode ? 0 : level[i], &suffix_length, i == ones && ones < 3);
         }
     }
 
     if (total < max_coeff) {
-        if (max_coeff == 4)
+        if (max_coeff == 4) {
             total_zeros = code_vlc(x, ez_total_zeros_dc_code[total - 1], 4, total_zeros);
-        else
+            if (total_zeros >= 0 && total_zeros < 4)
+                ez_cavlc_counts[EZ_SYN_DC_TOTAL_ZEROS + total_zeros]++;
+        } else {
             total_zeros = code_vlc(x, ez_total_zeros_code[total - 1], 16, total_zeros);
+        }
         if (total_zeros > max_coeff - total)
             fail(x, EZ_ST_DEC_SYNTAX);
     } else {
@@ -554,6 +589,7 @@ int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, i
     int run = 0;
     size_t start = out->bits;
 
+    memset(ez_cavlc_counts, 0, sizeof ez_cavlc_counts);
     x->s = s;
     x->out = out;
     x->nbr = (ez_nbr *)calloc((size_t)s->pic_size + 1, sizeof *x->nbr);
@@ -603,6 +639,7 @@ int ez_cavlc_decode_slice_data(const ez_slice *s, const uint8_t *rbsp, size_t rb
 
     while (stop > 0 && !ez_bit_at(rbsp, stop - 1))
         stop--;
+    memset(ez_cavlc_counts, 0, sizeof ez_cavlc_counts);
     x->s = s;
     x->decode = 1;
     x->rbsp = rbsp;

@@ -63,6 +63,14 @@ localparam int EZ_RES_DATA_BITS = 105;
 localparam int EZ_RES_MAX_OUTSTANDING = 106;
 localparam int EZ_RES_EP_BYTES = 107;
 localparam int EZ_RES_EST_BITS_HI = 108;
+localparam int EZ_SYN_NC_CLASS = 0;
+localparam int EZ_SYN_NC_UNAVAILABLE_COUNT = 5;
+localparam int EZ_SYN_LEVEL_PREFIX_15 = 8;
+localparam int EZ_SYN_ONE_NEGATIVE = 10;
+localparam int EZ_SYN_DC_TOTAL_ZEROS = 12;
+localparam int EZ_SYN_CAVLC_COUNT = 16;
+localparam int EZ_SYN_P_TYPE = 16;
+localparam int EZ_SYN_COUNT = 66;
 localparam int EZ_BUF_REC = 0;
 localparam int EZ_BUF_HDR = 1;
 localparam int EZ_BUF_NAL = 2;
@@ -94,6 +102,8 @@ import "DPI-C" function void ez_model_buf_set_byte(input int buf_id, input int i
 import "DPI-C" function void ez_model_buf_truncate(input int buf_id, input int n);
 import "DPI-C" function int ez_model_rec_start(input int buf_id, input int k);
 import "DPI-C" function int ez_model_rec_coeffs(input int buf_id);
+import "DPI-C" function int ez_model_syntax_scan();
+import "DPI-C" function int ez_model_syntax_count(input int id);
 import "DPI-C" function int ez_model_buf_save(input int buf_id, input string path);
 import "DPI-C" function int ez_model_buf_load(input int buf_id, input string path);
 

@@ -237,6 +237,7 @@ extern const uint8_t ez_cbp_inter[48];
 extern const uint8_t ez_cbp_intra_mono[16];
 extern const uint8_t ez_cbp_inter_mono[16];
 
+extern int ez_cavlc_counts[EZ_SYN_CAVLC_COUNT];
 int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, int complete, ez_bitw *out,
                                ez_slice_result *res, ez_mb_hook hook, void *user);
 int ez_cavlc_decode_slice_data(const ez_slice *s, const uint8_t *rbsp, size_t rbsp_bits, size_t pos,
