@@ -1,3 +1,7 @@
+// The covergroups are declared after the mailbox and semaphore users of the package. Declared
+// ahead of them, they hide both types from the package in the simulator used for coverage.
+typedef class ez_syntax_cover;
+
 class ez_scoreboard;
   ez_axi_mem mem;
   string test_name = "test";
@@ -14,8 +18,32 @@ class ez_scoreboard;
   int streams_written;
   int failures;
 
+  ez_syntax_cover syntax_cover;
+
   function new(ez_axi_mem mem);
     this.mem = mem;
+    syntax_cover = new();
+  endfunction
+
+  // The model walks the records again, and codes them for the CAVLC counts.
+  function void sample_syntax(ez_job job, bit decode, input bit [127:0] records[$]);
+    bit cavlc = job.desc[EZ_D_ENTROPY];
+    int slice_type = job.desc[EZ_D_SLICE_TYPE+:2];
+    if (records.size() == 0) return;
+    ez_model_init();
+    void'(ez_model_set_desc(job.desc));
+    ez_model_buf_clear(EZ_BUF_HDR);
+    ez_model_buf_clear(EZ_BUF_REC);
+    foreach (records[i]) ez_model_buf_push_beat(EZ_BUF_REC, records[i]);
+    if (slice_type != EZ_SLICE_I) begin
+      void'(ez_model_syntax_scan());
+      for (int item = EZ_SYN_P_TYPE; item < EZ_SYN_COUNT; item++)
+        if (ez_model_syntax_count(item) > 0) syntax_cover.syntax_cg.sample(decode, item);
+    end
+    if (!cavlc) return;
+    void'(ez_model_encode());
+    for (int item = 0; item < EZ_SYN_CAVLC_COUNT; item++)
+      if (ez_model_syntax_count(item) > 0) syntax_cover.syntax_cg.sample(decode, item);
   endfunction
 
   function void fail(ez_job job, string message);
@@ -88,6 +116,8 @@ class ez_scoreboard;
       if (status != EZ_ST_DESC_ERR && status != EZ_ST_BUS_ERR && status != EZ_ST_ABORTED &&
           record[EZ_C_ERR_MB+:18] != job.err_mb)
         fail(job, $sformatf("err_mb %0d, expected %0d", record[EZ_C_ERR_MB+:18], job.err_mb));
+      else if (job.decode && status >= EZ_ST_DEC_SYNTAX && status <= EZ_ST_DEC_NAL_HDR)
+        syntax_cover.decode_error_cg.sample(job.desc[EZ_D_SLICE_TYPE+:2], status);
     end
     if (job.check_fields && status == EZ_ST_OK) check_ok_fields(job, record);
     if (job.check_fields && status == EZ_ST_DESC_ERR && record[EZ_C_OUT_BYTES+:32] != 0)
@@ -97,7 +127,11 @@ class ez_scoreboard;
         status == EZ_ST_OK && job.records.size() > 0 && job.check_est)
       check_estimate(job, record, model_estimate(job));
     if (!job.check_data) return;
-    if (!job.decode && status == EZ_ST_OK) check_encode_data(job, record);
+    if (!job.decode && status == EZ_ST_OK) begin
+      int failures_before = failures;
+      check_encode_data(job, record);
+      if (failures == failures_before) sample_syntax(job, 0, job.records);
+    end
     if (job.decode && !job.stream && status == job.status && status != EZ_ST_ABORTED &&
         status != EZ_ST_BUS_ERR && status != EZ_ST_DESC_ERR)
       check_decode_memory(job, record);
@@ -280,6 +314,7 @@ class ez_scoreboard;
 
   function void compare_records(ez_job job, input bit [127:0] seen[$], string where);
     int count = job.expect_records.size();
+    int failures_before = failures;
     if (seen.size() != count)
       fail(job, $sformatf("%s: %0d beats, model %0d", where, seen.size(), count));
     for (int i = 0; i < count && i < seen.size(); i++) begin
@@ -291,6 +326,7 @@ class ez_scoreboard;
         break;
       end
     end
+    if (failures == failures_before) sample_syntax(job, 1, seen[0:count-2]);
   endfunction
 
   function void check_decode_memory(ez_job job, bit [255:0] record);

@@ -7,6 +7,7 @@ package ez_tb_pkg;
   `include "ez_axil_host.svh"
   `include "ez_axis_driver.svh"
   `include "ez_axis_sink.svh"
+  `include "ez_syntax_cover.svh"
   `include "ez_env.svh"
   `include "ez_test_base.svh"
   `include "ez_tests_host.svh"
