@@ -30,6 +30,20 @@ module ez_cabac_top_cover (
     input logic                     m_axis_tvalid,
     input logic                     m_axis_tready,
     input logic                     m_axis_tlast,
+    input logic                     s_axil_awvalid,
+    input logic                     s_axil_awready,
+    input logic [11:0]              s_axil_awaddr,
+    input logic                     s_axil_wvalid,
+    input logic                     s_axil_wready,
+    input logic [31:0]              s_axil_wdata,
+    input logic                     s_axil_bvalid,
+    input logic                     s_axil_bready,
+    input logic                     rate_query_valid,
+    input logic [143:0]             rate_query_ctx,
+    input logic                     rate_resp_valid,
+    input logic [191:0]             rate_resp_cost,
+    input logic [3:0]               rate_resp_queue,
+    input logic [17:0]              rate_resp_mb_addr,
     input logic                     irq
 );
 
@@ -54,6 +68,85 @@ module ez_cabac_top_cover (
           (m_axi_bvalid && m_axi_bready);
     end
   end
+
+  // RATE QUERIES
+  localparam int RATE_LANES = 16;
+  localparam int RATE_CTX_W = 9;
+  localparam int RATE_COST_W = 12;
+  localparam int RATE_CTX_TERMINATE = 276;  // costs 0, as does every ctxIdx from 460
+  localparam int RATE_CTX_COUNT = 460;
+
+  logic all_lanes_priced;
+  logic all_lanes_cost;
+  always_comb begin
+    all_lanes_priced = 1'b1;
+    all_lanes_cost   = 1'b1;
+    for (int lane = 0; lane < RATE_LANES; lane++) begin
+      if (rate_query_ctx[RATE_CTX_W*lane+:RATE_CTX_W] == RATE_CTX_TERMINATE ||
+          rate_query_ctx[RATE_CTX_W*lane+:RATE_CTX_W] >= RATE_CTX_COUNT)
+        all_lanes_priced = 1'b0;
+      if (rate_resp_cost[RATE_COST_W*lane+:RATE_COST_W] == '0) all_lanes_cost = 1'b0;
+    end
+  end
+
+  logic       resp_valid_reg;
+  logic [3:0] resp_queue_reg;
+  logic [17:0] resp_mb_addr_reg;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      resp_valid_reg   <= 1'b0;
+      resp_queue_reg   <= '0;
+      resp_mb_addr_reg <= '0;
+    end else begin
+      resp_valid_reg   <= rate_resp_valid;
+      resp_queue_reg   <= rate_resp_queue;
+      resp_mb_addr_reg <= rate_resp_mb_addr;
+    end
+  end
+
+  rate_query_all_lanes_priced :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rate_query_valid && all_lanes_priced ##3 rate_resp_valid && all_lanes_cost);
+
+  rate_snapshots_back_to_back :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rate_resp_valid && resp_valid_reg &&
+      {rate_resp_queue, rate_resp_mb_addr} != {resp_queue_reg, resp_mb_addr_reg});
+
+  // WEIGHT WRITES
+  // The address and data of a register write are held until its response.
+  localparam int QUEUES = 16;
+  logic [11:0] write_addr_reg;
+  logic [31:0] write_data_reg;
+  logic [3:0] weight_reg[QUEUES];
+  logic [QUEUES-1:0] weight_written_reg;
+  wire write_done = s_axil_bvalid && s_axil_bready;
+  wire [11:0] queue_offset = write_addr_reg - EZ_REG_Q_BASE;
+  wire write_is_cfg = write_addr_reg >= EZ_REG_Q_BASE &&
+      write_addr_reg < EZ_REG_Q_BASE + QUEUES * EZ_REG_Q_STRIDE && queue_offset[5:0] == EZ_QREG_CFG;
+  wire [3:0] write_queue = queue_offset[9:6];  // 64-byte queue stride
+  wire [3:0] write_weight = write_data_reg[EZ_CFG_WEIGHT+:4];
+  wire traffic = reads_in_flight > 0 || writes_in_flight > 0 || bnd_valid || tok_valid || rbsp_valid;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      write_addr_reg     <= '0;
+      write_data_reg     <= '0;
+      weight_written_reg <= '0;
+      for (int q = 0; q < QUEUES; q++) weight_reg[q] <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) write_addr_reg <= s_axil_awaddr;
+      if (s_axil_wvalid && s_axil_wready) write_data_reg <= s_axil_wdata;
+      if (write_done && write_is_cfg) begin
+        weight_reg[write_queue] <= write_weight;
+        weight_written_reg[write_queue] <= 1'b1;
+      end
+    end
+  end
+
+  weight_changed_under_traffic :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      write_done && write_is_cfg && weight_written_reg[write_queue] &&
+      weight_reg[write_queue] != write_weight && traffic);
 
   // ENCODE
   pcm_samples_coded :
