@@ -16,10 +16,44 @@ class ez_test_replace extends ez_test;
   realtime read_returned[$];
   realtime refill_posted[$];
   real slice_cycles;
+  bit [39:0] any_read_address[$];  // every read burst, in AR order
+  realtime any_read_issued[$];
+
+  // A live job ran next while a batch job whose input had been read at its pick ran later.
+  covergroup replace_cg with function sample (bit decode);
+    replaced_pick_read_and_run_later: coverpoint decode {
+      bins encode = {0};
+      bins decode = {1};
+    }
+  endgroup
 
   function new(ez_env env, string mode);
     super.new(env);
     this.mode = mode;
+    replace_cg = new();
+  endfunction
+
+  // The input of a job ends at in_len bytes, or at its record beats on an encode job.
+  function bit reads_input(ez_job job, bit [39:0] address);
+    longint length = job.desc[EZ_D_IN_LEN+:32];
+    if (!job.decode) length = 16 * job.records.size();
+    return !job.stream && address >= job.in_addr() && address < job.in_addr() + length;
+  endfunction
+
+  // A batch job started after the live job whose input was read before the live job started and
+  // after the slice ahead of the running one ended. Only the replaced pick reads it there.
+  function bit replaced_read(realtime window_start, realtime live_first, ez_job order[$],
+                             int next_index);
+    for (int j = next_index + 1; j < order.size(); j++) begin
+      bit live = 0;
+      foreach (live_jobs[r]) if (live_jobs[r] == order[j]) live = 1;
+      if (live) continue;
+      foreach (any_read_address[i])
+        if (any_read_issued[i] >= window_start && any_read_issued[i] < live_first &&
+            reads_input(order[j], any_read_address[i]))
+          return 1;
+    end
+    return 0;
   endfunction
 
   // Descriptor reads (ID 0) by the address of their first line.
@@ -29,6 +63,10 @@ class ez_test_replace extends ez_test;
     int open_index[$];
     forever begin
       @(posedge env.ctl.clk);
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1) begin
+        any_read_address.push_back(axi.araddr);
+        any_read_issued.push_back($realtime);
+      end
       if (axi.arvalid === 1'b1 && axi.arready === 1'b1 && axi.arid == 4'd0) begin
         open_reads.push_back(axi.araddr);
         open_index.push_back(read_address.size());
@@ -248,6 +286,9 @@ class ez_test_replace extends ez_test;
       next = order[k+1];
       lead = env.to_cycles(running.last - live_posted[r]);
       gap = env.to_cycles(run_of[next].first - running.last);
+      if (next == live_jobs[r] &&
+          replaced_read(k > 0 ? run_of[order[k-1]].last : 0.0, run_of[next].first, order, k + 1))
+        replace_cg.sample(decode);
       $display("REPLACE %s %s: posted %0.0f cycles before the last bin of %s, next slice %s after %0.0f cycles",
                decode ? "dec" : "enc", live_case[r], lead, order[k].name, next.name, gap);
       if (lead >= round_trip()) begin
