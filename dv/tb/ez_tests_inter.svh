@@ -199,6 +199,29 @@ class ez_test_dec_inter extends ez_test;
       env.post(stream ? 5 : 7, bad);
       env.post(stream ? 5 : 7, env.decode_job(inter_slice(i % 2, 12), stream));
     end
+
+    // A broken start code or NAL header byte, and records past a short out_cap, in P and B slices
+    for (int i = 0; i < 6; i++) begin
+      ez_slice slice = inter_slice(i % 2, 12);
+      ez_job bad;
+      if (i < 4) begin
+        bad = env.damaged_start(slice, 0, i / 2);
+      end else begin
+        slice.out_cap = 48;
+        bad = env.decode_job(slice, 0);
+        bad.name = {bad.name, "_out_cap"};
+      end
+      if (bad.status == EZ_ST_OK) ez_log::warning($sformatf("%s decodes in the model", bad.name));
+      env.post(7, bad);
+    end
+
+    // A flipped mb_type or mvd bin of a P slice that the model decodes as DEC_SYNTAX
+    for (int draw = 0; draw < 64; draw++) begin
+      ez_job bad = damaged_job(draw % 2, 0);
+      if (bad.status != EZ_ST_DEC_SYNTAX || bad.desc[EZ_D_SLICE_TYPE+:2] != EZ_SLICE_P) continue;
+      env.post(7, bad);
+      break;
+    end
     env.wait_done(max_cycles * 4);
     $display("dec_inter: %0d of 24 damaged slices fail in the model", failing);
 
