@@ -648,6 +648,26 @@ class ez_test_inter extends ez_test;
       env.post(q, decode ? env.decode_job(slice, 1) : env.encode_job(slice, 0));
     end
     env.wait_done(max_cycles);
+
+    // Larger B-heavy slices with 16 references in a list, for the rarer MB and sub-MB types.
+    // They are compared with the model only. The ffmpeg wrapper needs frame_num above
+    // num_ref_idx_active_minus1, and frame_num has four bits.
+    for (int i = 0; i < 12; i++) begin
+      ez_job job;
+      ez_slice slice = small_slice(24);
+      slice.slice_type = (i % 3) ? EZ_SLICE_B : EZ_SLICE_P;
+      slice.init_idc = $urandom_range(2);
+      slice.idr = 0;
+      slice.intra_pct = 0;
+      slice.skip_pct = 0;
+      slice.nref0 = (i % 2) ? 15 : $urandom_range(1);
+      slice.nref1 = slice.slice_type == EZ_SLICE_B ? ((i % 2) ? $urandom_range(1) : 15) : 0;
+      slice.direct8x8 = i % 2;
+      job = env.encode_job(slice, 0);
+      job.write_out = 0;
+      env.post(q, job);
+    end
+    env.wait_done(max_cycles);
   endtask
 endclass
 
