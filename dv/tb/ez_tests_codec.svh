@@ -621,6 +621,19 @@ endclass
 // Random CABAC P and B slices on both paths.
 class ez_test_inter extends ez_test;
   bit decode;
+  bit encoded[int];  // syntax items (EZ_SYN_) encoded so far
+
+  // P_8x8ref0 (P mb_type 4) has no CABAC binarization.
+  function string encoded_missing();
+    string text = "";
+    if (encoded.size() == 0) begin
+      for (int item = EZ_SYN_P_TYPE; item < EZ_SYN_P_TYPE + 4; item++) encoded[item] = 0;
+      for (int item = EZ_SYN_B_TYPE; item < EZ_SYN_B_SUB + 13; item++) encoded[item] = 0;
+      encoded[EZ_SYN_REF_SIXTEEN] = 0;
+    end
+    foreach (encoded[item]) if (!encoded[item]) text = {text, $sformatf(" %0d", item)};
+    return text;
+  endfunction
 
   function new(ez_env env, bit decode);
     super.new(env);
@@ -649,10 +662,11 @@ class ez_test_inter extends ez_test;
     end
     env.wait_done(max_cycles);
 
-    // Larger B-heavy slices with 16 references in a list, for the rarer MB and sub-MB types.
-    // They are compared with the model only. The ffmpeg wrapper needs frame_num above
-    // num_ref_idx_active_minus1, and frame_num has four bits.
-    for (int i = 0; i < 12; i++) begin
+    // Larger B-heavy slices with 16 references in a list, until every inter MB and sub-MB type
+    // has been encoded. They are compared with the model only. The ffmpeg wrapper needs frame_num
+    // above num_ref_idx_active_minus1, and frame_num has four bits.
+    void'(encoded_missing());
+    for (int i = 0; i < 80 && (i < 12 || encoded_missing() != ""); i++) begin
       ez_job job;
       ez_slice slice = small_slice(24);
       slice.slice_type = (i % 3) ? EZ_SLICE_B : EZ_SLICE_P;
@@ -665,9 +679,15 @@ class ez_test_inter extends ez_test;
       slice.direct8x8 = i % 2;
       job = env.encode_job(slice, 0);
       job.write_out = 0;
+      if (job.status == EZ_ST_OK) begin
+        void'(ez_model_syntax_scan());
+        foreach (encoded[item]) if (ez_model_syntax_count(item) > 0) encoded[item] = 1;
+      end
       env.post(q, job);
+      if (i % 16 == 15) env.wait_done(max_cycles);
     end
     env.wait_done(max_cycles);
+    if (encoded_missing() != "") ez_log::error({"enc_inter: never encoded:", encoded_missing()});
   endtask
 endclass
 
