@@ -21,6 +21,10 @@ Checks
   the stop bit (``reencode``, ``loopback``).
 - Every slice the RTL encodes is wrapped with the model's SPS and PPS and
   decodes in ffmpeg with ``-err_detect explode`` (run by ``make test``).
+  The exception is the slices of ``enc_inter`` with 16 references in a
+  list, which are compared with the model only. The wrapper makes frame_num
+  reference pictures, and the four-bit frame_num cannot exceed
+  num_ref_idx_active_minus1 of 15.
 - Bound checkers assert handshakes, FIFOs, range bounds after every bin, one
   completion per picked job and the ring invariants in every run.
 - The context banks agree with the model after every MB, in every top-level
@@ -220,6 +224,73 @@ disables a stream queue while its running job reads a slow packet.
      - At least 8 AXI bursts in flight
    * - ``interrupt_raised``
      - The interrupt line is asserted
+   * - ``rate_query_all_lanes_priced``
+     - A query whose 16 lanes all name a priced ctxIdx, answered three cycles
+       later with a nonzero cost in every lane (``rate_query``)
+   * - ``rate_snapshots_back_to_back``
+     - Answers in consecutive cycles carry different snapshot tags
+       (``rate_query``)
+   * - ``weight_changed_under_traffic``
+     - A CFG write changes a queue's weight while bursts are in flight or a
+       coder is busy (``qos_weights_enc``)
+
+The testbench samples covergroups of its own. The scoreboard has the model
+walk again the records that the RTL coded or decoded and that matched the
+model, and for CAVLC slices code them, and samples ``syntax_cg`` with each
+syntax item found, crossed with the direction (encoded, decoded). A decode
+failure of a P or B slice whose status and err_mb matched the model samples
+``decode_error_cg``. The replacement tests sample ``replace_cg`` when a live
+job ran next while a batch job whose input was read during the slice before
+it ran later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Meaning
+     - Tests
+   * - ``p_mb_type``, ``b_mb_type``
+     - Every inter mb_type of P (0 to 4) and B (0 to 22) slices. P_8x8ref0
+       is coded by CAVLC only
+     - ``dec_inter``, ``enc_inter``, ``cavlc_dec``, ``cavlc_enc`` (P_8x8ref0)
+   * - ``p_sub_mb_type``, ``b_sub_mb_type``
+     - Every sub_mb_type of P (0 to 3) and B (0 to 12) slices
+     - ``dec_inter``, ``enc_inter``
+   * - ``one_reference``, ``ref_idx_1_of_2``, ``ref_idx_nonzero_of_16``,
+       ``ref_idx_15_of_16``
+     - Partitions of a list with one reference, ref_idx 1 of two, a nonzero
+       ref_idx and ref_idx 15 of sixteen
+     - ``dec_inter``, ``enc_inter``
+   * - ``mvd_suffix_past_1024``
+     - An mvd component of magnitude 1,033 or more, whose UEG3 suffix codes
+       a value past 2^10
+     - ``dec_inter``, ``enc_inter``, ``cavlc_dec``, ``cavlc_enc``
+   * - ``coeff_token_nc``
+     - coeff_token of nC 0 to 1, 2 to 3, 4 to 7, 8 and up, and chroma DC
+     - ``cavlc_enc``, ``cavlc_dec``, ``cavlc_corners``
+   * - ``nc_unavailable_neighbor``, ``nc_skipped_neighbor``,
+       ``nc_pcm_neighbor``
+     - nC of a block with a neighbor outside the slice, a skipped neighbor MB
+       and an I_PCM neighbor MB
+     - ``cavlc_corners``, ``cavlc_enc``, ``cavlc_dec``
+   * - ``level_prefix_15``, ``level_prefix_16``
+     - level_prefix escapes of 15 and of 16 and up
+     - ``cavlc_corners``, ``cavlc_enc``, ``cavlc_dec``
+   * - ``trailing_one_negative``, ``trailing_one_positive``
+     - Both trailing_ones_sign_flag values
+     - ``cavlc_enc``, ``cavlc_dec``
+   * - ``chroma_dc_total_zeros``
+     - total_zeros 0 to 3 of a chroma DC block
+     - ``cavlc_enc``, ``cavlc_dec``
+   * - ``decode_error_cg``
+     - DEC_SYNTAX, DEC_TRUNC, DEC_OVERRUN, DEC_OUT_OVERFLOW, DEC_START_CODE
+       and DEC_NAL_HDR, each in P and B slices, with err_mb checked
+     - ``dec_inter +ERRORS``
+   * - ``replace_cg``
+     - A replaced lookahead job on each engine
+     - Not reached. In ``replace_points`` and ``replace_wait`` the replaced
+       job's input is first read after the live job's first bin, so the
+       replaced pick's read is not seen at the port
 
 P and B slice decode
 --------------------
@@ -229,8 +300,14 @@ P and B slice decode
   sub-MB type, skip and inter 8x8 transform has appeared, and compares the
   records with the model. With ``+ERRORS`` it damages mb_type and mvd bins,
   cuts slices inside an MB and codes MBs past the picture, beside 44-MB
-  encode jobs, and checks status and err_mb against the model's decode of
-  the same bytes.
+  encode jobs, adds broken start codes and NAL header bytes, a short
+  out_cap and a P slice that fails with DEC_SYNTAX, and checks status and
+  err_mb against the model's decode of the same bytes.
+- ``enc_inter`` encodes random P and B slices, then B-heavy slices with 16
+  references in a list. ``cabac_cavlc_records`` sends records that only
+  CAVLC can code (P_8x8ref0, and an 8x8 transform MB with a luma CBP bit and
+  no category 5 block for it) to CABAC encode jobs, which must end with
+  ENC_RECORD at that MB.
 - ``dec_fixtures_inter`` decodes the P and B slices of the libx264 streams
   (B pyramids, temporal and spatial direct, weighted prediction, several
   references, the 8x8 transform, pictures 8,192 pixels wide) and re-encodes
