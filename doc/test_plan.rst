@@ -288,9 +288,11 @@ it ran later.
      - ``dec_inter +ERRORS``
    * - ``replace_cg``
      - A replaced lookahead job on each engine
-     - Not reached. In ``replace_points`` and ``replace_wait`` the replaced
-       job's input is first read after the live job's first bin, so the
-       replaced pick's read is not seen at the port
+     - Not reached. In ``replace_points``, ``replace_wait``,
+       ``replace_refill`` and ``replace_ring`` the replaced job's input is
+       first read after the live job's first bin, so no replaced pick's read
+       is seen at the port. A round whose running slice's input fits the read
+       client's buffer is still needed
 
 P and B slice decode
 --------------------
