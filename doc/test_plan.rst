@@ -320,3 +320,19 @@ the design and runs the test named in its row. Rows proved equivalent run as
 proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
+
+The table holds 52 rows. Of these, 45 run in CI and are killed by their
+tests, 5 are proved equivalent (M11, M16, M23, M39 and M58) and 2 are
+waived with the reason given in the row (M37 and M43). A kill must come from
+a failed check or from the testbench's cycle watchdog, because a build error
+or a wall-clock time-out says nothing about the fault.
+
+The rewrites of the read client, the packer and the residual decoder removed
+the lines of M06, M46 (``ez_dma_rd_client.v``), M24 (``ez_packer.v``) and
+M29 (``ez_dec_resid.v``), so those rows and the proof of M46 were removed.
+Rows M49 to M60 were then drawn for the rewritten and new units: the decoder
+parser, the residual and arithmetic decoders, the shared inter plan, the DMA
+read buffer, the range stage and the packer. M49 is run with dec_1, which ends
+on its cycle watchdog, because dec_pb_1 stopped making progress after its
+first errors. M56 is run with dec_pb_1 because the encoder leaves the inter
+plan's reference and MVD lists open, so encbin cannot see it.
