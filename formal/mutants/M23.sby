@@ -9,7 +9,7 @@ read_verilog -I . gold.v
 rename ez_packer gold
 read_verilog -I . gate.v
 rename ez_packer gate
-read_verilog -I . ez_packer_ep.v ez_packer_out.v
+read_verilog -I . ez_packer_ep.v ez_packer_out.v ez_skid.v
 hierarchy
 proc
 # Submodules become shared inputs and compared outputs, so their contents never
@@ -25,3 +25,4 @@ gold.v
 gate.v
 ez_packer_ep.v
 ez_packer_out.v
+ez_skid.v
