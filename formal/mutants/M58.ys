@@ -1,8 +1,8 @@
 read_verilog -I . gold.v
-rename ez_dma_rd_client gold
+rename ez_dma_rd_buf gold
 read_verilog -I . gate.v
-rename ez_dma_rd_client gate
-read_verilog -I . ez_fifo.v
+rename ez_dma_rd_buf gate
+read_verilog -I . ez_ram_1r1w.v
 hierarchy
 proc
 memory
