@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Synthesizes the whole design for the ASAP7 slow corner and reports timing and area by unit.
-# Usage: tools/synth.sh OUT_DIR [ENDPOINTS_PER_UNIT]   (SYNTH_THREADS: threads, all cores by default)
+# Usage: tools/synth.sh OUT_DIR [ENDPOINTS_PER_UNIT]   (SYNTH_THREADS: threads, all cores by default;
+#        SYNTH_STAGES=1 also writes OUT_DIR/stages for the equivalence checker)
 set -euo pipefail
 out=${1:-build/synth}
 count=${2:-8}
@@ -17,14 +18,18 @@ sources=$(grep -v "^+" rtl/ez_cabac_top.f | tr "\n" " ")
 
 # Hierarchy is kept only to name cells by unit, and logic is still optimized across it.
 cat >"$out/synth.tcl" <<'EOF'
-lassign $argv out count threads libs sources
+lassign $argv out count threads libs sources stages
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 set_thread_count $threads
 read_rtl -top ez_cabac_top -include rtl $sources
 set_keep_hierarchy -all -across
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
-synthesize
+if {$stages} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 proc unit_of {name} {
   set parts [split $name ./]
@@ -72,4 +77,4 @@ write_netlist -flat -paths $out/ez_cabac_top.v
 EOF
 
 rm -f "$out/unit_paths.txt"
-gatesyn "$out/synth.tcl" "$out" "$count" "${SYNTH_THREADS:-$(nproc)}" "${libs[*]}" "$sources" 2>&1 | tee "$out/synth.log"
+gatesyn "$out/synth.tcl" "$out" "$count" "${SYNTH_THREADS:-$(nproc)}" "${libs[*]}" "$sources" "${SYNTH_STAGES:-0}" 2>&1 | tee "$out/synth.log"
