@@ -166,6 +166,10 @@ class ez_ctx_check;
     bit enc_busy = 0;
     bit dec_busy = 0;
     int dec_addr = 0;
+`ifdef EZ_GATE_LEVEL
+    // A netlist keeps no unit ports, so the banks are left to the scoreboard's output checks.
+    return;
+`else
     forever begin
       @(posedge tb_top.clk);
       if (!tb_top.ctl.aresetn) begin
@@ -195,6 +199,7 @@ class ez_ctx_check;
       dec_sample = tb_top.dut.u_dec_nbr.upd_valid && tb_top.dut.u_dec_nbr.upd_ready;
       dec_addr = tb_top.dut.u_dec_nbr.upd_mb_addr;
     end
+`endif
   endtask
 
   // ENCODE
@@ -349,6 +354,10 @@ class ez_ctx_check;
   function void final_check();
     int missed = 0;
     string first = "";
+`ifdef EZ_GATE_LEVEL
+    $display("contexts: not probed in a netlist");
+    return;
+`endif
     foreach (track_of[job])
       if (job.done && job.completion[7:0] == EZ_ST_OK && track_of[job].expected.size() > 1 &&
           track_of[job].seen.size() == 0) begin
