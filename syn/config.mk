@@ -1,0 +1,31 @@
+# Layout of the whole codec on ASAP7 with OpenROAD-flow-scripts.
+# SYNTH_NETLIST_FILES and OPENROAD_EXE come from the make pnr target.
+
+SYN_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME = ez_cabac_top
+export DESIGN_NICKNAME = ez_cabac
+export PLATFORM = asap7
+
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+export POST_CTS_TCL = $(SYN_DIR)/post_cts.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
+
+# SRAM MACROS
+# The RAM wrappers map arrays over 4,096 bits to these three tiles.
+MACROS = fakeram7_256x256 fakeram_256x128 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export TNS_END_PERCENT = 100
