@@ -5,3 +5,8 @@ SYNTH ?= gatesyn
 PNR ?= laypnr
 EQCHECK ?= eqcheck
 SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches
+
+# Layout, equivalence and gate-level simulation
+PNR_FLOW_ARGS = OPENROAD_EXE=$(shell command -v $(PNR))
+EQUIV_ROUTED = tools/equiv_routed.sh
+GATE_SIM = tools/gate_sim.sh
