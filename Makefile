@@ -9,6 +9,7 @@ MACRO_F := dv/macros/macros.f
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang elab test coverage formal mutants synth clean
+.PHONY: pnr gate-test gate-reset
 
 all: lint elab test
 
@@ -35,6 +36,34 @@ formal:
 
 synth:
 	tools/synth.sh $(BUILD)/synth
+
+# LAYOUT AND GATE LEVEL
+# These run outside CI. make pnr lays out the whole design with OpenROAD-flow-scripts, prints the
+# figures, and fails on an open net, a DRC violation, negative slack at either corner or an
+# equivalence that is not proved. Every check runs before the target fails.
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_NETLIST := $(PNR_DIR)/synth/$(TOP).v
+PNR_FLOW := $(abspath $(PNR_DIR)/flow)
+RTL_SOURCES := $(shell grep -v '^+' $(RTL_F)) $(shell grep -v '^\s*\#' $(MACRO_F))
+
+$(PNR_NETLIST): $(RTL_SOURCES) syn/constraints.sdc tools/synth.sh
+	SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=1 tools/synth.sh $(PNR_DIR)/synth
+
+pnr: $(PNR_NETLIST)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
+	  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) $(PNR_FLOW_ARGS) finish
+	status=0; \
+	syn/layout_report.py $(PNR_FLOW) >$(PNR_DIR)/layout_report.txt || status=1; \
+	cat $(PNR_DIR)/layout_report.txt; \
+	$(EQUIV_ROUTED) $(PNR_DIR) || status=1; \
+	exit $$status
+
+gate-test: $(PNR_NETLIST)
+	$(GATE_SIM) test $(PNR_NETLIST) $(BUILD)/gate/test
+
+gate-reset: $(PNR_NETLIST)
+	$(GATE_SIM) reset $(PNR_NETLIST) $(BUILD)/gate/reset
 
 mutants:
 	SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutants.sh dv/mutants.tsv
