@@ -184,7 +184,7 @@ module tb_gate_reset;
   function automatic int unknown_bits(input logic [DATA_W-1:0] value, input int width);
     int count = 0;
     for (int bit_index = 0; bit_index < width; bit_index++)
-      if ($isunknown(value[bit_index])) count++;
+    if ($isunknown(value[bit_index])) count++;
     return count;
   endfunction
 
@@ -209,8 +209,8 @@ module tb_gate_reset;
     void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
     aresetn = 1'b0;
     #0.5;
-    $display("before the first edge: %0d of %0d control outputs unknown",
-             unknown_bits(DATA_W'(control), CONTROL_W), CONTROL_W);
+    $display("before the first edge: %0d of %0d control outputs unknown", unknown_bits(
+             DATA_W'(control), CONTROL_W), CONTROL_W);
     @(posedge clk);
     for (int cycle = 1; cycle < reset_cycles; cycle++) begin
       check_control("reset", cycle, 1'b1);
