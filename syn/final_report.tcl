@@ -31,10 +31,13 @@ puts $channel [format "cell_area_um2 %.1f" [expr {$cell_area / $dbu / $dbu}]]
 puts $channel [format "utilization_pct %.1f" [expr {100.0 * $cell_area / $core_area}]]
 
 # SLACK BY CORNER
+# The search returns seconds, and the report gives the library's unit (ps).
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
-  puts $channel [format "setup_slack_%s %.1f" $corner [sta::worst_slack_scene $scene max]]
-  puts $channel [format "hold_slack_%s %.1f" $corner [sta::worst_slack_scene $scene min]]
+  foreach {kind min_max} {setup max hold min} {
+    set slack [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
+    puts $channel [format "%s_slack_%s %.1f" $kind $corner $slack]
+  }
 }
 close $channel
 
