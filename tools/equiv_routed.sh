@@ -1,15 +1,17 @@
 #!/usr/bin/env bash
 # Proves the routed netlist of make pnr equal to the RTL, with the SRAM macros compared at their pins.
-# Usage: tools/equiv_routed.sh PNR_DIR [NETLIST]   (PNR_DIR holds synth/ and flow/ of make pnr;
-#        NETLIST defaults to the routed one, EQUIV_THREADS and EQUIV_WALL_S set the budget)
+# Usage: tools/equiv_routed.sh PNR_DIR [STEP...]   (PNR_DIR holds synth/ and flow/ of make pnr)
+#   synth:  the RTL against the synthesized netlist, guided by the synthesis stages
+#   routed: the synthesized netlist against the routed one, register by register
+# Both steps run by default, and the routed netlist equals the RTL only if both pass.
+# EQUIV_THREADS and EQUIV_WALL_S set each step's budget.
 set -uo pipefail
 pnr=$(realpath "$1")
-netlist=$(realpath "${2:-$pnr/flow/results/asap7/ez_cabac/base/6_final.v}")
+shift
+steps=${*:-synth routed}
+synthesized=$pnr/synth/ez_cabac_top.v
+routed=$pnr/flow/results/asap7/ez_cabac/base/6_final.v
 stages=$pnr/synth/stages
-work=$pnr/equiv
-for input in "$netlist" "$stages/hints.lec"; do
-  [ -f "$input" ] || { echo "FAIL equivalence: no $input"; exit 1; }
-done
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cells=()
@@ -20,27 +22,46 @@ macros=()
 for macro in $(grep -v '^\s*#' dv/macros/macros.f); do
   macros+=("$lib_dir/$(basename "$macro" .v).lib")
 done
-
-# INPUTS
-# The checker refuses inputs in its own folder, so they lie one folder below it.
-rm -rf "$work"
-mkdir -p "$work/in"
-cp "$netlist" "$work/in/net.v"
-cp -r "$stages" "$work/in/stages"
-gatesyn ref --top ez_cabac_top $(printf -- '--lib %s ' "${macros[@]}") -o "$work/in/ref.v" \
-  --findings "$work/in/findings.txt" -f rtl/ez_cabac_top.f >"$work/ref.log" 2>&1 ||
-  { echo "FAIL equivalence: no reference (log $work/ref.log)"; exit 1; }
-
-# An x of the RTL (a read past the end of an array) may take any value in the netlist.
-golden_x=free
-if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
-  golden_x=dont_care
-  echo "equivalence: golden_x dont_care, for $(grep -c -E '^(x|undriven|full_case|parallel_case) ' \
-    "$work/in/findings.txt") findings of unknown values in the RTL ($work/in/findings.txt)"
-fi
-
 quoted_libs=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
-cat >"$work/job.yaml" <<JOB
+
+# Only exit 0 is a proof: 1 is a difference, 2 no answer within the budget, above that a refusal.
+prove() {
+  local name=$1 work=$2
+  (cd "$work" && eqcheck --config job.yaml >run.log 2>&1)
+  local status=$?
+  tail -n 3 "$work/run.log"
+  if [ $status = 0 ]; then
+    echo "PASS equivalence, $name (log $work/run.log)"
+    return 0
+  fi
+  echo "FAIL equivalence, $name: exit $status (log $work/run.log)"
+  return 1
+}
+
+# The checker refuses inputs in its own folder, so they lie one folder below it.
+step_synth() {
+  local work=$pnr/equiv/synth
+  for input in "$synthesized" "$stages/hints.lec"; do
+    [ -f "$input" ] || { echo "FAIL equivalence: no $input"; return 1; }
+  done
+  rm -rf "$work"
+  mkdir -p "$work/in"
+  cp "$synthesized" "$work/in/net.v"
+  cp -r "$stages" "$work/in/stages"
+  gatesyn ref --top ez_cabac_top $(printf -- '--lib %s ' "${macros[@]}") -o "$work/in/ref.v" \
+    --findings "$work/in/findings.txt" -f rtl/ez_cabac_top.f >"$work/ref.log" 2>&1 ||
+    { echo "FAIL equivalence: no reference (log $work/ref.log)"; return 1; }
+
+  # An x of the RTL (a read past the end of an array) may take any value in the netlist.
+  local golden_x=free
+  local unknowns
+  unknowns=$(grep -c -E '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt")
+  if [ "$unknowns" -gt 0 ]; then
+    golden_x=dont_care
+    echo "equivalence: golden_x dont_care, for $unknowns findings of unknown values in the RTL"
+  fi
+
+  cat >"$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -55,16 +76,40 @@ hints: ['in/stages']
 threads: ${EQUIV_THREADS:-4}
 budget_wall_s: ${EQUIV_WALL_S:-3600}
 report_json: 'report.json'
-log_file: 'eqcheck.log'
 JOB
+  prove "RTL against the synthesized netlist" "$work"
+}
 
-# Only exit 0 is a proof: 1 is a difference, 2 no answer within the budget, above that a refusal.
-(cd "$work" && eqcheck --config job.yaml >run.log 2>&1)
-status=$?
-tail -n 5 "$work/run.log"
-if [ $status = 0 ]; then
-  echo "PASS equivalence of $(basename "$netlist") to the RTL (log $work/run.log)"
-  exit 0
-fi
-echo "FAIL equivalence of $(basename "$netlist") to the RTL: exit $status (log $work/run.log)"
-exit 1
+# Layout buffers, sizes and swaps pins but keeps every register, so they are paired one to one.
+step_routed() {
+  local work=$pnr/equiv/routed
+  for input in "$synthesized" "$routed"; do
+    [ -f "$input" ] || { echo "FAIL equivalence: no $input"; return 1; }
+  done
+  rm -rf "$work"
+  mkdir -p "$work/in"
+  cp "$synthesized" "$work/in/synth.v"
+  cp "$routed" "$work/in/routed.v"
+  cat >"$work/job.yaml" <<JOB
+input_paths: ['in/synth.v', 'in/routed.v']
+verilog_design1_top: 'ez_cabac_top'
+verilog_design2_top: 'ez_cabac_top'
+liberty_files: [${quoted_libs%, }]
+registers: paired
+clock: ['clk']
+threads: ${EQUIV_THREADS:-4}
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+report_json: 'report.json'
+JOB
+  prove "synthesized against routed netlist" "$work"
+}
+
+status=0
+for step in $steps; do
+  case $step in
+    synth) step_synth || status=1 ;;
+    routed) step_routed || status=1 ;;
+    *) echo "unknown step $step" >&2; status=2 ;;
+  esac
+done
+exit $status
