@@ -261,3 +261,47 @@ the design and runs the test named in its row. Rows proved equivalent run as
 proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
+
+Layout and gate level
+---------------------
+
+``make pnr`` synthesizes the whole design and lays it out whole with
+OpenROAD-flow-scripts on ASAP7, from ``syn/config.mk`` and
+``syn/constraints.sdc``, at the slow (WC) and fast (BC) corners. The target
+fails unless every net is routed, the router reports no DRC violation, the
+worst setup and hold slack at both corners is at least 0 at 2,083 ps, and
+the equivalence checker proves the routed netlist equal to the RTL. The
+proof has two steps, the RTL against the synthesized netlist and that
+netlist against the routed one, and only the checker's success code passes
+either. ``syn/layout_report.py`` prints the figures and fails on a missing
+report or figure. The reset is untimed until the clock tree is built and
+timed from then on (``syn/post_cts.tcl``).
+
+The synthesized netlist also runs in the simulator with the ASAP7 cell
+models and the macro models of ``dv/macros``. Specify blocks are off, so
+these runs check function and reset, not timing. Every register starts at X,
+with no random start state. None of these targets runs in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make gate-reset``
+     - ``dv/gate/tb_gate_reset.sv`` holds ``aresetn`` low for one cycle with
+       every input at 0, then keeps the inputs idle for 32 cycles. Before
+       every rising edge from the first, each of the 14 control outputs
+       (every valid and ready output of the AXI4-Lite, AXI4, AXI4-Stream and
+       rate ports, and ``irq``) must be known, and low while ``aresetn`` is
+       low. The count of unknown data output bits is printed but not judged,
+       since the interface only defines data behind a valid.
+   * - ``make gate-test``
+     - The top-level tests of ``dv/gate/tests.list`` with the reference model
+       and the scoreboard: ``enc_dram`` and ``dec_dram`` encode and decode I
+       slices through memory, ``enc_inter`` encodes P and B slices through
+       memory, and ``dec_inter`` decodes them from memory with records
+       written to memory and to ``m_axis``. Every encoded slice also decodes in ffmpeg. The bound
+       checkers and the context probes name RTL modules and unit ports, which
+       the flat netlist does not keep, so they are left out (the definition
+       ``EZ_GATE_LEVEL``) and the context banks are checked only through the
+       outputs.
