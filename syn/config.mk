@@ -1,6 +1,5 @@
-# Layout of the whole codec on ASAP7 with OpenROAD-flow-scripts.
-# SYNTH_NETLIST_FILES and OPENROAD_EXE come from the make pnr target.
-
+# DESIGN
+# The make pnr target gives SYNTH_NETLIST_FILES and OPENROAD_EXE.
 SYN_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME = ez_cabac_top
