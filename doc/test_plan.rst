@@ -305,3 +305,11 @@ with no random start state. None of these targets runs in CI.
        the flat netlist does not keep, so they are left out (the definition
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
+
+Both gate-level targets were run on the netlist of 317,792 cells that
+``make synth`` also gives. ``make gate-reset`` passed. Before the first edge
+10 of the 14 control outputs were X, and after one reset cycle all were known
+and low. After 32 idle cycles 368 of the 658 data output bits were still X.
+``make gate-test`` passed all four tests, which encoded 8 I slices and 10 P
+and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
+that ffmpeg decoded.
