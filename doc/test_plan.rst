@@ -313,3 +313,14 @@ and low. After 32 idle cycles 368 of the 658 data output bits were still X.
 ``make gate-test`` passed all four tests, which encoded 8 I slices and 10 P
 and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
 that ffmpeg decoded.
+
+``make pnr`` has not yet run to the end, so none of its checks has passed.
+The whole design was laid out, not unit by unit, since placement of all
+353,000 cells took about 25 minutes on 4 cores. The first run stopped at
+the clock tree step on a fault of the reset hook, since mended, and the
+second was still in the clock tree's timing repair when these notes were
+written. From the placed design, before the clock tree and with the flow's
+placement estimate of the wires, the worst setup slack is -193.6 ps at WC
+and +766.3 ps at BC, on the residual context window of the decoder
+(``u_resid.window_reg`` and ``last_ctx0_reg``). Hold is not repaired until
+the clock tree is built.
