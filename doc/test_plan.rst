@@ -318,9 +318,11 @@ that ffmpeg decoded.
 The whole design was laid out, not unit by unit, since placement of all
 353,000 cells took about 25 minutes on 4 cores. The first run stopped at
 the clock tree step on a fault of the reset hook, since mended, and the
-second was still in the clock tree's timing repair when these notes were
-written. From the placed design, before the clock tree and with the flow's
-placement estimate of the wires, the worst setup slack is -193.6 ps at WC
-and +766.3 ps at BC, on the residual context window of the decoder
-(``u_resid.window_reg`` and ``last_ctx0_reg``). Hold is not repaired until
-the clock tree is built.
+second was in global routing when these notes were written. From the placed
+design, before the clock tree and with the flow's placement estimate of the
+wires, the worst setup slack is -193.6 ps at WC and +766.3 ps at BC, on the
+residual context window of the decoder (``u_resid.window_reg`` and
+``last_ctx0_reg``). After the clock tree and its timing repair the flow
+reports a worst setup slack of -25.8 ps (total -269.5 ps, a shortest period
+of 2,108.8 ps), from ``s_axis_tid[3]`` to the stream input's
+``wr_ptr_reg``.
