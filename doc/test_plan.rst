@@ -325,4 +325,6 @@ residual context window of the decoder (``u_resid.window_reg`` and
 ``last_ctx0_reg``). After the clock tree and its timing repair the flow
 reports a worst setup slack of -25.8 ps (total -269.5 ps, a shortest period
 of 2,108.8 ps), from ``s_axis_tid[3]`` to the stream input's
-``wr_ptr_reg``.
+``wr_ptr_reg``, and a worst hold slack of 0.0 ps at BC. The first
+equivalence step, the RTL against the synthesized netlist, gave no answer
+within its hour on a loaded machine (exit 2), so it fails.
