@@ -415,3 +415,70 @@ read buffer, the range stage and the packer. M49 is run with dec_1, which ends
 on its cycle watchdog, because dec_pb_1 stopped making progress after its
 first errors. M56 is run with dec_pb_1 because the encoder leaves the inter
 plan's reference and MVD lists open, so encbin cannot see it.
+
+Layout and gate level
+---------------------
+
+``make pnr`` synthesizes the whole design and lays it out whole with
+OpenROAD-flow-scripts on ASAP7, from ``syn/config.mk`` and
+``syn/constraints.sdc``, at the slow (WC) and fast (BC) corners. The target
+fails unless every net is routed, the router reports no DRC violation, the
+worst setup and hold slack at both corners is at least 0 at 2,083 ps, and
+the equivalence checker proves the routed netlist equal to the RTL. The
+proof has two steps, the RTL against the synthesized netlist and that
+netlist against the routed one, and only the checker's success code passes
+either. ``syn/layout_report.py`` prints the figures and fails on a missing
+report or figure. The reset is untimed until the clock tree is built and
+timed from then on (``syn/post_cts.tcl``).
+
+The synthesized netlist also runs in the simulator with the ASAP7 cell
+models and the macro models of ``dv/macros``. Specify blocks are off, so
+these runs check function and reset, not timing. Every register starts at X,
+with no random start state. None of these targets runs in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make gate-reset``
+     - ``dv/gate/tb_gate_reset.sv`` holds ``aresetn`` low for one cycle with
+       every input at 0, then keeps the inputs idle for 32 cycles. Before
+       every rising edge from the first, each of the 14 control outputs
+       (every valid and ready output of the AXI4-Lite, AXI4, AXI4-Stream and
+       rate ports, and ``irq``) must be known, and low while ``aresetn`` is
+       low. The count of unknown data output bits is printed but not judged,
+       since the interface only defines data behind a valid.
+   * - ``make gate-test``
+     - The top-level tests of ``dv/gate/tests.list`` with the reference model
+       and the scoreboard: ``enc_dram`` and ``dec_dram`` encode and decode I
+       slices through memory, ``enc_inter`` encodes P and B slices through
+       memory, and ``dec_inter`` decodes them from memory with records
+       written to memory and to ``m_axis``. Every encoded slice also decodes in ffmpeg. The bound
+       checkers and the context probes name RTL modules and unit ports, which
+       the flat netlist does not keep, so they are left out (the definition
+       ``EZ_GATE_LEVEL``) and the context banks are checked only through the
+       outputs.
+
+Both gate-level targets were run on the netlist of 317,792 cells that
+``make synth`` also gives. ``make gate-reset`` passed. Before the first edge
+10 of the 14 control outputs were X, and after one reset cycle all were known
+and low. After 32 idle cycles 368 of the 658 data output bits were still X.
+``make gate-test`` passed all four tests, which encoded 8 I slices and 10 P
+and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
+that ffmpeg decoded.
+
+``make pnr`` has not yet run to the end, so none of its checks has passed.
+The whole design was laid out, not unit by unit, since placement of all
+353,000 cells took about 25 minutes on 4 cores. The first run stopped at
+the clock tree step on a fault of the reset hook, since mended, and the
+second was in global routing when these notes were written. From the placed
+design, before the clock tree and with the flow's placement estimate of the
+wires, the worst setup slack is -193.6 ps at WC and +766.3 ps at BC, on the
+residual context window of the decoder (``u_resid.window_reg`` and
+``last_ctx0_reg``). After the clock tree and its timing repair the flow
+reports a worst setup slack of -25.8 ps (total -269.5 ps, a shortest period
+of 2,108.8 ps), from ``s_axis_tid[3]`` to the stream input's
+``wr_ptr_reg``, and a worst hold slack of 0.0 ps at BC. The first
+equivalence step, the RTL against the synthesized netlist, gave no answer
+within its hour on a loaded machine (exit 2), so it fails.

@@ -6,7 +6,9 @@ set io_min 40
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Data ports only: the reset is not buffered before placement.
+# Data ports only
+# The reset fans out to every register and is not buffered before placement, so it is left
+# untimed here. The layout times it with the same delays once the clock tree is built.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports aresetn]]
 set_input_delay -max $io_max -clock clk $data_inputs
