@@ -25,10 +25,13 @@ read_rtl -top ez_cabac_top -include rtl $sources
 set_keep_hierarchy -all -across
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
+# Build for the clock less its 10% margin, 1,875 ps, since a build for 2,083 ps stops where that
+# clock is met and leaves the margin to chance. The reports below still time against 2,083 ps.
+set margin_period 1875
 if {$stages} {
-  synthesize -stages $out/stages
+  synthesize -period $margin_period -stages $out/stages
 } else {
-  synthesize
+  synthesize -period $margin_period
 }
 
 proc unit_of {name} {
