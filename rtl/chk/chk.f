@@ -19,3 +19,6 @@ rtl/chk/ez_nbr_store_chk.sv
 rtl/chk/ez_packer_chk.sv
 rtl/chk/ez_rate_est_chk.sv
 rtl/chk/ez_sched_chk.sv
+rtl/chk/ez_sched_order_chk.sv
+rtl/chk/ez_sched_arb_chk.sv
+rtl/chk/ez_axis_in_order_chk.sv
