@@ -43,7 +43,7 @@ module ez_sched_arb_fv #(
   // Only the first queues are used and weights stay small. A pick is taken
   // only from a valid grant. A refund gives back the last pick, only when it
   // was a batch pick, nothing was picked since, and a live queue is eligible.
-  reg last_batch_reg;  // the last pick was a batch pick not given back
+  reg  last_batch_reg;  // the last pick was a batch pick not given back
 
   always @(*) begin
     assume ((eligible >> QUEUES) == 16'd0);

@@ -26,36 +26,36 @@ module ez_axis_in_order_chk (
     logic         purged;
   } entry_t;
 
-  wire in_beat = s_axis_tvalid && s_axis_tready;
-  wire out_beat = sx_valid && sx_ready;
+  wire           in_beat = s_axis_tvalid && s_axis_tready;
+  wire           out_beat = sx_valid && sx_ready;
 
   // FILTER REFERENCE
   // A first beat passes when its queue is enabled and not purged. A later beat
   // passes when its packet passed so far and the queue stayed open in every
   // cycle since the first beat. The first beat a passing packet loses leaves a
   // cut marker behind.
-  logic       port_open;
-  logic [3:0] port_tid;
-  logic       port_pass;
-  logic       port_closed;
-  int         packet;
+  logic          port_open;
+  logic   [ 3:0] port_tid;
+  logic          port_pass;
+  logic          port_closed;
+  int            packet;
 
-  wire [15:0] queue_open = sx_q_enabled & ~sx_purge;
-  wire        first = !port_open;
-  wire [ 3:0] beat_tid = first ? s_axis_tid : port_tid;
-  wire        closed_now = port_closed || !queue_open[beat_tid];
-  wire        ref_pass = first ? queue_open[beat_tid] : (port_pass && !closed_now);
-  wire        ref_marker = !first && port_pass && closed_now;
+  wire    [15:0] queue_open = sx_q_enabled & ~sx_purge;
+  wire           first = !port_open;
+  wire    [ 3:0] beat_tid = first ? s_axis_tid : port_tid;
+  wire           closed_now = port_closed || !queue_open[beat_tid];
+  wire           ref_pass = first ? queue_open[beat_tid] : (port_pass && !closed_now);
+  wire           ref_marker = !first && port_pass && closed_now;
 
   // BEATS PASSED AND NOT YET OUT
   // A purge marks the queue's beats held at that time. A marked packet may be
   // discarded, and then as a whole, with any marker that follows it. A marked
   // packet can still come out, because a packet already claimed or being read
   // is kept.
-  entry_t     held[$];
-  int         skipped[$];
-  logic       out_open;
-  int         match;
+  entry_t        held                                                                 [$];
+  int            skipped                                                              [$];
+  logic          out_open;
+  int            match;
 
   function automatic logic was_skipped(input int number);
     foreach (skipped[i]) if (skipped[i] == number) return 1'b1;
@@ -123,7 +123,8 @@ module ez_axis_in_order_chk (
         packet    <= number;
         if (first) port_closed <= 1'b0;
         if ((ref_pass || ref_marker) && !was_skipped(number))
-          held.push_back('{s_axis_tdata, beat_tid, s_axis_tlast || ref_marker, ref_marker, number, 1'b0});
+          held.push_back('{s_axis_tdata, beat_tid, s_axis_tlast || ref_marker, ref_marker, number,
+                         1'b0});
       end
     end
   end
@@ -146,9 +147,15 @@ module ez_axis_in_order_chk (
   else
     $error(
         "beat %h out with last %b and cut %b, not the next passed beat",
-        $sampled(miss_beat[127:0]),
-        $sampled(miss_beat[128]),
-        $sampled(miss_beat[129])
+        $sampled(
+            miss_beat[127:0]
+        ),
+        $sampled(
+            miss_beat[128]
+        ),
+        $sampled(
+            miss_beat[129]
+        )
     );
 
 endmodule

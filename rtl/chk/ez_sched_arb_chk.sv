@@ -81,8 +81,12 @@ module ez_sched_arb_chk (
       $error(
           "batch queue %0d passed over %0d times, bound %0d",
           i,
-          $sampled(batch_wait),
-          $sampled(batch_bound[i])
+          $sampled(
+              batch_wait
+          ),
+          $sampled(
+              batch_bound[i]
+          )
       );
   end
 

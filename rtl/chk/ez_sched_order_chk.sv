@@ -2,30 +2,30 @@
 module ez_sched_order_chk #(
     parameter integer JOB_W = 534
 ) (
-    input wire                clk,
-    input wire                aresetn,
-    input wire [        11:0] s_axil_awaddr,
-    input wire                s_axil_awvalid,
-    input wire                s_axil_awready,
-    input wire [        31:0] s_axil_wdata,
-    input wire [         3:0] s_axil_wstrb,
-    input wire                s_axil_wvalid,
-    input wire                s_axil_wready,
-    input wire                wr0_cmd_valid,
-    input wire                wr0_cmd_ready,
-    input wire [        39:0] wr0_cmd_addr,
-    input wire                wr0_valid,
-    input wire                wr0_ready,
-    input wire [       127:0] wr0_data,
-    input wire                wr0_last,
-    input wire                enc_job_valid,
-    input wire                enc_job_ready,
-    input wire [JOB_W-1:0]    enc_job,
-    input wire                enc_done_valid,
-    input wire                dec_job_valid,
-    input wire                dec_job_ready,
-    input wire [JOB_W-1:0]    dec_job,
-    input wire                dec_done_valid
+    input wire             clk,
+    input wire             aresetn,
+    input wire [     11:0] s_axil_awaddr,
+    input wire             s_axil_awvalid,
+    input wire             s_axil_awready,
+    input wire [     31:0] s_axil_wdata,
+    input wire [      3:0] s_axil_wstrb,
+    input wire             s_axil_wvalid,
+    input wire             s_axil_wready,
+    input wire             wr0_cmd_valid,
+    input wire             wr0_cmd_ready,
+    input wire [     39:0] wr0_cmd_addr,
+    input wire             wr0_valid,
+    input wire             wr0_ready,
+    input wire [    127:0] wr0_data,
+    input wire             wr0_last,
+    input wire             enc_job_valid,
+    input wire             enc_job_ready,
+    input wire [JOB_W-1:0] enc_job,
+    input wire             enc_done_valid,
+    input wire             dec_job_valid,
+    input wire             dec_job_ready,
+    input wire [JOB_W-1:0] dec_job,
+    input wire             dec_done_valid
 );
 
   `include "ez_defs.vh"
@@ -38,34 +38,36 @@ module ez_sched_order_chk #(
   // change only while the queue is disabled. A ring resized after its queue
   // was enabled leaves the queue unchecked until reset, because the ring
   // positions are not defined across a resize.
-  logic        aw_seen;
+  logic aw_seen;
   logic [11:0] aw_addr;
-  logic        w_seen;
+  logic w_seen;
   logic [31:0] w_data;
-  logic [ 3:0] w_strb;
+  logic [3:0] w_strb;
 
-  logic        enabled   [QUEUES];
-  logic        decode    [QUEUES];
-  logic        used      [QUEUES];
-  logic        unchecked [QUEUES];
-  logic [15:0] desc_mask [QUEUES];
-  logic [15:0] cpl_mask  [QUEUES];
-  logic [39:0] cpl_base  [QUEUES];
-  logic [15:0] tail      [QUEUES];
-  logic [15:0] cpl_head  [QUEUES];
+  logic enabled[QUEUES];
+  logic decode[QUEUES];
+  logic used[QUEUES];
+  logic unchecked[QUEUES];
+  logic [15:0] desc_mask[QUEUES];
+  logic [15:0] cpl_mask[QUEUES];
+  logic [39:0] cpl_base[QUEUES];
+  logic [15:0] tail[QUEUES];
+  logic [15:0] cpl_head[QUEUES];
   logic [15:0] next_index[QUEUES];
-  logic [15:0] cpl_slot  [QUEUES];
+  logic [15:0] cpl_slot[QUEUES];
 
-  wire         aw_fire = s_axil_awvalid && s_axil_awready;
-  wire         w_fire = s_axil_wvalid && s_axil_wready;
-  wire         write_now = (aw_seen || aw_fire) && (w_seen || w_fire);
-  wire  [11:0] write_addr = aw_seen ? aw_addr : s_axil_awaddr;
-  wire  [31:0] write_data = w_seen ? w_data : s_axil_wdata;
-  wire  [ 3:0] write_strb = w_seen ? w_strb : s_axil_wstrb;
-  wire  [31:0] write_mask = {{8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}};
-  wire         write_queue_hit = write_addr >= 12'h100 && write_addr < 12'h500;
-  wire  [ 3:0] write_queue = 4'(({20'd0, write_addr} - 32'h100) >> 6);
-  wire  [ 5:0] write_offset = {write_addr[5:2], 2'b00};
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire write_now = (aw_seen || aw_fire) && (w_seen || w_fire);
+  wire [11:0] write_addr = aw_seen ? aw_addr : s_axil_awaddr;
+  wire [31:0] write_data = w_seen ? w_data : s_axil_wdata;
+  wire [3:0] write_strb = w_seen ? w_strb : s_axil_wstrb;
+  wire [31:0] write_mask = {
+    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
+  };
+  wire write_queue_hit = write_addr >= 12'h100 && write_addr < 12'h500;
+  wire [3:0] write_queue = 4'(({20'd0, write_addr} - 32'h100) >> 6);
+  wire [5:0] write_offset = {write_addr[5:2], 2'b00};
 
   function automatic logic [31:0] merged(input logic [31:0] old_value);
     return (old_value & ~write_mask) | (write_data & write_mask);
@@ -86,8 +88,8 @@ module ez_sched_order_chk #(
   // hand-over order. An engine holds at most its running and lookahead jobs.
   localparam integer HOLD = 4;
 
-  logic [19:0] enc_held      [HOLD];
-  logic [19:0] dec_held      [HOLD];
+  logic [19:0] enc_held                                      [HOLD];
+  logic [19:0] dec_held                                      [HOLD];
   int          enc_held_count;
   int          dec_held_count;
 
@@ -135,7 +137,7 @@ module ez_sched_order_chk #(
   always @(posedge clk) begin
     if (!aresetn) begin
       aw_seen <= 1'b0;
-      w_seen  <= 1'b0;
+      w_seen <= 1'b0;
       enc_held_count <= 0;
       dec_held_count <= 0;
       for (int q = 0; q < QUEUES; q++) begin
@@ -253,9 +255,15 @@ module ez_sched_order_chk #(
   else
     $error(
         "queue %0d completed slot %0d, expected %0d",
-        $sampled(cpl_queue),
-        $sampled(cpl_index),
-        $sampled(cpl_expected)
+        $sampled(
+            cpl_queue
+        ),
+        $sampled(
+            cpl_index
+        ),
+        $sampled(
+            cpl_expected
+        )
     );
 
   cpl_only_when_posted :
@@ -267,9 +275,15 @@ module ez_sched_order_chk #(
   else
     $error(
         "queue %0d completion written at %h, expected %h",
-        $sampled(cpl_queue),
-        $sampled(cpl_addr),
-        $sampled(cpl_slot_addr)
+        $sampled(
+            cpl_queue
+        ),
+        $sampled(
+            cpl_addr
+        ),
+        $sampled(
+            cpl_slot_addr
+        )
     );
 
   cpl_ring_never_full :
@@ -277,8 +291,12 @@ module ez_sched_order_chk #(
   else
     $error(
         "queue %0d completion ring overflows with %0d unread",
-        $sampled(cpl_queue),
-        $sampled(cpl_unread)
+        $sampled(
+            cpl_queue
+        ),
+        $sampled(
+            cpl_unread
+        )
     );
 
   // HAND-OVER
@@ -292,11 +310,13 @@ module ez_sched_order_chk #(
 
   enc_job_posted :
   assert property (@(posedge clk) disable iff (!aresetn) enc_checked |-> enc_ahead < enc_posted)
-  else $error("encode job %0d of queue %0d was not posted", $sampled(enc_index), $sampled(enc_queue));
+  else
+    $error("encode job %0d of queue %0d was not posted", $sampled(enc_index), $sampled(enc_queue));
 
   dec_job_posted :
   assert property (@(posedge clk) disable iff (!aresetn) dec_checked |-> dec_ahead < dec_posted)
-  else $error("decode job %0d of queue %0d was not posted", $sampled(dec_index), $sampled(dec_queue));
+  else
+    $error("decode job %0d of queue %0d was not posted", $sampled(dec_index), $sampled(dec_queue));
 
   enc_job_not_held :
   assert property (@(posedge clk) disable iff (!aresetn) enc_handover |-> !enc_key_held)
@@ -311,8 +331,12 @@ module ez_sched_order_chk #(
   else
     $error(
         "encode job %0d of queue %0d has no completion slot",
-        $sampled(enc_index),
-        $sampled(enc_queue)
+        $sampled(
+            enc_index
+        ),
+        $sampled(
+            enc_queue
+        )
     );
 
   dec_slot_reserved :
@@ -320,8 +344,12 @@ module ez_sched_order_chk #(
   else
     $error(
         "decode job %0d of queue %0d has no completion slot",
-        $sampled(dec_index),
-        $sampled(dec_queue)
+        $sampled(
+            dec_index
+        ),
+        $sampled(
+            dec_queue
+        )
     );
 
   done_of_held_job :
