@@ -252,6 +252,61 @@ and checks that it completes ABORTED with no read while the live job runs.
 The scheduler's own testbench covers the hand-over meeting a replacement,
 weight writes in a turn and a replaced pick that began a turn.
 
+Formal proofs
+-------------
+
+SymbiYosys proves the scheduler's ordering rules and the ``s_axis`` port
+filter at small sizes, and each property has a concurrent twin bound in
+every top-level test (``formal/README.rst`` lists both). The bounded proofs
+start from reset, and an undecided or timed-out run fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Mode
+   * - ``ez_sched_arb``
+     - 3 queues, weights 0 to 3
+     - full proof
+   * - ``ez_sched_engine_enc``, ``ez_sched_engine_dec``
+     - picks of 2 queues, 8 picks followed
+     - bounded, 12 steps
+   * - ``ez_axis_in``
+     - 2 queues, 16 beats followed
+     - bounded, 11 steps
+
+The depths cover one whole job or packet of each kind. The reach runs show a
+completed job at step 7, a job run after a replacement and one after an
+abort pulse at step 8, and an aborted lookahead job and a pick that failed
+its checks at step 4 on both engines. The port filter's reach run delivers
+a whole packet, a cut marker, a beat after a dropped packet and a beat after
+a discarded packet within 9 steps.
+
+We hold these rules as follows:
+
+- Jobs of one queue complete in ring order, one completion per picked job
+  and none for a replaced pick. The engine proof holds this in pick order
+  for replaced, aborted lookahead and aborted running jobs, and
+  ``ez_sched_order_chk`` holds ring order at the scheduler's ports.
+- A job is owned by at most one engine, and its completion slot is reserved
+  before the pick. The engine proof holds one hand-over per pick, and
+  ``ez_sched_order_chk`` checks at every hand-over that no engine holds the
+  job and that the unread completions and the jobs ahead of it leave room,
+  and at every completion that the ring is not full.
+- A live queue is granted over every batch queue and waits for at most as many
+  live picks as there are other queues, and a batch queue of weight ``w``
+  waits for at most the other batch queues' weights in batch picks. The
+  arbiter proof holds both.
+- The port filter drops exactly the beats of disabled or aborted queues up to
+  ``tlast`` and passes every other beat once and in order. The port filter
+  proof holds this up to 11 steps and its twin in every test.
+
+The bound from the end of the running slice to the start of a ready live job
+is not proved. The arbiter proof bounds the picks, and the time from a pick
+to the hand-over depends on the head cache's memory reads, which the
+wrappers leave free.
+
 Planted faults
 --------------
 
