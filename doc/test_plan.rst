@@ -276,12 +276,12 @@ start from reset, and an undecided or timed-out run fails.
      - 2 queues, 16 beats followed
      - bounded, 11 steps
 
-The depths cover one whole job or packet of each kind. The reach runs show a
-completed job at step 7, a job run after a replacement and one after an
-abort pulse at step 8, and an aborted lookahead job and a pick that failed
-its checks at step 4 on both engines. The port filter's reach run delivers
-a whole packet, a cut marker, a beat after a dropped packet and a beat after
-a discarded packet within 9 steps.
+The depths cover one whole job or packet of each kind. On both engines the
+reach runs show a completed job and a completion after an abort pulse to a
+running job at step 7, a job run after a replacement at step 8, and an
+aborted lookahead job and a pick that failed its checks at step 4. The port
+filter's reach run delivers a whole packet, a beat after a dropped packet
+and a beat after a discarded packet at step 8, and a cut marker at step 9.
 
 We hold these rules as follows:
 
