@@ -286,9 +286,10 @@ and a beat after a discarded packet at step 8, and a cut marker at step 9.
 We hold these rules as follows:
 
 - Jobs of one queue complete in ring order, one completion per picked job
-  and none for a replaced pick. The engine proof holds this in pick order
-  for replaced, aborted lookahead and aborted running jobs, and
-  ``ez_sched_order_chk`` holds ring order at the scheduler's ports.
+  and none for a replaced pick. The engine proof and its twin
+  ``ez_sched_engine_order_chk`` hold this in pick order for replaced,
+  aborted lookahead and aborted running jobs, and ``ez_sched_order_chk``
+  holds ring order at the scheduler's ports.
 - A job is owned by at most one engine, and its completion slot is reserved
   before the pick. The engine proof holds one hand-over per pick, and
   ``ez_sched_order_chk`` checks at every hand-over that no engine holds the
@@ -302,10 +303,16 @@ We hold these rules as follows:
   ``tlast`` and passes every other beat once and in order. The port filter
   proof holds this up to 11 steps and its twin in every test.
 
-The bound from the end of the running slice to the start of a ready live job
-is not proved. The arbiter proof bounds the picks, and the time from a pick
-to the hand-over depends on the head cache's memory reads, which the
-wrappers leave free.
+- Once the running job is done, the engine is offered its lookahead job
+  within two cycles while the command ports take commands and the header
+  stream is free. The engine proof and its twin hold this for deferred and
+  prefetched jobs alike.
+
+The bound from the end of the running slice to the start of a live job that
+became ready during it is not proved end to end. The arbiter proof bounds the
+picks and the engine proof the offer, but the replacement, the new pick and
+its load lie between them, and the time they take depends on the head
+cache's memory reads, which the wrappers leave free.
 
 Planted faults
 --------------

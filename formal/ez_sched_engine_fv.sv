@@ -281,6 +281,31 @@ module ez_sched_engine_fv #(
   reference_holds_every_pick :
   assert property (@(posedge clk) !settled || !overflow_reg);
 
+  // OFFER BOUND
+  // An idle engine with a lookahead job is offered it within two cycles, the
+  // second for a deferred job's input command, while the command ports take
+  // commands, the header stream is free and fewer than four run jobs await
+  // their completion.
+  reg [2:0] wait_reg;
+  reg [3:0] run_pending;
+
+  always @(*) begin
+    run_pending = 4'd0;
+    for (k = 0; k < JOBS; k = k + 1)
+    if (k < order_count_reg && order_handed_reg[k]) run_pending = run_pending + 4'd1;
+  end
+
+  wire cooperative = !hold && !(in_cmd_valid && !in_cmd_ready) &&
+      !(out_cmd_valid && !out_cmd_ready) && run_pending < 4'd4;
+
+  always @(posedge clk) begin
+    if (!aresetn || !lookahead || held_reg != 2'd0 || job_valid || !cooperative) wait_reg <= 3'd0;
+    else if (wait_reg != 3'd7) wait_reg <= wait_reg + 3'd1;
+  end
+
+  offer_wait_bound :
+  assert property (@(posedge clk) !settled || wait_reg <= 3'd2);
+
   // REACH
   reg replaced_seen_reg;
   reg aborted_seen_reg;
@@ -310,7 +335,7 @@ module ez_sched_engine_fv #(
   end
 
   // Commands, the abort pulse and status are checked by the unit's checker.
-  wire unused_out = ^{in_cmd_valid, in_cmd_addr, in_cmd_len, out_cmd_addr, running,
-      running_queue, lookahead, lookahead_queue};
+  wire unused_out = ^{in_cmd_addr, in_cmd_len, out_cmd_addr, running,
+      running_queue, lookahead_queue};
 
 endmodule

@@ -22,3 +22,4 @@ rtl/chk/ez_sched_chk.sv
 rtl/chk/ez_sched_order_chk.sv
 rtl/chk/ez_sched_arb_chk.sv
 rtl/chk/ez_axis_in_order_chk.sv
+rtl/chk/ez_sched_engine_order_chk.sv

@@ -52,6 +52,7 @@ module ez_sched_order_chk #(
   logic [15:0] cpl_mask[QUEUES];
   logic [39:0] cpl_base[QUEUES];
   logic [15:0] tail[QUEUES];
+  int outstanding[QUEUES];  // posted and not completed, not wrapped
   logic [15:0] cpl_head[QUEUES];
   logic [15:0] next_index[QUEUES];
   logic [15:0] cpl_slot[QUEUES];
@@ -68,6 +69,7 @@ module ez_sched_order_chk #(
   wire write_queue_hit = write_addr >= 12'h100 && write_addr < 12'h500;
   wire [3:0] write_queue = 4'(({20'd0, write_addr} - 32'h100) >> 6);
   wire [5:0] write_offset = {write_addr[5:2], 2'b00};
+  wire tail_write = write_now && write_queue_hit && write_offset == EZ_QREG_DESC_TAIL;
 
   function automatic logic [31:0] merged(input logic [31:0] old_value);
     return (old_value & ~write_mask) | (write_data & write_mask);
@@ -79,7 +81,7 @@ module ez_sched_order_chk #(
   wire  [ 7:0] cpl_status = wr0_data[EZ_C_STATUS+:8];
   wire  [ 3:0] cpl_queue = wr0_data[EZ_C_QUEUE+:4];
   wire  [15:0] cpl_index = wr0_data[EZ_C_INDEX+:16];
-  wire  [15:0] cpl_posted = (tail[cpl_queue] - next_index[cpl_queue]) & desc_mask[cpl_queue];
+  wire  [31:0] cpl_posted = outstanding[cpl_queue];
   wire  [15:0] cpl_unread = (cpl_slot[cpl_queue] - cpl_head[cpl_queue]) & cpl_mask[cpl_queue];
   wire         cpl_checked = cpl_low && !unchecked[cpl_queue];
 
@@ -117,11 +119,11 @@ module ez_sched_order_chk #(
   // Jobs ahead of a handed-over job in its ring, posted descriptors not yet
   // completed, and completions not yet read by the host
   wire [15:0] enc_ahead = (enc_index - next_index[enc_queue]) & desc_mask[enc_queue];
-  wire [15:0] enc_posted = (tail[enc_queue] - next_index[enc_queue]) & desc_mask[enc_queue];
+  wire [31:0] enc_posted = outstanding[enc_queue];
   wire [15:0] enc_unread = (cpl_slot[enc_queue] - cpl_head[enc_queue]) & cpl_mask[enc_queue];
   wire [15:0] enc_ring_mask = cpl_mask[enc_queue];
   wire [15:0] dec_ahead = (dec_index - next_index[dec_queue]) & desc_mask[dec_queue];
-  wire [15:0] dec_posted = (tail[dec_queue] - next_index[dec_queue]) & desc_mask[dec_queue];
+  wire [31:0] dec_posted = outstanding[dec_queue];
   wire [15:0] dec_unread = (cpl_slot[dec_queue] - cpl_head[dec_queue]) & cpl_mask[dec_queue];
   wire [15:0] dec_ring_mask = cpl_mask[dec_queue];
   wire        enc_checked = enc_handover && !unchecked[enc_queue];
@@ -141,17 +143,18 @@ module ez_sched_order_chk #(
       enc_held_count <= 0;
       dec_held_count <= 0;
       for (int q = 0; q < QUEUES; q++) begin
-        enabled[q]    <= 1'b0;
-        decode[q]     <= 1'b0;
-        used[q]       <= 1'b0;
-        unchecked[q]  <= 1'b0;
-        desc_mask[q]  <= 16'd0;
-        cpl_mask[q]   <= 16'd0;
-        cpl_base[q]   <= 40'd0;
-        tail[q]       <= 16'd0;
-        cpl_head[q]   <= 16'd0;
-        next_index[q] <= 16'd0;
-        cpl_slot[q]   <= 16'd0;
+        enabled[q]     <= 1'b0;
+        decode[q]      <= 1'b0;
+        used[q]        <= 1'b0;
+        unchecked[q]   <= 1'b0;
+        desc_mask[q]   <= 16'd0;
+        cpl_mask[q]    <= 16'd0;
+        cpl_base[q]    <= 40'd0;
+        tail[q]        <= 16'd0;
+        outstanding[q] <= 0;
+        cpl_head[q]    <= 16'd0;
+        next_index[q]  <= 16'd0;
+        cpl_slot[q]    <= 16'd0;
       end
     end else begin
       // Write channels
@@ -202,7 +205,9 @@ module ez_sched_order_chk #(
           end
           EZ_QREG_DESC_TAIL: begin
             automatic logic [31:0] value = merged({16'd0, tail[q]});
+            automatic logic [15:0] added = (value[15:0] - tail[q]) & desc_mask[q];
             tail[q] <= value[15:0];
+            outstanding[q] <= outstanding[q] + int'(added) - int'(cpl_low && cpl_queue == q);
           end
           EZ_QREG_CPL_HEAD: begin
             automatic logic [31:0] value = merged({16'd0, cpl_head[q]});
@@ -215,6 +220,8 @@ module ez_sched_order_chk #(
       // Completions
       if (wr0_cmd_valid && wr0_cmd_ready) cpl_addr <= wr0_cmd_addr;
       if (cpl_low) begin
+        if (!(tail_write && write_queue == cpl_queue))
+          outstanding[cpl_queue] <= outstanding[cpl_queue] - 1;
         next_index[cpl_queue] <= (next_index[cpl_queue] + 16'd1) & desc_mask[cpl_queue];
         cpl_slot[cpl_queue]   <= (cpl_slot[cpl_queue] + 16'd1) & cpl_mask[cpl_queue];
       end
@@ -267,7 +274,7 @@ module ez_sched_order_chk #(
     );
 
   cpl_only_when_posted :
-  assert property (@(posedge clk) disable iff (!aresetn) cpl_checked |-> cpl_posted != 16'd0)
+  assert property (@(posedge clk) disable iff (!aresetn) cpl_checked |-> cpl_posted != 32'd0)
   else $error("queue %0d completed a job with no descriptor posted", $sampled(cpl_queue));
 
   cpl_slot_in_order :
@@ -309,12 +316,12 @@ module ez_sched_order_chk #(
   else $error("decode engine took a job of queue %0d", $sampled(dec_queue));
 
   enc_job_posted :
-  assert property (@(posedge clk) disable iff (!aresetn) enc_checked |-> enc_ahead < enc_posted)
+  assert property (@(posedge clk) disable iff (!aresetn) enc_checked |-> 32'(enc_ahead) < enc_posted)
   else
     $error("encode job %0d of queue %0d was not posted", $sampled(enc_index), $sampled(enc_queue));
 
   dec_job_posted :
-  assert property (@(posedge clk) disable iff (!aresetn) dec_checked |-> dec_ahead < dec_posted)
+  assert property (@(posedge clk) disable iff (!aresetn) dec_checked |-> 32'(dec_ahead) < dec_posted)
   else
     $error("decode job %0d of queue %0d was not posted", $sampled(dec_index), $sampled(dec_queue));
 

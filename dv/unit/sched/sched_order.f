@@ -1,3 +1,4 @@
 -f dv/unit/sched/sched.f
 rtl/chk/ez_sched_order_chk.sv
 rtl/chk/ez_sched_arb_chk.sv
+rtl/chk/ez_sched_engine_order_chk.sv
