@@ -278,10 +278,12 @@ start from reset, and an undecided or timed-out run fails.
 
 The depths cover one whole job or packet of each kind. On both engines the
 reach runs show a completed job and a completion after an abort pulse to a
-running job at step 7, a job run after a replacement at step 8, and an
-aborted lookahead job and a pick that failed its checks at step 4. The port
-filter's reach run delivers a whole packet, a beat after a dropped packet
-and a beat after a discarded packet at step 8, and a cut marker at step 9.
+running job at step 7, a job run after a replacement at step 8 or
+earlier, and an aborted lookahead job and a pick that failed its checks at
+step 4. The encoder also completes a job with a header tail read at step 7.
+The port filter's reach run delivers a whole packet, a beat after a dropped
+packet and a beat after a discarded packet at step 8, and a cut marker at
+step 9.
 
 We hold these rules as follows:
 
@@ -305,8 +307,7 @@ We hold these rules as follows:
 
 - Once the running job is done, the engine is offered its lookahead job
   within two cycles while the command ports take commands and the header
-  stream is free. The engine proof and its twin hold this for deferred and
-  prefetched jobs alike.
+  stream is free. The engine proof and its twin hold this.
 
 The bound from the end of the running slice to the start of a live job that
 became ready during it is not proved end to end. The arbiter proof bounds the

@@ -11,11 +11,13 @@ module ez_sched_engine_fv #(
     input wire        load_stream,
     input wire [ 7:0] load_bad_status,
     input wire        load_live,
-    input wire        prefetch_batch,
+    input wire        load_beat_valid,
+    input wire [12:0] load_hdr_bits,
     input wire        replace,
     input wire [15:0] q_abort,
     // commands and write dones
     input wire        in_cmd_ready,
+    input wire        tail_cmd_ready,
     input wire        out_cmd_ready,
     input wire        out_done_valid,
     input wire        out_done_err,
@@ -39,6 +41,11 @@ module ez_sched_engine_fv #(
   wire                in_cmd_valid;
   wire [        39:0] in_cmd_addr;
   wire [        31:0] in_cmd_len;
+  wire                in_rewind;
+  wire                tail_cmd_valid;
+  wire [        39:0] tail_cmd_addr;
+  wire [        31:0] tail_cmd_len;
+  wire                tail_rewind;
   wire                out_cmd_valid;
   wire [        39:0] out_cmd_addr;
   wire                job_valid;
@@ -54,7 +61,9 @@ module ez_sched_engine_fv #(
   wire [        15:0] lookahead_index;
   wire                replaceable;
 
-  // Each pick carries its serial number as its ring index.
+  // Each pick carries its serial number as its ring index. Only the
+  // descriptor row that holds the header length is loaded, with a free
+  // length, which decides the header tail read.
   reg  [SERIAL_W-1:0] serial_reg;
 
   ez_sched_engine #(
@@ -62,9 +71,9 @@ module ez_sched_engine_fv #(
   ) u_dut (
       .clk            (clk),
       .aresetn        (aresetn),
-      .load_beat_valid(1'b0),
-      .load_beat_row  (2'd0),
-      .load_beat_data (128'd0),
+      .load_beat_valid(load_beat_valid),
+      .load_beat_row  (2'd1),
+      .load_beat_data ({115'd0, load_hdr_bits}),
       .load_done      (load_done),
       .load_queue     (load_queue),
       .load_index     ({{(16 - SERIAL_W) {1'b0}}, serial_reg}),
@@ -72,7 +81,6 @@ module ez_sched_engine_fv #(
       .load_stream    (load_stream),
       .load_bad_status(load_bad_status),
       .load_live      (load_live),
-      .prefetch_batch (prefetch_batch),
       .replace        (replace),
       .q_abort        (q_abort),
       .look_free      (look_free),
@@ -81,6 +89,12 @@ module ez_sched_engine_fv #(
       .in_cmd_ready   (in_cmd_ready),
       .in_cmd_addr    (in_cmd_addr),
       .in_cmd_len     (in_cmd_len),
+      .in_rewind      (in_rewind),
+      .tail_cmd_valid (tail_cmd_valid),
+      .tail_cmd_ready (tail_cmd_ready),
+      .tail_cmd_addr  (tail_cmd_addr),
+      .tail_cmd_len   (tail_cmd_len),
+      .tail_rewind    (tail_rewind),
       .out_cmd_valid  (out_cmd_valid),
       .out_cmd_ready  (out_cmd_ready),
       .out_cmd_addr   (out_cmd_addr),
@@ -95,7 +109,7 @@ module ez_sched_engine_fv #(
       .done_mb_count  (18'd0),
       .done_err_mb    (18'd0),
       .done_out_bytes (32'd0),
-      .done_est       (32'd0),
+      .done_est       ({EZ_EST_W{1'b0}}),
       .done_bins      (32'd0),
       .done_cycles    (32'd0),
       .hold           (hold),
@@ -282,10 +296,9 @@ module ez_sched_engine_fv #(
   assert property (@(posedge clk) !settled || !overflow_reg);
 
   // OFFER BOUND
-  // An idle engine with a lookahead job is offered it within two cycles, the
-  // second for a deferred job's input command, while the command ports take
-  // commands, the header stream is free and fewer than four run jobs await
-  // their completion.
+  // An idle engine with a lookahead job is offered it within two cycles,
+  // while the command ports take commands, the header stream is free and
+  // fewer than four run jobs await their completion.
   reg [2:0] wait_reg;
   reg [3:0] run_pending;
 
@@ -296,6 +309,7 @@ module ez_sched_engine_fv #(
   end
 
   wire cooperative = !hold && !(in_cmd_valid && !in_cmd_ready) &&
+      !(tail_cmd_valid && !tail_cmd_ready) &&
       !(out_cmd_valid && !out_cmd_ready) && run_pending < 4'd4;
 
   always @(posedge clk) begin
@@ -310,13 +324,16 @@ module ez_sched_engine_fv #(
   reg replaced_seen_reg;
   reg aborted_seen_reg;
   reg pulse_seen_reg;  // a running job was aborted
+  reg tail_seen_reg;  // a header tail read was issued
 
   always @(posedge clk) begin
     if (!aresetn) begin
       replaced_seen_reg <= 1'b0;
       aborted_seen_reg  <= 1'b0;
       pulse_seen_reg    <= 1'b0;
+      tail_seen_reg     <= 1'b0;
     end else begin
+      if (tail_cmd_valid && tail_cmd_ready) tail_seen_reg <= 1'b1;
       if (abort) pulse_seen_reg <= 1'b1;
       if (replace) replaced_seen_reg <= 1'b1;
       if (cpl_take && cpl_status == EZ_ST_ABORTED && !head_handed) aborted_seen_reg <= 1'b1;
@@ -331,11 +348,12 @@ module ez_sched_engine_fv #(
       cover (cpl_take && head_handed && aborted_seen_reg);
       cover (cpl_take && head_bad != EZ_ST_OK);
       cover (cpl_take && head_handed && pulse_seen_reg);
+      if (DECODE == 0) cover (cpl_take && head_handed && tail_seen_reg);
     end
   end
 
   // Commands, the abort pulse and status are checked by the unit's checker.
-  wire unused_out = ^{in_cmd_addr, in_cmd_len, out_cmd_addr, running,
-      running_queue, lookahead_queue};
+  wire unused_out = ^{in_cmd_addr, in_cmd_len, in_rewind, tail_cmd_addr, tail_cmd_len, tail_rewind,
+      out_cmd_addr, running, running_queue, lookahead_queue};
 
 endmodule

@@ -17,6 +17,8 @@ module ez_sched_engine_order_chk #(
     input wire             hold,
     input wire             in_cmd_valid,
     input wire             in_cmd_ready,
+    input wire             tail_cmd_valid,
+    input wire             tail_cmd_ready,
     input wire             out_cmd_valid,
     input wire             out_cmd_ready,
     input wire             cpl_take,
@@ -200,10 +202,9 @@ module ez_sched_engine_order_chk #(
   else $error("more picks held than the checker follows");
 
   // OFFER BOUND
-  // An idle engine with a lookahead job is offered it within two cycles, the
-  // second for a deferred job's input command, while the command ports take
-  // commands, the header stream is free and fewer than four run jobs await
-  // their completion.
+  // An idle engine with a lookahead job is offered it within two cycles,
+  // while the command ports take commands, the header stream is free and
+  // fewer than four run jobs await their completion.
   int held;
   int run_pending;
   int offer_wait;
@@ -213,7 +214,8 @@ module ez_sched_engine_order_chk #(
     for (int i = 0; i < PICKS; i++) if (i < count && pick_handed[i]) run_pending++;
   end
 
-  wire cooperative = !hold && !(in_cmd_valid && !in_cmd_ready) && !(out_cmd_valid && !out_cmd_ready) &&
+  wire cooperative = !hold && !(in_cmd_valid && !in_cmd_ready) &&
+      !(tail_cmd_valid && !tail_cmd_ready) && !(out_cmd_valid && !out_cmd_ready) &&
       run_pending < 4;
 
   always @(posedge clk) begin
@@ -247,6 +249,8 @@ bind ez_sched_engine ez_sched_engine_order_chk #(
     .hold           (hold),
     .in_cmd_valid   (in_cmd_valid),
     .in_cmd_ready   (in_cmd_ready),
+    .tail_cmd_valid (tail_cmd_valid),
+    .tail_cmd_ready (tail_cmd_ready),
     .out_cmd_valid  (out_cmd_valid),
     .out_cmd_ready  (out_cmd_ready),
     .cpl_take       (cpl_valid && cpl_ready),
