@@ -362,7 +362,9 @@ replaces that job, until the engine asks for its next job. The encode engine
 asks in the cycle in which its running job is done, and the decode engine as
 soon as the running job's last MB has been decoded. From that cycle on the
 lookahead job is no longer replaced. A live lookahead job and one whose
-queue is aborted are never replaced. On a replacement:
+queue is aborted are never replaced, and neither is a job whose ring slot the
+host has posted over since the pick (DESC_TAIL equal to the job's index),
+because moving DESC_HEAD back would make the full ring read empty. On a replacement:
 
 * The read client of the engine's input frees the replaced job's buffer
   space at once. Its write pointer goes back to the end of the running job's
@@ -382,7 +384,8 @@ queue is aborted are never replaced. On a replacement:
   job's next pick.
 
 Every started job gets exactly one completion. A live job of a queue that
-becomes eligible before the engine asks waits at most for the running slice.
+becomes eligible before the engine asks waits at most for the running slice,
+or also for the lookahead slice when that job's ring was full.
 The slice gap bound holds for a next job that was ready (picked, or eligible
 to replace the lookahead job) at least one memory round trip before the
 running slice's last bin. A job that becomes ready later cannot have its

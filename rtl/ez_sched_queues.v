@@ -183,9 +183,20 @@ module ez_sched_queues (
   // sends that job back to its ring, until the engine asks for its next job.
   // The engine has the read client take back any input already fetched. A job
   // of a queue that was disabled or aborted since its pick is never sent back.
-  assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] &&
+  // A job whose slot the host has posted over since the pick is kept, because
+  // moving DESC_HEAD back onto DESC_TAIL would make the full ring read empty.
+  wire [15:0] enc_look_tail = q_desc_tail[16*enc_lookahead_queue+:16] & ring_mask(
+      q_desc_size[4*enc_lookahead_queue+:4]
+  );
+  wire [15:0] dec_look_tail = q_desc_tail[16*dec_lookahead_queue+:16] & ring_mask(
+      q_desc_size[4*dec_lookahead_queue+:4]
+  );
+  wire enc_slot_free = enc_look_tail != enc_lookahead_index;
+  wire dec_slot_free = dec_look_tail != dec_lookahead_index;
+
+  assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
       |(elig_enc & live_enc_reg) && !loader_busy;
-  assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] &&
+  assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] && dec_slot_free &&
       |(elig_dec & live_dec_reg) && !loader_busy;
 
   // Both engines can send a job back in one cycle, to queues of either direction
