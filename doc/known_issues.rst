@@ -24,7 +24,7 @@ these.
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the
        terminate pricing was corrected the largest error below 1,024 bits
-       in ``make test`` is 13% on a 12-bit slice, and 0.42% at 1,024 bits
+       in ``make test`` is 13.02% on a 12-bit slice, and 0.42% at 1,024 bits
        and above. Such slices are reported, not failed.
    * - CAVLC encoder below one coefficient per cycle
      - The walker codes a block of n coefficients in n cycles, but MB header
@@ -43,11 +43,6 @@ these.
        per cycle, and the heavy I-slice fixtures from 1.81 to 1.70.
        Loading the slot a cycle earlier needs the parser to form its next
        bank request one cycle ahead.
-   * - Layout, equivalence and gate-level runs not done
-     - ``make pnr``, the equivalence proof of the routed netlist and the
-       gate-level test from X have not been run. They are release checks
-       outside the per-landing CI. ``make synth`` has been run (see the
-       README).
    * - Read client rewind outside the formal proofs
      - The bounded proof of the DMA read client elaborates the client
        without its rewind, as client 0 of the design is built, and the
@@ -57,39 +52,55 @@ these.
        every beat read after a rewind with memory, and ``sched_1`` to
        ``sched_3`` check the scheduler's side of it.
    * - Decode bin loop short of the synthesis margin
-     - Synthesis before wires should leave every path 10% of the period
-       (208 ps). The two-bin decode loop does not, and pipelining it would
-       lose the bin pairs that the 1.4 bins per cycle target needs. In
-       ``make synth`` the decode engine's worst slack is -472 ps, from the
-       inter unit's ``prefix_reg`` through the request, both bins and the
-       parser's handling of them into the residual block parser's registered
-       request states (``state_b1_reg``), and the layout estimate of that run
-       misses the clock by 1 ps on the same loop. The window slots do not
-       hold their rLPS rows, so the arithmetic decoder still reads rangeTabLPS
-       after the parser's request multiplexer. Holding them needs request
-       ports through the parser.
-   * - Full design misses 480 MHz by the layout estimate
-     - ``make synth`` gives 321,081 cells, 57,876 registers and 60,834 um2,
-       and its estimate of the layout misses the 2,083 ps clock by 79 ps on
-       the decode bin loop above (by 16 ps in the run before, with the
-       decoder unchanged). Besides that loop and the encode path below, the
-       worst endpoints of these units are short of the 208 ps margin before
-       wide nets are buffered in the same run: the decoder front end
-       (-196 ps), the DMA (-188 ps, a read client's
-       ``slot_cons_left_reg``), the CAVLC encoder (-101 ps, the MB step),
-       the scheduler (-91 ps, ``u_queues/sx_claim_queue_reg``), the stream
-       input (-13 ps), the decode neighbor store (+148 ps) and the context
-       init (+159 ps).
-   * - Encode path short of the synthesis margin
-     - The range loop, the binarizer's residual unit, the packer and the
-       encoders' output skid buffers no longer appear among the worst eight
-       endpoints of their units in ``make synth``, and the packer's worst is
-       +391 ps. The arithmetic encoder's worst is +48 ps, at the bypass
-       product of its low stage, which synthesis builds small because the
-       clock alone does not ask for more. The binarizer's worst is +23 ps,
-       at the MB unit's ``item_reg``, and its lane skid buffer follows at
-       +33 ps. In other runs the inter unit's lanes into the lane skid
-       buffer reached -215 ps, its state register -98 ps and the neighbor
-       store's response enables -67 ps. Runs of nearly the same source move
-       these figures by 100 ps and more, because synthesis aims at the clock
-       and its 50 ps uncertainty and not at the margin.
+     - ``make synth`` builds for 1,875 ps (the clock less its 10% margin),
+       and its estimate of the layout meets that with 8 ps to spare, so the
+       2,083 ps clock is met with 216 ps. Before wide nets are buffered the
+       decode engine's worst endpoint is still at -257 ps against 2,083 ps,
+       on the residual block parser's registered request states
+       (``state_b0_reg``), reached from the inter unit's request registers
+       through the arithmetic decoder's bins. Two rounds were run on this
+       loop. The window slots do not hold their rLPS rows, so the arithmetic
+       decoder still reads rangeTabLPS after the parser's request
+       multiplexer, and the bit buffer hands the loop a 64-bit register
+       shifted by the registered used count rather than a window selected
+       after both used counts. Holding the rows needs request ports through
+       the parser.
+   * - Units short of the 208 ps margin before wide nets are buffered
+     - In the same ``make synth`` run every other unit has positive slack,
+       but these worst endpoints are short of 208 ps: the DMA (+5 ps, a read
+       client's ``slot_zero_reg``), the decoder front end (+69 ps), the
+       binarizer (+113 ps, the neighbor store's response), the stream input
+       (+125 ps), the scheduler (+134 ps, the head cache's fill arbiter) and
+       the CAVLC encoder (+156 ps). The CAVLC decoder sits inside the decode
+       engine and is not reported apart.
+   * - Layout does not close
+     - ``make pnr`` was run twice on the RTL as it stood before the last
+       round of timing work (317,792 cells), laid out whole. After the clock
+       tree the worst setup slack was -25.8 ps at WC and the worst hold slack
+       0.0 ps at BC. Detailed routing then stopped with 10,066 violations
+       left after five rounds and nets unrouted, so no routed figure exists.
+       The first equivalence step (the RTL against the synthesized netlist)
+       gave no answer within its hour and fails. The layout has not been run
+       on the current RTL, and it has not been split unit by unit.
+   * - Gate-level runs on the earlier netlist only
+     - ``make gate-test`` and ``make gate-reset`` passed on the netlist of the
+       RTL before the last round of timing work, and have not been rerun on
+       the current RTL.
+   * - Live start bound and whole-scheduler order not proved
+     - The formal proofs bound the arbiter's picks and the engine's offer of
+       its lookahead job, but not the whole time from the end of a running
+       slice to the start of a live job. Ring order per queue, ownership
+       across the two engines and the completion-ring check are held by the
+       bound twins in simulation only, since a proof of the whole scheduler
+       at its ports did not reach a completion in 20 steps.
+   * - Full-ring replacement untested
+     - A batch lookahead job whose ring slot the host has posted over since
+       the pick is no longer replaced, because moving DESC_HEAD back would
+       make the full ring read empty. No test fills a ring over a lookahead
+       job before a live job becomes eligible.
+   * - Decoder unit testbench waits without a cycle watchdog
+     - Several waits of the decoder's own testbench (for the next job and for
+       a job's done) have no cycle limit, so a fault that stalls the decoder
+       ends only on the wall-clock time-out, which is no kill. A planted fault
+       stalled ``dec_pb_1`` so, and its row names ``dec_1``, whose watchdog
+       catches it.

@@ -524,18 +524,20 @@ with no random start state. None of these targets runs in CI.
        outputs.
 
 Both gate-level targets were run on the netlist of 317,792 cells that
-``make synth`` also gives. ``make gate-reset`` passed. Before the first edge
+``make synth`` gave for the RTL before the last round of timing work. ``make gate-reset`` passed. Before the first edge
 10 of the 14 control outputs were X, and after one reset cycle all were known
 and low. After 32 idle cycles 368 of the 658 data output bits were still X.
 ``make gate-test`` passed all four tests, which encoded 8 I slices and 10 P
 and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
 that ffmpeg decoded.
 
-``make pnr`` has not yet run to the end, so none of its checks has passed.
+``make pnr`` has not run to the end, so none of its checks has passed. It
+was run on the same earlier netlist.
 The whole design was laid out, not unit by unit, since placement of all
 353,000 cells took about 25 minutes on 4 cores. The first run stopped at
 the clock tree step on a fault of the reset hook, since mended, and the
-second was in global routing when these notes were written. From the placed
+second reached detailed routing, which stopped with 10,066 violations
+left after five rounds and nets unrouted. From the placed
 design, before the clock tree and with the flow's placement estimate of the
 wires, the worst setup slack is -193.6 ps at WC and +766.3 ps at BC, on the
 residual context window of the decoder (``u_resid.window_reg`` and
