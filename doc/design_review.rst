@@ -7,7 +7,8 @@ through, its severity, the change the plan took and what covers it now. A
 second reading added rows 11 to 16, and a review of the CAVLC units, the
 rate estimator, the scheduling changes and the port-counted figures added
 rows 17 to 26. Rows 27 to 29 come from the review of the lookahead
-replacement and the width of est_bits. "Not yet" means the covering test or run
+replacement and the width of est_bits, and rows 30 to 33 from the review of
+the decode loop's rebuild and of the replacement. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -249,3 +250,45 @@ does not exist in the repository, with the reason.
      - The unit tests ``rate_1`` and ``rate_2`` (past the old 32-bit limit),
        ``est_swing`` and the estimate compare of every CABAC encode
        completion
+   * - 30. A pair can use 14 bits, and with the buffer shift moved a cycle
+       late the next cycle needs the bits after this cycle's as well as its
+       own. A 16-bit window lacks up to 12 of them, and at the end of every
+       slice fewer than 16 bits remain, so a buffer that offers only a full
+       window hangs on the last MB
+     - Medium
+     - The bits a request used are dropped by a shift at the start of the
+       next cycle, from a registered used count, and the loop reads a 64-bit
+       buffer with a valid count that is zero-padded past the job's end. The
+       window selected after both used counts is not built (see the known
+       issues)
+     - The decoder's unit tests ``dec_1``, ``dec_2``, ``dec_pb_1`` and
+       ``dec_pb_2``, which count pairs using 14 bits or more in consecutive
+       cycles, a pair followed at once by an element boundary, and slices
+       ending inside a pair
+   * - 31. A run of coeff_abs_level_minus1 prefix bins shares one context,
+       so the next cycle needs the rLPS row of a state two transitions on. A
+       table read after the bins adds about 0.6 ns to the loop
+     - Medium
+     - transIdxLPS is looked up for every state a bin can start from, and
+       the rLPS rows of both successors of a shared context are looked up in
+       parallel, so the bins only select. The window slots do not yet hold
+       their rows registered
+     - ``make synth`` (the decode loop's worst endpoint) and the decoder's
+       unit tests
+   * - 32. The two-bin decode loop misses the clock by the layout estimate
+     - High
+     - Requests come from registers in the parser, the inter unit and the
+       residual parser, windows load by group, the bank is never read inside
+       the loop, and synthesis builds for the clock less its margin. The
+       estimate then meets 2,083 ps with 216 ps to spare, but the decode
+       engine's worst endpoint before wide nets are buffered is -257 ps
+     - ``make synth``, and ``perf_dec`` and ``perf_dec_p`` for the rate
+       (1.59 bins per cycle at the lowest)
+   * - 33. After a batch pick the host posts descriptors until the ring is
+       full, so DESC_TAIL stands on the picked job's slot. A live job then
+       replaces that job, DESC_HEAD moves back onto DESC_TAIL, and the full
+       ring reads empty, which stalls the queue
+     - High
+     - Such a job is not replaced, and the live job waits for it
+     - Not yet: no test fills a ring over a lookahead job before a live job
+       becomes eligible
