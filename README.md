@@ -44,7 +44,8 @@ list what is not yet built or does not yet meet its target.
 - AXI4-Lite register file with 16 queues, descriptor and completion rings,
   a head cache in one SRAM macro, strict live-over-batch priority with
   round robin among live queues and weighted round robin among batch
-  queues, and a one-job lookahead per engine.
+  queues, and a one-job lookahead per engine whose input is read at its
+  pick and which a live job can replace.
 - AXI4 DMA master with one ID per client and 4 KB client buffers in SRAM
   macros.
 - CABAC encode of I, P and B slices in 4:2:0 and 4:0:0, with the 8x8
@@ -59,12 +60,13 @@ list what is not yet built or does not yet meet its target.
 - CAVLC encode and decode of I, P and B slices in 4:2:0 and 4:0:0, sharing
   the neighbor store, packer, front end and record emitter of each path.
 - Rate estimator: 16-lane query port over the snapshot of the encode
-  context states, answered in three cycles, and a slice estimate priced from
-  the states the arithmetic encoder reads.
+  context states, answered in three cycles, and a 46-bit slice estimate
+  priced from the states the arithmetic encoder reads, which never wraps.
 - A transaction-level reference model in C (CABAC and CAVLC, I, P and B),
   a class-based constrained-random testbench with a scoreboard, unit
   testbenches for the hardest units, bound assertion checkers, formal proofs
-  of the common modules and a table of planted faults.
+  of the common modules, the scheduler's arbiter and engines and the stream
+  port filter, and a table of planted faults.
 
 ## Documents
 
@@ -90,40 +92,50 @@ multiply driven nets in synthesis, and `make test` runs every unit and
 top-level test on fixed seeds with assertions on, then decodes every
 RTL-encoded slice in ffmpeg. `make formal` runs the SymbiYosys proofs,
 `make coverage` reruns both test lists under Verilator for line, branch and
-cover-point coverage, and `make mutants` runs the planted-fault table.
-`make synth` synthesizes the full design, reports the worst paths and area
-of each unit and is not part of CI. CI runs `.ci/run`, which installs ffmpeg
-and calls the command above, in about 45 minutes on 8 cores.
+cover-point coverage, and `make mutants` runs the planted-fault table. CI
+runs `.ci/run`, which installs ffmpeg and calls the command above.
+
+Three targets run outside CI. `make synth` synthesizes the full design for
+the clock less its 10% margin and reports the worst paths and area of each
+unit against the clock. `make pnr` lays the design out whole at the slow and
+fast corners and proves the routed netlist equal to the RTL.
+`make gate-test` and `make gate-reset` run top-level tests and a reset check
+on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
 ## Measured results
 
-The figures below come from the runs named in the last column, on the
-seeds of the test lists. Targets are those of the requirements. Throughput
-and gaps are counted by the testbench at the ports as the interface
+This is not a release. The decode loop misses the synthesis margin, the
+layout does not close and the routed netlist has no equivalence proof, as
+the known issues say. The figures below come from the runs named in the last
+column, on the seeds of the test lists, and targets are those of the
+requirements. Throughput is counted at the ports and the slice gap by a
+testbench probe at the coders' bin interfaces, as the interface
 specification's section Performance defines them, with bins from the model.
 
 | Figure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Encode bins per cycle per slice, coefficient-heavy I slices at QP 22 and below, 10% W stall | at least 2.0 | 2.73 lowest on random slices, 2.21 on the libx264 I streams | `make test` (`perf_enc`) |
-| Encode bins per cycle per slice, coefficient-heavy P slices | at least 2.0 | 2.73 lowest on random slices, 2.115 on the libx264 P stream | `make test` (`perf_enc_p`) |
-| Decode bins per cycle per slice, same I streams, 10% m_axis stall | at least 1.4 | 1.63 lowest on random slices, 1.81 on the libx264 I streams | `make test` (`perf_dec`) |
-| Decode bins per cycle per slice, same P streams | at least 1.4 | 1.63 lowest on random slices, 1.75 on the libx264 P stream | `make test` (`perf_dec_p`) |
-| Slice gap, encode, slices of different queues | at most 100 cycles | 113 largest, 92.5 mean on 6-MB slices (missed, see the known issues) | `make test` (`gap`, `perf_enc`) |
-| Slice gap, decode | at most 100 cycles | 583 largest on 6-MB slices, 2,093 on heavy slices, spent decoding the next slice's first MB (missed) | `make test` (`gap`, `perf_dec`) |
-| Slice estimate against coded slice data | within 2% | 0.42% largest on slices of 1,024 bits or more, I and P at QP 22 and below included, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13% on a 12-bit slice | `make test` (scoreboard) |
-| Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 8,856 responses checked against the model | `make test` (`rate_query`) |
+| Encode bins per cycle per slice, coefficient-heavy I slices at QP 22 and below, 10% W stall | at least 2.0 | 2.73 lowest on random slices, 2.22 on the libx264 I streams | `make test` (`perf_enc`) |
+| Encode bins per cycle per slice, coefficient-heavy P slices | at least 2.0 | 2.74 lowest on random slices, 2.12 on the libx264 P stream | `make test` (`perf_enc_p`) |
+| Decode bins per cycle per slice, same I streams, 10% m_axis stall | at least 1.4 | 1.59 lowest on random slices, 1.70 on the libx264 I streams | `make test` (`perf_dec`) |
+| Decode bins per cycle per slice, same P streams | at least 1.4 | 1.61 lowest on random slices, 1.63 on the libx264 P stream | `make test` (`perf_dec_p`) |
+| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest (stream-fed), 83 batch beside an empty live queue, 60 CABAC DRAM-fed, 27 CAVLC | `make test` (`gap`, `perf_enc`) |
+| Slice gap, decode | at most 100 cycles | 42 largest on CABAC, 39 on CAVLC | `make test` (`gap`, `perf_dec`) |
+| First input beat to first output beat, reported without a target | | up to 4,551 cycles on encode and 31,447 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
+| Slice estimate against coded slice data | within 2% | 0.42% largest on slices of 1,024 bits or more, I and P at QP 22 and below included, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.02% on a 12-bit slice | `make test` (scoreboard) |
+| Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 8,850 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
-| AXI bursts in flight | at least 8 each way | 51 read, 48 write (DMA testbench), 12 read, 14 write (top level) | `make test` (`dma_1`, `gap`) |
-| Clock, full design, ASAP7 slow corner | 480 MHz | missed by 79 ps by the synthesis estimate of the layout, worst path in the decode bin loop (see the known issues) | `make synth` |
-| Size, full design | | 321,081 cells, 57,876 registers, 60,834 um2, of which the rate estimator (query port and slice estimate) 4,255 um2 | `make synth` |
-| Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.5% (9 unreachable case defaults excluded, each with its reason) | `make coverage` |
-| Test plan cover points reached | all | 19 of 19 | `make coverage` |
-| Formal proofs | | 10 runs pass: full proofs of the FIFO (flop and RAM), skid buffer and arbiter, bounded proofs of the DMA read client (11 steps), write client (14), emulation prevention (10) and packer output (12), and two reach checks of the DMA proofs | `make formal` |
-| Planted faults, 44 rows drawn across the units (the first 30, less 4 whose lines were rewritten, and 18 drawn for the new and split units) | each caught or proved equivalent, at most two waived | 37 killed by their tests, 5 proved equivalent, 2 waived with their reasons | `make mutants` |
+| AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 16 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
+| Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 216 ps to spare. Before wide nets are buffered the decode engine's worst endpoint is at -257 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
+| Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
+| Layout, WC and BC | no violation, no negative slack | does not close: -25.8 ps setup at WC after the clock tree, 10,066 routing violations left, on the RTL before the last round of timing work | `make pnr` |
+| Gate-level test and reset from X | pass | both pass on the netlist of the RTL before the last round of timing work | `make gate-test`, `make gate-reset` |
+| Line and branch coverage of rtl/, Verilator on both test lists | 90% | COVERAGE_FIGURE | `make coverage` |
+| Test plan cover points reached | all | COVER_FIGURE | `make coverage` |
+| Formal proofs | | FORMAL_FIGURE | `make formal` |
+| Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
 
-`make test` passes every unit test and every top-level test except the
-known failures of `doc/known_issues.rst`, which all fail on the slice gap
-alone. Every slice the RTL encodes in the top-level tests, CABAC and CAVLC,
-is wrapped with the testbench's own SPS and PPS and decodes in ffmpeg with
-`-err_detect explode`. Layout (`make pnr`), the equivalence proof of a
-routed netlist and the gate-level test have not been run.
+`make test` passes every unit test and every top-level test, and no test is
+a known failure. Every slice the RTL encodes in the top-level tests, CABAC
+and CAVLC, is wrapped with the testbench's own SPS and PPS and decodes in
+ffmpeg with `-err_detect explode`, except the slices that use 16 reference
+pictures, which the wrapper's frame numbers cannot give.
