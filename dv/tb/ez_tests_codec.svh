@@ -666,7 +666,7 @@ class ez_test_inter extends ez_test;
     // has been encoded. They are compared with the model only. The ffmpeg wrapper needs frame_num
     // above num_ref_idx_active_minus1, and frame_num has four bits.
     void'(encoded_missing());
-    for (int i = 0; i < 80 && (i < 12 || encoded_missing() != ""); i++) begin
+    for (int i = 0; i < 240 && (i < 12 || encoded_missing() != ""); i++) begin
       ez_job job;
       ez_slice slice = small_slice(24);
       slice.slice_type = (i % 3) ? EZ_SLICE_B : EZ_SLICE_P;
