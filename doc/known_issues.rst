@@ -65,6 +65,22 @@ these.
        shifted by the registered used count rather than a window selected
        after both used counts. Holding the rows needs request ports through
        the parser.
+   * - Encode engine stalls after an abort in the scheduler testbench
+     - Under the Verilator build of ``make coverage``, ``sched_3`` aborts the
+       live DRAM-fed encode queue 3 while its job is handed over with the
+       abort bit, and the encode engine takes no job after that, so 10 of the
+       queue's descriptors never complete. The simulator's run of the same
+       seed passes. This is a hang, so it blocks a release. It appeared with
+       this round's scheduler changes (the lookahead input read at pick and
+       taken back on a replacement or an abort), and has not been
+       root-caused. ``sched_3`` is listed as a known failure.
+   * - Encode slice gap above 100 cycles on some random streams
+     - Counted at the coders, every gap of ``make test`` is at most 84
+       cycles on encode and 42 on decode. Under the Verilator build of
+       ``make coverage``, whose random stream differs, ``gap`` seeds 44 and
+       144 saw gaps of 105 and 108 cycles between CABAC encode slices of
+       different queues, so ``gap`` is listed as a known failure. The cause
+       has not been found yet.
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run every other unit has positive slack,
        but these worst endpoints are short of 208 ps: the DMA (+5 ps, a read
