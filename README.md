@@ -93,7 +93,10 @@ top-level test on fixed seeds with assertions on, then decodes every
 RTL-encoded slice in ffmpeg. `make formal` runs the SymbiYosys proofs,
 `make coverage` reruns both test lists under Verilator for line, branch and
 cover-point coverage, and `make mutants` runs the planted-fault table. CI
-runs `.ci/run`, which installs ffmpeg and calls the command above.
+runs `.ci/run`, which installs ffmpeg and calls the command above. On 8
+cores lint and elab take about a minute, `make test` about 7 minutes,
+`make formal` 7, `make coverage` 8 and `make mutants` about 20, so CI takes
+about 45 minutes.
 
 Three targets run outside CI. `make synth` synthesizes the full design for
 the clock less its 10% margin and reports the worst paths and area of each
@@ -129,10 +132,10 @@ specification's section Performance defines them, with bins from the model.
 | Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
 | Layout, WC and BC | no violation, no negative slack | does not close: -25.8 ps setup at WC after the clock tree, 10,066 routing violations left, on the RTL before the last round of timing work | `make pnr` |
 | Gate-level test and reset from X | pass | both pass on the netlist of the RTL before the last round of timing work | `make gate-test`, `make gate-reset` |
-| Line and branch coverage of rtl/, Verilator on both test lists | 90% | COVERAGE_FIGURE | `make coverage` |
-| Test plan cover points reached | all | COVER_FIGURE | `make coverage` |
-| Formal proofs | | FORMAL_FIGURE | `make formal` |
-| Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
+| Test plan cover points reached | all | 236 of 244 in the last full run. The 8 missed were B sub_mb_types and ref_idx 15 of 16 on the encode side, which `enc_inter` now codes before it passes | `make coverage` |
+| Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
+| Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 4 rows left the table because their lines were rewritten away, and 12 were drawn for the rewritten units | `make mutants` |
 
 `make test` passes every unit test and every top-level test. `gap` and
 `sched_3` are listed as known failures for what they show in the coverage
