@@ -322,6 +322,24 @@ module tb_cavlc_dec;
     end
   endtask
 
+  // A stalled decoder ends the run at once, since every later slice would
+  // wait on it too.
+  task automatic stalled(input string name, input string what, input longint cycles);
+    $error("%s: %s after %0d cycles", name, what, cycles);
+    failures++;
+    $display("0 passed, 1 failed");
+    $finish;
+  endtask
+
+  task automatic wait_idle(input string name, input longint limit);
+    longint waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited >= limit) stalled(name, "not idle after the kill", waited);
+    end while (!idle);
+  endtask
+
   typedef struct {
     string name;
     int seed;
@@ -361,6 +379,7 @@ module tb_cavlc_dec;
     int coeffs;
     int pic;
     longint started;
+    longint limit;
     logic [127:0] expected[$];
     int flags;
 
@@ -424,6 +443,7 @@ module tb_cavlc_dec;
     nbr_start <= 1'b0;
     start <= 1'b0;
     started = cycle_count;
+    limit = 200000 + 4 * longint'(data_bits);
 
     fork
       begin
@@ -435,9 +455,8 @@ module tb_cavlc_dec;
         else wait (0);
       end
       begin
-        repeat (200000 + 4 * data_bits) @(posedge clk);
-        $error("%s: the decoder neither ended nor failed", s.name);
-        failures++;
+        repeat (limit) @(posedge clk);
+        stalled(s.name, "neither an end nor an error flag", limit);
       end
     join_any
     disable fork;
@@ -456,7 +475,7 @@ module tb_cavlc_dec;
       // A job ended by kill leaves nothing to compare, but the decoder must
       // go idle and decode the next slice.
       kill <= 1'b1;
-      do @(posedge clk); while (!idle);
+      wait_idle(s.name, limit);
       kill <= 1'b0;
       feeding <= 1'b0;
       repeat (4) @(posedge clk);
@@ -466,7 +485,7 @@ module tb_cavlc_dec;
     end else if (flag_status >= 0) begin
       repeat ($urandom_range(5)) @(posedge clk);
       kill <= 1'b1;
-      do @(posedge clk); while (!idle);
+      wait_idle(s.name, limit);
       kill <= 1'b0;
     end else if (s.metric) begin
       real rate;
