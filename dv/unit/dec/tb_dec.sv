@@ -446,6 +446,39 @@ module tb_dec;
     if (done_valid) done_log.push_back('{done_status, done_mb_count, done_err_mb, done_out_bytes, done_bins, cycle_count});
   end
 
+  // WAIT WATCHDOG
+  // Every wait on the decoder is armed with a cycle limit before it starts,
+  // so a decoder that stalls ends the run at once, naming the wait.
+  string wait_name = "";
+  longint wait_limit = 0;  // 0 while no wait is armed
+  longint wait_start = 0;
+
+  task automatic arm(input string name, input longint limit);
+    wait_name = name;
+    wait_start = cycle_count;
+    wait_limit = limit;
+  endtask
+
+  task automatic disarm();
+    wait_limit = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (wait_limit > 0 && cycle_count - wait_start >= wait_limit) begin
+      $error("%s: still waiting after %0d cycles", wait_name, cycle_count - wait_start);
+      failures++;
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+  end
+
+  // The limit of one job is several times what it needs with the slowest
+  // input and output the testbench gives, counted from its bins, input
+  // bytes, output beats and MBs.
+  function automatic longint job_limit(input int bin_count, input int byte_count, input int beats, input int mbs);
+    return 20000 + 8 * longint'(bin_count) + 32 * longint'(byte_count) + 16 * longint'(beats) + 400 * longint'(mbs);
+  endfunction
+
   ez_hs_chk #(
       .WIDTH(133)
   ) u_maxis_chk (
@@ -569,6 +602,7 @@ module tb_dec;
     int slot_index;
     int record_beats;
     logic [127:0] trailer;
+    longint limit;
     queue_id = j.seed % 16;
     slot_index = j.seed % 65536;
     void'(dec_gen(j.seed, j.width, j.pic_size, j.first_mb, j.nmb, j.chroma, j.t8x8, queue_id, slot_index));
@@ -610,9 +644,12 @@ module tb_dec;
     job[EZ_J_INDEX+:16] = 16'(slot_index);
     job[EZ_J_STREAM] = j.stream != 0;
     job[EZ_J_ABORT] = j.job_abort != 0;
+    limit = job_limit(expected_bins, stream_bytes.size(), expected.size() + 1, j.nmb);
+    arm({j.name, " job taken"}, limit);
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
     job_valid <= 1'b0;
+    arm({j.name, " done"}, limit);
     if (j.abort_at > 0) begin
       repeat (j.abort_at) @(posedge clk);
       abort <= 1'b1;
@@ -627,18 +664,8 @@ module tb_dec;
       fe_err_valid <= 1'b0;
     end
 
-    fork
-      begin
-        do @(posedge clk); while (!done_valid);
-      end
-      begin
-        repeat (400000) @(posedge clk);
-        $error("%s: no done", j.name);
-        failures++;
-        $finish;
-      end
-    join_any
-    disable fork;
+    do @(posedge clk); while (!done_valid);
+    disarm();
     repeat (2) @(posedge clk);
 
     // RESULTS
@@ -784,8 +811,12 @@ module tb_dec;
   task automatic run_pair(input job_t a, input job_t b, input int mode);
     longint first_taken;
     longint second_taken;
+    longint first_limit;
+    longint second_limit;
     pair_slice(0, a);
     pair_slice(1, b);
+    first_limit = job_limit(pair_bins[0], pair_bytes[0].size(), pair_expected[0].size() + 1, a.nmb);
+    second_limit = job_limit(pair_bins[1], pair_bytes[1].size(), pair_expected[1].size() + 1, b.nmb);
     if (mode == PAIR_MARKED) pair_job[1][EZ_J_ABORT] = 1'b1;
     stream_bytes = pair_bytes[0];
     stream_bits = stream_bytes.size() * 8;
@@ -806,18 +837,21 @@ module tb_dec;
     done_log.delete();
 
     job = pair_job[0];
+    arm({a.name, " job taken"}, first_limit);
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
     job_valid <= 1'b0;
     first_taken = cycle_count;
     if (mode == PAIR_ABORT_IN_DRAIN) begin
       // The first job has handed over its trailer once the decoder is ready again.
+      arm({a.name, " handover"}, first_limit);
       do @(posedge clk); while (!job_ready);
       abort <= 1'b1;
       @(posedge clk);
       abort <= 1'b0;
     end
     job <= pair_job[1];
+    arm({b.name, " job taken"}, first_limit);
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
     job_valid <= 1'b0;
@@ -828,18 +862,9 @@ module tb_dec;
       abort <= 1'b0;
     end
 
-    fork
-      begin
-        while (done_log.size() < 2) @(posedge clk);
-      end
-      begin
-        repeat (400000) @(posedge clk);
-        $error("%s: no done", b.name);
-        failures++;
-        $finish;
-      end
-    join_any
-    disable fork;
+    arm({b.name, " done of both jobs"}, first_limit + second_limit);
+    while (done_log.size() < 2) @(posedge clk);
+    disarm();
     repeat (2) @(posedge clk);
     pair_init_next = -1;
 
@@ -858,6 +883,7 @@ module tb_dec;
     int fd;
     int width, pic_size, first_mb, qp, chroma, t8x8, slice_type, nbytes, nmb;
     int slice_count = 0;
+    longint limit;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $error("cannot open %s", path);
@@ -892,10 +918,16 @@ module tb_dec;
       job[EZ_J_DESC+EZ_D_IN_LEN+:32] = 32'(nbytes);
       job[EZ_J_QUEUE+:4] = out_queue;
       job[EZ_J_STREAM] = 1'b1;
+      // No model decodes these slices, so their bins are bounded by the
+      // standard's limit of 32/3 per byte and RawMbBits/32 per MB.
+      limit = job_limit(11 * nbytes + 128 * nmb, nbytes, 0, nmb);
+      arm({name, " job taken"}, limit);
       job_valid <= 1'b1;
       do @(posedge clk); while (!job_ready);
       job_valid <= 1'b0;
+      arm({name, " done"}, limit);
       do @(posedge clk); while (!done_valid);
+      disarm();
       repeat (2) @(posedge clk);
       check(done_status == EZ_ST_OK, name, $sformatf("status %h at MB %0d", done_status, done_err_mb));
       check(done_mb_count == 18'(nmb), name, $sformatf("mb_count %0d, expected %0d", done_mb_count, nmb));
@@ -958,6 +990,7 @@ module tb_dec;
     int pos;
     int hdr_bits;
     int nexp;
+    longint limit;
     logic [127:0] expected_beat;
     ez_model_init();
     void'(ez_model_set(EZ_P_SLICE_TYPE, slice_type));
@@ -1044,10 +1077,14 @@ module tb_dec;
     ctx_job_name = name;
     ctx_mb = 0;
     ctx_watch = 1'b1;
+    limit = job_limit(ez_model_get(EZ_RES_BINS), stream_bytes.size(), ez_model_buf_len(EZ_BUF_DEC), nmb);
+    arm({name, " job taken"}, limit);
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
     job_valid <= 1'b0;
+    arm({name, " done"}, limit);
     do @(posedge clk); while (!done_valid);
+    disarm();
     repeat (2) @(posedge clk);
     ctx_watch = 1'b0;
     real_ctx = 1'b0;
