@@ -114,9 +114,3 @@ these.
        the pick is no longer replaced, because moving DESC_HEAD back would
        make the full ring read empty. No test fills a ring over a lookahead
        job before a live job becomes eligible.
-   * - Decoder unit testbench waits without a cycle watchdog
-     - Several waits of the decoder's own testbench (for the next job and for
-       a job's done) have no cycle limit, so a fault that stalls the decoder
-       ends only on the wall-clock time-out, which is no kill. A planted fault
-       stalled ``dec_pb_1`` so, and its row names ``dec_1``, whose watchdog
-       catches it.

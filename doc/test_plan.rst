@@ -474,9 +474,9 @@ the lines of M06, M46 (``ez_dma_rd_client.v``), M24 (``ez_packer.v``) and
 M29 (``ez_dec_resid.v``), so those rows and the proof of M46 were removed.
 Rows M49 to M60 were then drawn for the rewritten and new units: the decoder
 parser, the residual and arithmetic decoders, the shared inter plan, the DMA
-read buffer, the range stage and the packer. M49 is run with dec_1, which ends
-on its cycle watchdog, because dec_pb_1 stopped making progress after its
-first errors. M56 is run with dec_pb_1 because the encoder leaves the inter
+read buffer, the range stage and the packer. M49 is run with dec_pb_1, which
+sees wrong records and then ends on its cycle watchdog when a job never
+completes. M56 is run with dec_pb_1 because the encoder leaves the inter
 plan's reference and MVD lists open, so encbin cannot see it.
 
 Layout and gate level
