@@ -70,8 +70,9 @@ does not exist in the repository, with the reason.
      - Each candidate context carries its rLPS values and successor states,
        registered, and the second bin is computed for both outcomes of the
        first
-     - ``make synth`` meets 2,083 ps by the synthesis estimate. No layout
-       has been run
+     - ``make synth`` meets 2,083 ps by the synthesis estimate. ``make pnr``
+       has run only on an earlier RTL and does not close (see the known
+       issues)
    * - 8. With regular-regular and bypass-bypass pairs only, a 4x4 block
        with seven coefficients decodes at 1.39 bins per cycle and a P block
        at 1.21
@@ -106,7 +107,9 @@ does not exist in the repository, with the reason.
      - High
      - Disable and abort drop the head-cache entry and any refill in flight.
        Enable fetches the head again
-     - Test ``reenable``
+     - Test ``reenable`` for a disable. Not yet for an abort, because no test
+       rewrites the cached head descriptor of an aborted queue before it is
+       enabled again
    * - 13. A batch packet at the head of the stream is never picked because
        a live DRAM-fed queue always wins, and a live stream-fed queue behind
        it starves
@@ -136,7 +139,8 @@ does not exist in the repository, with the reason.
      - High
      - A live pick replaces a batch lookahead job that has not started. The
        batch descriptor stays at the head of its queue
-     - The scheduler's unit test and the top-level test ``live_first``
+     - The scheduler's unit tests ``sched_1`` to ``sched_3`` and the
+       top-level test ``live_first``
    * - 17. Live queue 1 is enabled and empty. A batch job with 4 MB of input
        is picked as the lookahead and deferred, then its queue is aborted.
        Handed over with its abort bit, it either has its whole input read
@@ -158,7 +162,9 @@ does not exist in the repository, with the reason.
        has made no read. Since the tail is read at the pick (row 27), a
        replacement takes back the replaced job's header tail read as it
        takes back its input
-     - The scheduler's unit test and ``sched_deferred_abort``
+     - The scheduler's unit tests ``sched_1`` to ``sched_3``, which replace
+       a batch job with a 1,500-bit header by a live job with a 1,200-bit
+       one. No top-level test replaces a job with a long header
    * - 19. A 1-MB P slice whose only MB is skipped codes 9 bits, but a
        terminate bin of 1 priced at 1,469 plus ten flush bits gives 16.4.
        The terminate bin's own renormalization bits are counted twice, about
@@ -187,7 +193,7 @@ does not exist in the repository, with the reason.
        Hand-over and replacement were both possible
      - Medium
      - The hand-over wins on both engines
-     - The scheduler's unit test
+     - The scheduler's unit tests ``sched_1`` to ``sched_3``
    * - 23. A decode slice writes its records to memory and the next one
        streams them to ``m_axis``. The second slice's last beat can leave
        before the first slice's last W beat, so its count goes negative
@@ -200,8 +206,8 @@ does not exist in the repository, with the reason.
      - Low
      - A replaced pick that began a turn keeps the turn and its weight. A
        write in the cycle of a turn's first pick applies from the next turn
-     - The scheduler's unit test and ``qos_weights_enc``,
-       ``qos_weights_dec``
+     - The scheduler's unit tests ``sched_1`` to ``sched_3`` and
+       ``qos_weights_enc``, ``qos_weights_dec``
    * - 25. The context compare after an I slice sees ctxIdx 11 to 59 and 276,
        whose states the standard does not fix there, left over from other
        slices
@@ -236,11 +242,12 @@ does not exist in the repository, with the reason.
        entry is loaded again from that slot, its completion slot is released
        and no weight is charged. An abort of its queue in the same cycle
        wins, and every job is flushed once
-     - The scheduler's unit test (replacement before and after the refill,
-       four in a row on a four-entry completion ring, and an abort in the
-       same cycle), and the top-level tests ``replace_refill``,
-       ``replace_ring`` and ``replace_abort``. The top-level test cannot see
-       at the ports which side of the refill a replacement fell on
+     - The scheduler's unit tests ``sched_1`` to ``sched_3`` (replacement
+       before and after the refill, four in a row on a four-entry completion
+       ring, and an abort in the same cycle), and the top-level tests
+       ``replace_refill``, ``replace_ring`` and ``replace_abort``. The
+       top-level test cannot see at the ports which side of the refill a
+       replacement fell on
    * - 29. The estimate total wraps or saturates on a large slice, and
        est_bits then reads low
      - Medium
@@ -274,7 +281,7 @@ does not exist in the repository, with the reason.
        parallel, so the bins only select. The window slots do not yet hold
        their rows registered
      - ``make synth`` (the decode loop's worst endpoint) and the decoder's
-       unit tests
+       unit tests ``dec_1``, ``dec_2``, ``dec_pb_1`` and ``dec_pb_2``
    * - 32. The two-bin decode loop misses the clock by the layout estimate
      - High
      - Requests come from registers in the parser, the inter unit and the
