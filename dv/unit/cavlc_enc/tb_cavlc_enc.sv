@@ -187,6 +187,27 @@ module tb_cavlc_enc;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // WAIT WATCHDOG
+  // Each wait on the encoder is armed with a cycle limit, so a stalled
+  // encoder ends the run at once, naming the wait.
+  string wait_name = "";
+  longint wait_limit = 0;  // 0 while no wait is armed
+  longint wait_start = 0;
+
+  task automatic arm(input string name, input longint limit);
+    wait_name = name;
+    wait_start = cycle;
+    wait_limit = limit;
+  endtask
+
+  always @(posedge clk) begin
+    if (wait_limit > 0 && cycle - wait_start >= wait_limit) begin
+      $error("%s: still waiting after %0d cycles", wait_name, cycle - wait_start);
+      $display("TEST FAILED on the cycle watchdog");
+      $finish;
+    end
+  end
+
   always @(posedge clk) begin
     if (done_valid) begin
       done_seen <= 1;
@@ -303,6 +324,7 @@ module tb_cavlc_enc;
     logic [511:0] desc;
     longint start_coefficients;
     int fail_beat;
+    longint limit;
 
     ez_model_init();
     void'(ez_model_set(EZ_P_ENTROPY, 1));
@@ -349,14 +371,18 @@ module tb_cavlc_enc;
     job = '0;
     job[EZ_J_DESC+:EZ_DESC_W] = desc;
     job[EZ_J_STREAM] = 1'b1;
+    beats = ez_model_buf_len(EZ_BUF_REC);
+    // Several times what the slice needs with input gaps and token stalls.
+    limit = 20000 + 32 * longint'(beats) + 4 * longint'(data_bits);
+    arm($sformatf("slice %0d job taken", seed), limit);
     job_valid <= 1'b1;
     do @(posedge clk); while (!(job_valid && job_ready));
     job_valid <= 1'b0;
 
-    beats = ez_model_buf_len(EZ_BUF_REC);
     fail_beat = -1;
     if (k.fail && mbs > 1) fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
     // Records arrive with gaps, except on the slices that measure throughput.
+    arm($sformatf("slice %0d records taken", seed), limit);
     for (int i = 0; i < beats; i++) begin
       while (!k.heavy && $urandom_range(
           99, 0
@@ -373,9 +399,10 @@ module tb_cavlc_enc;
     end
     sx_valid <= 1'b0;
 
+    arm($sformatf("slice %0d done", seed), limit);
     while (!done_seen) @(posedge clk);
     if (fail_beat >= 0) begin
-      check_failed(seed, header_bits);
+      check_failed(seed, header_bits, limit);
       return;
     end
     if (end_tokens != 1 || end_stop !== 1'b1) begin
@@ -410,7 +437,9 @@ module tb_cavlc_enc;
     pk_done_valid <= 1'b1;
     @(posedge clk);
     pk_done_valid <= 1'b0;
+    arm($sformatf("slice %0d record reader done", seed), limit);
     while (!rec_done_valid) @(posedge clk);
+    wait_limit = 0;
     if (rec_done_status != EZ_ST_OK || rec_done_mb_count != mbs) begin
       errors++;
       $error("slice %0d: record reader status %h with %0d MBs, the model has %0d", seed,
@@ -421,7 +450,7 @@ module tb_cavlc_enc;
 
   // A failed job ends without a stop bit after the bits of the MBs before
   // the broken record, which are a prefix of the whole slice's data.
-  task automatic check_failed(input int seed, input int header_bits);
+  task automatic check_failed(input int seed, input int header_bits, input longint limit);
     if (end_tokens != 1 || end_stop !== 1'b0) begin
       errors++;
       $error("slice %0d: failed job with %0d end tokens, stop bit %b", seed, end_tokens, end_stop);
@@ -442,7 +471,9 @@ module tb_cavlc_enc;
     pk_done_valid <= 1'b1;
     @(posedge clk);
     pk_done_valid <= 1'b0;
+    arm($sformatf("slice %0d record reader done", seed), limit);
     while (!rec_done_valid) @(posedge clk);
+    wait_limit = 0;
     if (rec_done_status != EZ_ST_ENC_RECORD) begin
       errors++;
       $error("slice %0d: record reader status %h for a broken record", seed, rec_done_status);
