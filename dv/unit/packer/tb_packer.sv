@@ -219,6 +219,27 @@ module tb_packer;
     total_bits += 8 * raw_q.size();
   endtask
 
+  // JOB WATCHDOG
+  // A job gets several times the cycles its header beats, tokens and bytes
+  // need with the port stalls, and a stalled packer ends the run at once,
+  // naming the waits still open.
+  longint cycle = 0;
+  longint job_begin = 0;
+  longint job_limit = 0;  // 0 between jobs
+  int job_index = 0;
+  string output_wait = "";
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (job_limit > 0 && cycle - job_begin >= job_limit) begin
+      $error("job %0d: still waiting for%s%s %s after %0d cycles", job_index,
+             hdr_q.size() != 0 ? " hdr_ready" : "", tok_q.size() != 0 ? " tok_ready" : "",
+             output_wait, cycle - job_begin);
+      $error("TEST FAILED: cycle watchdog");
+      $finish;
+    end
+  end
+
   // DRIVERS
   task automatic drive_header();
     while (hdr_q.size() != 0) begin
@@ -258,6 +279,7 @@ module tb_packer;
   task automatic collect();
     bit seen_last = 1'b0;
     got_q.delete();
+    output_wait = "wr_last";
     while (!seen_last) begin
       @(negedge clk);
       wr_ready = ($urandom_range(0, 99) >= stall_pct);
@@ -270,7 +292,9 @@ module tb_packer;
     @(negedge clk);
     wr_ready = 1'b0;
     @(posedge clk);
+    output_wait = "done_valid";
     while (!done_valid) @(posedge clk);
+    output_wait = "";
     @(negedge clk);
   endtask
 
@@ -314,11 +338,15 @@ module tb_packer;
       @(negedge clk);
       job_start   = 1'b0;
       start_cycle = $time;
+      job_index = j;
+      job_begin = cycle;
+      job_limit = 20000 + 16 * longint'(hdr_q.size() + tok_q.size()) + 4 * longint'(exp_q.size());
       fork
         drive_header();
         drive_tokens();
         collect();
       join
+      job_limit = 0;
       total_cycles += ($time - start_cycle) / 2;
       check_job(j);
     end
