@@ -88,7 +88,8 @@ does not exist in the repository, with the reason.
      - High
      - A CABAC slice ends at end_of_slice_flag equal to 1. The I_PCM record
        carries its alignment bits as coded
-     - Tests ``dec_fixtures`` and ``reencode``
+     - Tests ``dec_fixtures`` and ``reencode`` for the slice end, and
+       ``dec_dram`` and ``loopback`` for I_PCM MBs with random alignment bits
    * - 10. A monochrome I_PCM MB has 256 samples, but 24 beats were planned
      - High
      - 16 PCM beats in 4:0:0 and 24 in 4:2:0
