@@ -467,7 +467,10 @@ The table holds 52 rows. Of these, 45 run in CI and are killed by their
 tests, 5 are proved equivalent (M11, M16, M23, M39 and M58) and 2 are
 waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
-or a wall-clock time-out says nothing about the fault.
+or a wall-clock time-out says nothing about the fault. Every unit testbench
+therefore bounds its waits in cycles. The decoder, CAVLC and packer
+testbenches size the limit from each job's bins, bytes, beats or MBs and name
+the wait that ran out, and the others bound each job or the whole run.
 
 The rewrites of the read client, the packer and the residual decoder removed
 the lines of M06, M46 (``ez_dma_rd_client.v``), M24 (``ez_packer.v``) and
