@@ -125,10 +125,11 @@ would follow:
 - a first bin of 0 or of 1 alone
 - a pair, with each of the four values of its two bins
 
-The seven copies sit in ``ez_dec_parse_next`` and ``ez_dec_inter_next``, and
-the decoded bins only select one of their candidates into the request
-registers. Element boundaries, neighbor-based ctxIdxInc and reads of the
-context bank all happen in the copies, a cycle before the request is made.
+All eight copies of each unit are one generate loop in ``ez_dec_parse_next``
+or ``ez_dec_inter_next``, and the decoded bins only select one of the seven
+candidates into the request registers. Element boundaries, neighbor-based
+ctxIdxInc and reads of the context bank all happen in the copies, a cycle
+before the request is made.
 Registers also select the unit that drives the engine, which is the parser,
 the inter unit or the residual unit. The residual unit still forms its
 request from its own state in the cycle it is used.

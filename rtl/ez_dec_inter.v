@@ -380,7 +380,7 @@ module ez_dec_inter (
   wire beat_free = !beat_full_reg || beat_ready;
   wire [8:0] context_ctx = mvd_base + {7'd0, mvd_inc};
 
-  // NEXT STATE FOR THE BINS SEEN
+  // NEXT STATE AND REQUEST
   wire [3:0] state_next;
   wire [1:0] part_next;
   wire [2:0] code_length_next;
@@ -404,10 +404,9 @@ module ez_dec_inter (
   wire [3:0] comp_small;
   wire [4:0] tail_ones;
   wire [15:0] tail_suffix;
+  wire [INTER_REQ_W-1:0] request_next;
 
-  // The request of the seen bins comes from the candidates below.
-  /* verilator lint_off PINCONNECTEMPTY */
-  ez_dec_inter_step u_step (
+  ez_dec_inter_next u_next (
       .state             (state_reg),
       .start             (start),
       .slice_b           (slice_b),
@@ -439,6 +438,7 @@ module ez_dec_inter (
       .bin_a             (eng_bin),
       .paired            (paired),
       .bin_b             (pair_bin),
+      .pair_done         (pair_done),
       .state_next        (state_next),
       .part_next         (part_next),
       .code_length_next  (code_length_next),
@@ -463,56 +463,8 @@ module ez_dec_inter (
       .tail_ones         (tail_ones),
       .tail_suffix       (tail_suffix),
       .error             (error),
-      .request           ()
+      .request_next      (request_next)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // NEXT REQUEST FOR EVERY OUTCOME
-  wire [7*INTER_REQ_W-1:0] request_all;
-  wire [  INTER_REQ_W-1:0] request_of  [0:6];
-
-  ez_dec_inter_next u_next (
-      .state          (state_reg),
-      .start          (start),
-      .slice_b        (slice_b),
-      .mb_type        (mb_type),
-      .part           (part_reg),
-      .code_length    (code_length_reg),
-      .code           (code_reg),
-      .count          (count_reg),
-      .prefix         (prefix_reg),
-      .tail           (tail_reg),
-      .order          (order_reg),
-      .ones_order     (ones_order_reg),
-      .suffix         (suffix_reg),
-      .small_abs      (small_abs_reg),
-      .comp           (comp_reg),
-      .first_ctx      (first_ctx_reg),
-      .context_ctx    (context_ctx),
-      .ref_first_ctx  (ref_first_ctx_reg),
-      .ref_context_ctx(ref_first_ctx),
-      .ref_limit      (ref_limit),
-      .ref_any        (ref_plan != 8'd0),
-      .ref_more       (ref_more),
-      .mvd_any        (mvd_mask_reg != 32'd0),
-      .mvd_more       (mvd_more),
-      .beat_free      (beat_free),
-      .end_valid      (end_valid_reg),
-      .range_bad      (end_range_bad),
-      .request_of     (request_all)
-  );
-
-  genvar outcome;
-  generate
-    for (outcome = 0; outcome < 7; outcome = outcome + 1) begin : g_outcome
-      assign request_of[outcome] = request_all[INTER_REQ_W*outcome+:INTER_REQ_W];
-    end
-  endgenerate
-
-  wire [INTER_REQ_W-1:0] request_single = eng_bin ? request_of[2] : request_of[1];
-  wire [INTER_REQ_W-1:0] request_pair = request_of[{1'b0, eng_bin, pair_bin}+3'd3];
-  wire [INTER_REQ_W-1:0] request_next = !fire ? request_of[0] :
-      pair_done ? request_pair : request_single;
 
   always @(posedge clk) begin
     if (!aresetn || kill) begin
