@@ -1,4 +1,4 @@
-// Next state of the inter prediction parser for the bins seen, and its next engine request chosen among those of every outcome.
+// Next state and next engine request of the inter prediction parser.
 module ez_dec_inter_next (
     state,
     start,
