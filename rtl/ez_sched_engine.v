@@ -176,8 +176,13 @@ module ez_sched_engine #(
   // offered, and an abort after the offer reaches it as an abort pulse.
   reg                  asked_reg;
   wire                 engine_free = (DECODE != 0) ? (asked_reg || !engine_busy) : !engine_busy;
-  assign job_valid = look_valid_reg && engine_free && !in_cmd_pending_reg && !tail_cmd_pending_reg &&
-      !out_cmd_pending_reg && (inflight_reg < 3'd4) && !hold;
+
+  // A DRAM-fed job aborted during its load has no input or header tail read,
+  // so it is never offered and is dropped in the next cycle. Offered to an
+  // idle engine, it would wait for input and header beats that never come.
+  wire                 load_dropped = look_abort_reg && !look_stream_reg;
+  assign job_valid = look_valid_reg && !load_dropped && engine_free && !in_cmd_pending_reg &&
+      !tail_cmd_pending_reg && !out_cmd_pending_reg && (inflight_reg < 3'd4) && !hold;
   assign handover = job_valid && job_ready;
 
   // REPLACEMENT WINDOW
