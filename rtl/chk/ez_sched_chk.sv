@@ -102,6 +102,8 @@ module ez_sched_chk (
     input wire         dec_drop
 );
 
+  `include "ez_defs.vh"
+
   // HANDSHAKES
   ez_hs_chk #(
       .WIDTH(2)
@@ -341,6 +343,16 @@ module ez_sched_chk (
   dec_input_before_job :
   assert property (@(posedge clk) disable iff (!aresetn) rd2_cmd_valid |-> (dec_lookahead || dec_orphan) && !dec_job_valid)
   else $error("decode input command outside its lookahead job");
+
+  // A DRAM-fed job aborted before its offer has no input read, so it must be
+  // dropped. Only a stream job reaches the engine with the abort bit.
+  enc_aborted_job_is_stream :
+  assert property (@(posedge clk) disable iff (!aresetn) enc_job_valid && enc_job[EZ_J_ABORT] |-> enc_job[EZ_J_STREAM])
+  else $error("aborted DRAM-fed encode job offered");
+
+  dec_aborted_job_is_stream :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_job_valid && dec_job[EZ_J_ABORT] |-> dec_job[EZ_J_STREAM])
+  else $error("aborted DRAM-fed decode job offered");
 
   // ENGINE PROTOCOL
   // These catch an engine that reports a job it was never given.
