@@ -343,7 +343,12 @@ queue and checks that it completes ABORTED once, ahead of a live job posted
 after the abort. Since the lookahead's input is read at its pick, the reads
 made for it are reported and not judged.
 The scheduler's own testbench covers the hand-over meeting a replacement,
-weight writes in a turn and a replaced pick that began a turn.
+weight writes in a turn and a replaced pick that began a turn. It also
+sweeps an abort from the pick of a DRAM-fed job for an idle engine to past
+the end of its load, on both engines. A load that sees the abort must make
+no read and hand nothing over, the job must complete ABORTED, and the
+queue's next job must run. The encode job's header is longer than the
+cached 1,024 bits, so a job handed over without its tail stalls the test.
 
 Replacement
 -----------

@@ -1739,6 +1739,75 @@ module tb_sched;
       dec_run_cycles = 20;
     end
 
+    // ABORT DURING A LOAD
+    // The abort write is swept from the pick of a DRAM-fed job for an idle
+    // engine to past the end of its load. A load that sees the abort makes no
+    // read and the job completes ABORTED without a hand-over. The encode
+    // header is longer than the 1,024 cached bits, so a job handed over
+    // without its tail would stall the header stream.
+    enc_run_cycles = 200;
+    dec_run_cycles = 200;
+    for (int decode = 0; decode < 2; decode++) begin
+      automatic qos_queue_t run;
+      automatic int marked = 0;
+      automatic int late = 0;
+      run.q = decode ? 14 : 9;
+      for (int delay = 0; delay < (decode ? 10 : 18); delay++) begin
+        automatic int first = decode ? dec_jobs.size() : enc_jobs.size();
+        automatic int reads = decode ? rd2_log.size() : rd1_log.size() + rd3_log.size();
+        automatic int take_at = -1;
+        automatic int load_at = -1;
+        automatic bit load_marked = 0;
+        automatic int handed;
+        fresh_queue(run, decode, 1, 1);
+        put_desc(run.q, run.head, 0, 1100, 0);
+        run.posted = 1;
+        axil_write(qreg(run.q, EZ_QREG_DESC_TAIL), (run.head + 1) % 64);
+        while (!dut.q_take[run.q]) @(posedge clk);
+        take_at = cycle;
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            axil_write(qreg(run.q, EZ_QREG_CFG), 32'h8000_0000);
+          end
+          while (load_at < 0) begin
+            @(posedge clk);
+            if (dut.loader_done && dut.loader_decode == decode && dut.loader_queue == run.q) begin
+              load_at = cycle;
+              load_marked = dut.loader_abort || dut.q_abort[run.q];
+            end
+          end
+        join
+        wait_all_done(run, 400);
+        check_cpl(run.q, run.cpl, EZ_ST_ABORTED, 0, decode);
+        handed = (decode ? dec_jobs.size() : enc_jobs.size()) - first;
+        if (load_marked) begin
+          marked++;
+          if (handed != 0)
+            fail($sformatf("job aborted during its load handed over (decode %0d)", decode));
+          if ((decode ? rd2_log.size() : rd1_log.size() + rd3_log.size()) != reads)
+            fail($sformatf("job aborted during its load read its input (decode %0d)", decode));
+        end else begin
+          late++;
+        end
+        if (trace)
+          $display("load abort sweep %0d: load %0d cycles after the pick, marked %0d, handed %0d",
+                   delay, load_at - take_at, load_marked, handed);
+      end
+      if (marked < 3 || late == 0)
+        fail($sformatf("abort sweep: %0d loads saw the abort, %0d did not (decode %0d)", marked,
+                       late, decode));
+      fresh_queue(run, decode, 1, 1);
+      post_jobs(run, 1);
+      wait_all_done(run, 400);
+      check_cpl(run.q, run.cpl, EZ_ST_OK, 0, decode);
+      axil_write(qreg(run.q, EZ_QREG_CFG), 32'd0);
+      $display("abort during a load (decode %0d): %0d loads saw the abort, %0d did not", decode,
+               marked, late);
+    end
+    enc_run_cycles = 20;
+    dec_run_cycles = 20;
+
     // A replaced job's header tail is read at its pick, taken back at the
     // replacement and read again at its next pick, after the live job's
     begin
