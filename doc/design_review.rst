@@ -8,7 +8,8 @@ second reading added rows 11 to 16, and a review of the CAVLC units, the
 rate estimator, the scheduling changes and the port-counted figures added
 rows 17 to 26. Rows 27 to 29 come from the review of the lookahead
 replacement and the width of est_bits, and rows 30 to 33 from the review of
-the decode loop's rebuild and of the replacement. "Not yet" means the covering test or run
+the decode loop's rebuild and of the replacement. Row 34 is a hang that the
+scheduler's unit test found under the coverage build. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -292,3 +293,19 @@ does not exist in the repository, with the reason.
      - Such a job is not replaced, and the live job waits for it
      - Not yet: no test fills a ring over a lookahead job before a live job
        becomes eligible
+   * - 34. A DRAM-fed queue is aborted while its descriptor is loaded into
+       the lookahead slot of an idle engine. The load skips the input and
+       header tail reads, because an aborted lookahead job is dropped, but
+       the idle engine is offered the job in the next cycle and the drop
+       only happens while no offer stands. Handed over with its abort bit,
+       the job waits for input and header beats that were never requested,
+       and the engine takes no further job
+     - High
+     - A DRAM-fed job marked aborted at its load is never offered. It is
+       dropped in the next cycle and completed ABORTED in pick order, on
+       both engines. The scheduler's checker fails on any DRAM-fed job
+       offered with its abort bit
+     - The scheduler's unit test, whose abort sweep covers every cycle from
+       two after the pick to past the load on both engines, and ``sched_3``
+       under the coverage build. Not yet at the top level: no test aborts a
+       queue within a load
