@@ -440,6 +440,9 @@ We hold these rules as follows:
   ``ez_sched_order_chk`` checks at every hand-over that no engine holds the
   job and that the unread completions and the jobs ahead of it leave room,
   and at every completion that the ring is not full.
+- A DRAM-fed job aborted before its offer has made no read, so it is
+  dropped and never offered with its abort bit. The engine proofs hold this,
+  and ``ez_sched_chk`` checks it in every test.
 - A live queue is granted over every batch queue and waits for at most as many
   live picks as there are other queues, and a batch queue of weight ``w``
   waits for at most the other batch queues' weights in batch picks. The

@@ -320,6 +320,11 @@ module ez_sched_engine_fv #(
   offer_wait_bound :
   assert property (@(posedge clk) !settled || wait_reg <= 3'd2);
 
+  // A DRAM-fed job marked aborted before its offer has made no read, so it
+  // is dropped. Only a stream job is offered with its abort bit.
+  aborted_offer_is_stream :
+  assert property (@(posedge clk) !settled || !job_valid || !job[EZ_J_ABORT] || job[EZ_J_STREAM]);
+
   // REACH
   reg replaced_seen_reg;
   reg aborted_seen_reg;
