@@ -108,8 +108,8 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 ## Measured results
 
 This is not a release. The decode loop misses the synthesis margin, the
-layout does not close, the routed netlist has no equivalence proof and the
-scheduler testbench shows a stall after an abort, as the known issues say. The figures below come from the runs named in the last
+layout does not close and the routed netlist has no equivalence proof, as
+the known issues say. The figures below come from the runs named in the last
 column, on the seeds of the test lists, and targets are those of the
 requirements. Throughput is counted at the ports and the slice gap by a
 testbench probe at the coders' bin interfaces, as the interface
@@ -137,10 +137,9 @@ specification's section Performance defines them, with bins from the model.
 | Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
 | Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 4 rows left the table because their lines were rewritten away, and 12 were drawn for the rewritten units | `make mutants` |
 
-`make test` passes every unit test and every top-level test. `gap` and
-`sched_3` are listed as known failures for what they show in the coverage
-build: gaps above 100 cycles, and an encode engine that stalls after an
-abort, which is a hang. Every slice the RTL encodes in the top-level tests, CABAC
+`make test` passes every unit test and every top-level test. `gap` is
+listed as a known failure for what it shows in the coverage build, gaps
+above 100 cycles. Every slice the RTL encodes in the top-level tests, CABAC
 and CAVLC, is wrapped with the testbench's own SPS and PPS and decodes in
 ffmpeg with `-err_detect explode`, except the slices that use 16 reference
 pictures, which the wrapper's frame numbers cannot give.
