@@ -18,6 +18,7 @@ package ez_tb_pkg;
   `include "ez_tests_cavlc.svh"
   `include "ez_tests_sched.svh"
   `include "ez_tests_replace.svh"
+  `include "ez_tests_lookahead.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -189,6 +190,8 @@ package ez_tb_pkg;
       "replace_points", "replace_refill", "replace_ring", "replace_abort", "replace_wait",
           "est_swing":
       return make_replace_test(name, env);
+      "replace_full_ring", "abort_handover", "replace_abort_meet":
+      return make_lookahead_test(name, env);
       default: return null;
     endcase
   endfunction
