@@ -148,8 +148,8 @@ does not exist in the repository, with the reason.
        read. Since batch lookahead jobs are no longer deferred (row 27), an
        aborted lookahead job of a DRAM-fed queue is completed so and the read
        client takes back its reads
-     - The scheduler's unit test and the top-level test
-       ``sched_deferred_abort``
+     - The scheduler's unit test and the top-level tests
+       ``sched_deferred_abort`` and ``abort_handover``
    * - 18. A deferred batch job with a 1,500-bit header is replaced by a
        live job with a 1,200-bit header. If the batch job's header tail had
        been read at pick time, the live job's NAL unit would take it
@@ -239,8 +239,9 @@ does not exist in the repository, with the reason.
      - The scheduler's unit test (replacement before and after the refill,
        four in a row on a four-entry completion ring, and an abort in the
        same cycle), and the top-level tests ``replace_refill``,
-       ``replace_ring`` and ``replace_abort``. The top-level test cannot see
-       at the ports which side of the refill a replacement fell on
+       ``replace_ring``, ``replace_abort`` and ``replace_abort_meet``. The
+       top-level test cannot see at the ports which side of the refill a
+       replacement fell on
    * - 29. The estimate total wraps or saturates on a large slice, and
        est_bits then reads low
      - Medium
@@ -290,5 +291,5 @@ does not exist in the repository, with the reason.
        ring reads empty, which stalls the queue
      - High
      - Such a job is not replaced, and the live job waits for it
-     - Not yet: no test fills a ring over a lookahead job before a live job
-       becomes eligible
+     - Test ``replace_full_ring`` (a full ring and one short of full, on
+       both engines)

@@ -73,7 +73,10 @@ these.
        seed passes. This is a hang, so it blocks a release. It appeared with
        this round's scheduler changes (the lookahead input read at pick and
        taken back on a replacement or an abort), and has not been
-       root-caused. ``sched_3`` is listed as a known failure.
+       root-caused. ``sched_3`` is listed as a known failure. The top-level
+       test ``abort_handover`` aborts such a queue at every cycle around the
+       hand-over and passes under both simulators, so the stall has not been
+       seen at the ports.
    * - Encode slice gap above 100 cycles on some random streams
      - Counted at the coders, every gap of ``make test`` is at most 84
        cycles on encode and 42 on decode. Under the Verilator build of
@@ -109,11 +112,6 @@ these.
        across the two engines and the completion-ring check are held by the
        bound twins in simulation only, since a proof of the whole scheduler
        at its ports did not reach a completion in 20 steps.
-   * - Full-ring replacement untested
-     - A batch lookahead job whose ring slot the host has posted over since
-       the pick is no longer replaced, because moving DESC_HEAD back would
-       make the full ring read empty. No test fills a ring over a lookahead
-       job before a live job becomes eligible.
    * - Decoder unit testbench waits without a cycle watchdog
      - Several waits of the decoder's own testbench (for the next job and for
        a job's done) have no cycle limit, so a fault that stalls the decoder

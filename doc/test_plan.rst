@@ -345,6 +345,14 @@ made for it are reported and not judged.
 The scheduler's own testbench covers the hand-over meeting a replacement,
 weight writes in a turn and a replaced pick that began a turn.
 
+``abort_handover`` aborts a live DRAM-fed encode queue with three jobs posted
+at every cycle from 8 before the running slice's last bin to 4 after the
+first bin of the queue's first job. This takes in the hand-over of that job
+and the pick of the next one as the lookahead. The first job must end
+ABORTED, the second ABORTED or run after the queue is enabled again, and the
+third run then. Jobs posted after the abort on two other queues and on the
+aborted queue must all complete within the cycle limit of ``wait_done``.
+
 Replacement
 -----------
 
@@ -385,6 +393,20 @@ may follow one more slice. A ``REPLACE`` line reports each post.
        its ring run. Every job must complete once, as OK or ABORTED
    * - ``replace_wait``
      - At a random point of each of ten batch slices
+   * - ``replace_full_ring``
+     - Early in a batch slice whose lookahead job comes from the same
+       four-entry ring, after the host has filled that ring (DESC_TAIL on the
+       lookahead slot) or left one entry free, in turns. The lookahead job
+       must run before the live job on a full ring and after it otherwise
+   * - ``replace_abort_meet``
+     - The batch lookahead job's queue is aborted at 40 offsets around the
+       live DESC_TAIL write on each engine, and around the first ``s_axis``
+       beat of a stream-fed live job on the encode engine. An early abort must
+       end the job ABORTED and a late one find it back in the ring, both must
+       be seen, and the live job must run next. The register port takes two
+       writes at least two cycles apart, which is already after the
+       replacement, so only the stream-fed pass reaches the cycle in which
+       abort and replacement meet
 
 ``est_swing`` codes a 32-MB slice of I_16x16 MBs whose coefficients are all
 present, with levels of 2 and 15 in turn from MB to MB, and compares the
