@@ -345,9 +345,9 @@ made for it are reported and not judged.
 The scheduler's own testbench covers the hand-over meeting a replacement,
 weight writes in a turn and a replaced pick that began a turn.
 
-``abort_handover`` aborts a live DRAM-fed encode queue with three jobs posted
-at every cycle from 8 before the running slice's last bin to 4 after the
-first bin of the queue's first job. This takes in the hand-over of that job
+``abort_handover`` aborts a live DRAM-fed queue with three jobs posted, on
+each engine, at every cycle from 8 before the running slice's last bin to 4
+after the first bin of the queue's first job. This takes in the hand-over of that job
 and the pick of the next one as the lookahead. The first job must end
 ABORTED, the second ABORTED or run after the queue is enabled again, and the
 third run then. Jobs posted after the abort on two other queues and on the

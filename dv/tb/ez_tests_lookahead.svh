@@ -250,12 +250,12 @@ class ez_test_full_ring extends ez_test_lookahead;
   endtask
 endclass
 
-// A live DRAM-fed encode queue is aborted at every offset from 8 cycles before the running
-// slice's last bin to 4 after the live job's first bin, which takes in the hand-over of its job
-// and the pick of the job behind it as the next lookahead. The handed-over job must end ABORTED,
-// the one behind it ABORTED or, left in the ring, run later, and the third job of the queue run
-// later. Jobs on two other queues and one more on the aborted queue, once enabled again, must
-// then run.
+// A live DRAM-fed queue of each engine is aborted at every offset from 8 cycles before the
+// running slice's last bin to 4 after the live job's first bin, which takes in the hand-over of
+// its job and the pick of the job behind it as the next lookahead. The handed-over job must end
+// ABORTED, the one behind it ABORTED or, left in the ring, run later, and the third job of the
+// queue run later. Jobs on two other queues and one more on the aborted queue, once enabled
+// again, must then run.
 class ez_test_abort_handover extends ez_test_lookahead;
   int run_queue = 9;
   int other_live = 1;
@@ -263,7 +263,6 @@ class ez_test_abort_handover extends ez_test_lookahead;
   int first_offset = -8;
   real slice_cycles_seen;
   real handover_gap;
-  int coded = 0;
 
   function new(ez_env env);
     super.new(env, "abort_handover");
@@ -284,8 +283,8 @@ class ez_test_abort_handover extends ez_test_lookahead;
     if (running == null || next == null || next == running) return;
     slice_cycles_seen = env.to_cycles(running.last - running.first);
     handover_gap = env.to_cycles(next.first - running.last);
-    $display("running slice of %0.0f cycles, live job's first bin %0.0f cycles after its last",
-             slice_cycles_seen, handover_gap);
+    $display("%s: running slice of %0.0f cycles, live job's first bin %0.0f cycles after its last",
+             decode ? "decode" : "encode", slice_cycles_seen, handover_gap);
   endtask
 
   task one_round(int offset);
@@ -320,8 +319,9 @@ class ez_test_abort_handover extends ez_test_lookahead;
     env.wait_done(max_cycles);
 
     taken = abort_after(live_queue, first);
-    $display("ABORT_HANDOVER offset %0d: abort taken %0.0f cycles after the running slice's last bin, the live job %s output, the job behind it %s",
-             offset, taken < 0 ? -9999.0 : env.to_cycles(taken - running.last),
+    $display("ABORT_HANDOVER %s offset %0d: abort taken %0.0f cycles after the running slice's last bin, the live job %s output, the job behind it %s",
+             decode ? "dec" : "enc", offset,
+             taken < 0 ? -9999.0 : env.to_cycles(taken - running.last),
              env.output_first(live) >= 0 ? "wrote" : "wrote no",
              behind[0].completion[7:0] == EZ_ST_ABORTED ? "ABORTED" : "ran after the enable");
   endtask
@@ -332,18 +332,24 @@ class ez_test_abort_handover extends ez_test_lookahead;
     fork
       watch_writes();
     join_none
-    use_engine(0);
-    live_queue = 3;
-    env.host.setup_queue(live_queue, 0, 0, 0, 1, 4, 4);
-    env.host.setup_queue(run_queue, 0, 0, 1, 1, 4, 4);
-    env.host.setup_queue(other_live, 0, 0, 0, 1, 4, 4);
-    env.host.setup_queue(other_batch, 0, 0, 1, 1, 4, 4);
-    calibrate();
-    if (slice_cycles_seen <= 0) begin
-      ez_log::error("the calibration round saw no slice");
-      return;
+    for (int engine = 0; engine < 2; engine++) begin
+      use_engine(engine);
+      live_queue = decode ? 11 : 3;
+      run_queue = decode ? 14 : 9;
+      other_live = decode ? 10 : 1;
+      other_batch = decode ? 12 : 8;
+      env.host.setup_queue(live_queue, decode, 0, 0, 1, 4, 4);
+      env.host.setup_queue(run_queue, decode, 0, 1, 1, 4, 4);
+      env.host.setup_queue(other_live, decode, 0, 0, 1, 4, 4);
+      env.host.setup_queue(other_batch, decode, 0, 1, 1, 4, 4);
+      slice_cycles_seen = 0.0;
+      calibrate();
+      if (slice_cycles_seen <= 0) begin
+        ez_log::error("the calibration round saw no slice");
+        return;
+      end
+      for (int offset = first_offset; offset <= handover_gap + 4; offset++) one_round(offset);
     end
-    for (int offset = first_offset; offset <= handover_gap + 4; offset++) one_round(offset);
   endtask
 endclass
 
