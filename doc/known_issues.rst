@@ -110,8 +110,3 @@ these.
        across the two engines and the completion-ring check are held by the
        bound twins in simulation only, since a proof of the whole scheduler
        at its ports did not reach a completion in 20 steps.
-   * - Full-ring replacement untested
-     - A batch lookahead job whose ring slot the host has posted over since
-       the pick is no longer replaced, because moving DESC_HEAD back would
-       make the full ring read empty. No test fills a ring over a lookahead
-       job before a live job becomes eligible.
