@@ -305,6 +305,9 @@ module ez_cabac_top (
       .enc_job_valid     (enc_job_valid),
       .enc_job_ready     (enc_job_ready),
       .enc_job           (enc_job),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .enc_look_valid    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .enc_abort         (enc_abort),
       .enc_done_valid    (enc_done_valid),
       .enc_done_status   (enc_done_status),

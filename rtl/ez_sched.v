@@ -81,6 +81,7 @@ module ez_sched (
     enc_job_valid,
     enc_job_ready,
     enc_job,
+    enc_look_valid,
     enc_abort,
     enc_done_valid,
     enc_done_status,
@@ -209,6 +210,7 @@ module ez_sched (
   output wire enc_job_valid;
   input wire enc_job_ready;
   output wire [EZ_JOB_W-1:0] enc_job;
+  output wire enc_look_valid;  // enc_job holds the picked job before it is offered
   output wire enc_abort;
   input wire enc_done_valid;
   input wire [7:0] enc_done_status;
@@ -732,6 +734,7 @@ module ez_sched (
   assign q_lookahead = (enc_lookahead ? (16'd1 << enc_lookahead_queue) : 16'd0) |
       (dec_lookahead ? (16'd1 << dec_lookahead_queue) : 16'd0);
   assign enc_status = {enc_running_queue, 2'd0, enc_lookahead, enc_running};
+  assign enc_look_valid = enc_lookahead;
   assign dec_status = {dec_running_queue, 2'd0, dec_lookahead, dec_running};
 
   // Byte counts of the write clients are reported by the engines instead, and
