@@ -237,6 +237,18 @@ scheduler issues the output write command when it hands a job to the engine
 and writes the completion after the engine's done and the write command's
 done have both arrived.
 
+The encode bank is loaded for the next job before that job is taken. Once
+the arithmetic encoder has written back the last contexts of a CABAC slice,
+the record reader starts the context init for the picked job
+(``enc_look_valid``) while the slice's last tokens still drain through the
+packer. This matters most for a slice that ends in an I_PCM MB. Its raw
+tokens fill the arithmetic encoder's pipeline, about 16 of them, and the
+packer takes each in 4 cycles, so the init of 34 cycles would otherwise come
+after some 64 cycles of drain. The picked job can still be replaced, so the
+job that is taken reuses the bank only when its init inputs (I slice,
+cabac_init_idc, SliceQPY) equal those of the early init, and the bank is
+loaded again otherwise.
+
 The lookahead job's input and header tail are read at its pick, whatever
 its class. A live queue that becomes eligible before the engine asks for its
 next job replaces a batch lookahead job. The read client that feeds the
@@ -369,16 +381,18 @@ client buffer.
 Scheduler to engine::
 
   enc_job_valid, enc_job_ready, enc_job[EZ_JOB_W-1:0]
-  enc_abort
+  enc_look_valid, enc_abort
   enc_done_valid, enc_done_status[7:0], enc_done_mb_count[17:0],
   enc_done_err_mb[17:0], enc_done_out_bytes[31:0], enc_done_est[31:0],
   enc_done_bins[31:0], enc_done_cycles[31:0]
 
-and the same with ``dec_``. ``enc_abort`` ends the running job. The done
-pulse follows the engine's last data beat on its write client. The
-scheduler also streams the running encode job's header bits to the packer
-(``enc_hdr_valid``, ``enc_hdr_ready``, ``enc_hdr_data[127:0]``,
-``enc_hdr_last``) in memory byte order, ``ceil(header_bits/128)`` beats.
+and the same with ``dec_``, except ``enc_look_valid``, which is high while
+``enc_job`` holds the picked job before it is offered. ``enc_abort`` ends
+the running job. The done pulse follows the engine's last data beat on its
+write client. The scheduler also streams the running encode job's header
+bits to the packer (``enc_hdr_valid``, ``enc_hdr_ready``,
+``enc_hdr_data[127:0]``, ``enc_hdr_last``) in memory byte order,
+``ceil(header_bits/128)`` beats.
 
 Stream input to the encode engine::
 
@@ -399,7 +413,8 @@ buffer's next beat is the first beat of a packet.
 Encode job control (ez_enc_rec) to the rest of the encode path::
 
   ej_start, ej_job[EZ_JOB_W-1:0]         (pulse and the job, held)
-  ej_ctx_init_start, ej_ctx_init_busy
+  ej_ctx_init_start, ej_ctx_init_busy, ej_ctx_free
+  ej_snap_hold, ej_snap_load
   pk_done_valid, pk_done_bytes[31:0], pk_done_overflow
   bae_done_valid, bae_done_bins[31:0], bae_done_cycles[31:0]
   est_done_valid, est_done_bits[31:0]
@@ -426,20 +441,25 @@ two write ports (``*_wr_en[1:0]``, ``*_wr_addr0/1``, ``*_wr_data0/1``).
 ``enc_init_start`` and ``dec_init_start`` request initialization of a bank
 for (I slice, cabac_init_idc, SliceQPY). ``*_init_busy`` is high from the
 cycle after the request until the bank has been written. The snapshot bank
-is a copy of the encode bank and is only ever loaded whole, in one of two
+is a copy of the encode bank and is only ever loaded whole, in one of these
 cycles:
 
-* the cycle after ``enc_init_busy`` falls, when the tag becomes the running
-  job's queue and first_mb_in_slice (``snap_job_queue``,
-  ``snap_job_first_mb``, held by the record reader for the whole job),
+* the cycle after ``enc_init_busy`` falls while ``snap_hold`` is low, when
+  the tag becomes the running job's queue and first_mb_in_slice
+  (``snap_job_queue``, ``snap_job_first_mb``, held by the record reader for
+  the whole job),
+* the cycle of ``snap_load``, the job start of a job whose bank was loaded
+  before it was taken, with the same tag,
 * the cycle of ``snap_take`` from the arithmetic encoder, when the tag becomes
   the job's queue and ``snap_take_mb_addr``, the MB after the one just coded.
 
-The arithmetic encoder writes the encode bank no earlier than two cycles
-after the busy flag falls, so the first copy holds the initialized states
-alone. ``snap_queue`` and ``snap_mb_addr`` give the tag. The record reader
-starts no context init for a CAVLC job or a job handed over already
-aborted, so neither moves the snapshot.
+``snap_hold`` is high while the bank is loaded for a job that has not been
+taken, so the snapshot keeps the last slice's states and tag until the next
+job starts. The arithmetic encoder writes the encode bank no earlier than two
+cycles after the busy flag falls or ``snap_load``, so the first copy holds
+the initialized states alone. ``snap_queue`` and ``snap_mb_addr`` give the
+tag. The record reader starts no context init for a CAVLC job or a job
+handed over already aborted, so neither moves the snapshot.
 
 Arithmetic encoder to rate estimator. The estimator prices each bundle as it
 leaves the encoder's context stage (``est_valid``, one cycle per bundle), so

@@ -181,6 +181,7 @@ module ez_cabac_top (
   wire enc_job_valid;
   wire enc_job_ready;
   wire [EZ_JOB_W-1:0] enc_job;
+  wire enc_look_valid;
   wire enc_abort;
   wire enc_done_valid;
   wire [7:0] enc_done_status;
@@ -305,9 +306,7 @@ module ez_cabac_top (
       .enc_job_valid     (enc_job_valid),
       .enc_job_ready     (enc_job_ready),
       .enc_job           (enc_job),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .enc_look_valid    (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .enc_look_valid    (enc_look_valid),
       .enc_abort         (enc_abort),
       .enc_done_valid    (enc_done_valid),
       .enc_done_status   (enc_done_status),
@@ -372,6 +371,9 @@ module ez_cabac_top (
   wire [1:0] enc_init_idc;
   wire [5:0] enc_init_qp;
   wire enc_init_busy;
+  wire enc_ctx_free;
+  wire enc_snap_hold;
+  wire enc_snap_load;
   wire pk_done_valid;
   wire [EZ_LEN_W-1:0] pk_done_bytes;
   wire pk_done_overflow;
@@ -462,6 +464,7 @@ module ez_cabac_top (
       .job_valid         (enc_job_valid),
       .job_ready         (enc_job_ready),
       .job               (enc_job),
+      .look_valid        (enc_look_valid),
       .abort             (enc_abort),
       .done_valid        (enc_done_valid),
       .done_status       (enc_done_status),
@@ -491,6 +494,9 @@ module ez_cabac_top (
       .ej_ctx_init_idc   (enc_init_idc),
       .ej_ctx_init_qp    (enc_init_qp),
       .ej_ctx_init_busy  (enc_init_busy),
+      .ej_ctx_free       (enc_ctx_free),
+      .ej_snap_hold      (enc_snap_hold),
+      .ej_snap_load      (enc_snap_load),
       .pk_done_valid     (pk_done_valid),
       .pk_done_bytes     (pk_done_bytes),
       .pk_done_overflow  (pk_done_overflow),
@@ -561,6 +567,7 @@ module ez_cabac_top (
       .enc_wr_data1   (enc_wr_data1),
       .snap_take      (snap_take),
       .snap_mb_addr   (snap_take_mb_addr),
+      .ctx_free       (enc_ctx_free),
       .est_valid      (est_valid),
       .est_bins       (est_bins),
       .est_state0     (est_state0),
@@ -823,6 +830,8 @@ module ez_cabac_top (
       .snap_take_mb_addr(snap_take_mb_addr),
       .snap_job_queue   (ej_job[EZ_J_QUEUE+:EZ_QUEUE_W]),
       .snap_job_first_mb(ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W]),
+      .snap_hold        (enc_snap_hold),
+      .snap_load        (enc_snap_load),
       .snap_state       (snap_state),
       .snap_queue       (snap_queue),
       .snap_mb_addr     (snap_mb_addr),

@@ -22,6 +22,8 @@ module ez_ctx_mem (
     snap_take_mb_addr,
     snap_job_queue,
     snap_job_first_mb,
+    snap_hold,
+    snap_load,
     snap_state,
     snap_queue,
     snap_mb_addr,
@@ -60,6 +62,8 @@ module ez_ctx_mem (
   input wire [EZ_MB_ADDR_W-1:0] snap_take_mb_addr;  // the MB after that one
   input wire [EZ_QUEUE_W-1:0] snap_job_queue;
   input wire [EZ_MB_ADDR_W-1:0] snap_job_first_mb;
+  input wire snap_hold;  // the encode bank is loaded for a job not yet started
+  input wire snap_load;  // the started job found the encode bank loaded
   output wire [EZ_CTX_BANK_W-1:0] snap_state;
   output wire [EZ_QUEUE_W-1:0] snap_queue;
   output wire [EZ_MB_ADDR_W-1:0] snap_mb_addr;
@@ -99,12 +103,13 @@ module ez_ctx_mem (
 
   // SNAPSHOT EVENTS
   // The encode bank is whole in the cycle after its busy flag falls, and the
-  // arithmetic encoder writes it two cycles later at the earliest.
+  // arithmetic encoder writes it two cycles later at the earliest. A bank
+  // loaded ahead of its job is copied when the job starts instead.
   reg enc_busy_prev_reg;
   reg [EZ_QUEUE_W-1:0] snap_queue_reg;
   reg [EZ_MB_ADDR_W-1:0] snap_mb_addr_reg;
 
-  wire snap_init = enc_busy_prev_reg && !enc_init_busy;
+  wire snap_init = (enc_busy_prev_reg && !enc_init_busy && !snap_hold) || snap_load;
   wire snap_copy = snap_init || snap_take;
 
   always @(posedge clk) begin

@@ -18,6 +18,7 @@ module ez_enc_bae (
     enc_wr_data1,
     snap_take,
     snap_mb_addr,
+    ctx_free,
     est_valid,
     est_bins,
     est_state0,
@@ -57,6 +58,7 @@ module ez_enc_bae (
   output wire [EZ_CTX_STATE_W-1:0] enc_wr_data1;
   output wire snap_take;
   output wire [EZ_MB_ADDR_W-1:0] snap_mb_addr;  // the MB after the one just coded
+  output wire ctx_free;  // the job's last contexts are written back
   output wire est_valid;  // a bundle leaves the context stage
   output wire [1:0] est_bins;
   output wire [5:0] est_state0;  // pStateIdx read for the bin, 63 for a terminate bin
@@ -144,6 +146,19 @@ module ez_enc_bae (
 
   assign snap_take = snap_take_reg;
   assign snap_mb_addr = snap_mb_addr_reg;
+
+  // BANK RELEASE
+  // The slice end bundle writes back in the cycle after it leaves the
+  // context stage, and nothing after it reads the bank.
+  reg ctx_free_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || job_start) ctx_free_reg <= 1'b0;
+    else if (ctx_valid && adv && ctx_bnd[EZ_BND_KIND+:2] == EZ_BND_BINS && ctx_bnd[EZ_B_SLICE_END])
+      ctx_free_reg <= 1'b1;
+  end
+
+  assign ctx_free = ctx_free_reg;
 
   // ESTIMATE TAP
   // Terminate bins are priced as pStateIdx 63 with valMPS 0, so their value

@@ -5,6 +5,7 @@ module ez_enc_rec (
     job_valid,
     job_ready,
     job,
+    look_valid,
     abort,
     done_valid,
     done_status,
@@ -34,6 +35,9 @@ module ez_enc_rec (
     ej_ctx_init_idc,
     ej_ctx_init_qp,
     ej_ctx_init_busy,
+    ej_ctx_free,
+    ej_snap_hold,
+    ej_snap_load,
     pk_done_valid,
     pk_done_bytes,
     pk_done_overflow,
@@ -64,6 +68,7 @@ module ez_enc_rec (
   input wire job_valid;
   output wire job_ready;
   input wire [EZ_JOB_W-1:0] job;
+  input wire look_valid;  // job holds the next job before it is offered
   // The port name is fixed by the architecture note.
   /* verilator lint_off SYMRSVDWORD */
   input wire abort;
@@ -92,13 +97,13 @@ module ez_enc_rec (
   output reg ej_start;
   output reg [EZ_JOB_W-1:0] ej_job;
   output reg ej_ctx_init_start;
-  output wire ej_ctx_init_islice;
-  output wire [1:0] ej_ctx_init_idc;
-  output wire [5:0] ej_ctx_init_qp;
-  // The arithmetic encoder holds off its bins while the contexts load.
-  /* verilator lint_off UNUSEDSIGNAL */
+  output reg ej_ctx_init_islice;
+  output reg [1:0] ej_ctx_init_idc;
+  output reg [5:0] ej_ctx_init_qp;
   input wire ej_ctx_init_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire ej_ctx_free;  // the arithmetic encoder has written back the job's last contexts
+  output wire ej_snap_hold;  // the encode bank is loaded for a job not yet taken
+  output reg ej_snap_load;  // the taken job found its contexts loaded
   input wire pk_done_valid;
   input wire [31:0] pk_done_bytes;
   input wire pk_done_overflow;
@@ -142,10 +147,6 @@ module ez_enc_rec (
   wire slice_b = (slice_type == EZ_SLICE_B);
   wire [EZ_MB_ADDR_W-1:0] pic_size = ej_job[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W];
   wire stream = ej_job[EZ_J_STREAM];
-
-  assign ej_ctx_init_islice = (slice_type == EZ_SLICE_I);
-  assign ej_ctx_init_idc = ej_job[EZ_J_DESC+EZ_D_INIT_IDC+:2];
-  assign ej_ctx_init_qp = ej_job[EZ_J_DESC+EZ_D_SLICE_QP+:6];
 
   reg [2:0] job_state_reg;
   reg [2:0] parse_reg;
@@ -627,6 +628,43 @@ module ez_enc_rec (
   // JOB CONTROL
   wire input_end_taken = src_take && src_last;
 
+  // EARLY CONTEXT INIT
+  // Once the arithmetic encoder has written back the running job's last
+  // contexts, the encode bank is loaded for the job that the scheduler has
+  // picked next, while the running job's tail still drains through the packer.
+  // The picked job can still be replaced, so the job taken later reuses the
+  // bank only when its init inputs are the same, and is loaded again
+  // otherwise. The snapshot is not moved for a job that has not been taken.
+  reg early_reg;  // the bank is loaded, or loading, for a job not yet taken
+  wire job_islice = job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] == EZ_SLICE_I;
+  wire [1:0] job_idc = job[EZ_J_DESC+EZ_D_INIT_IDC+:2];
+  wire [5:0] job_qp = job[EZ_J_DESC+EZ_D_SLICE_QP+:6];
+  wire job_cabac = !job[EZ_J_DESC+EZ_D_ENTROPY] && !job[EZ_J_ABORT];
+  wire early_start = (job_state_reg == J_WAIT) && !cavlc && ej_ctx_free && look_valid &&
+      job_cabac && !early_reg;
+  wire init_same = (job_islice == ej_ctx_init_islice) && (job_idc == ej_ctx_init_idc) &&
+      (job_qp == ej_ctx_init_qp);
+  wire reuse = early_reg && init_same;
+
+  assign ej_snap_hold = early_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      early_reg <= 1'b0;
+      ej_ctx_init_islice <= 1'b0;
+      ej_ctx_init_idc <= 2'd0;
+      ej_ctx_init_qp <= 6'd0;
+    end else begin
+      if (job_take) early_reg <= 1'b0;
+      else if (early_start) early_reg <= 1'b1;
+      if (job_take || early_start) begin
+        ej_ctx_init_islice <= job_islice;
+        ej_ctx_init_idc <= job_idc;
+        ej_ctx_init_qp <= job_qp;
+      end
+    end
+  end
+
   // CODER RESULTS
   // A CAVLC job reports its coded bits times 256 as its estimate.
   wire [31:0] cv_est = (cv_done_bits[31:24] != 8'd0) ? 32'hffff_ffff : {cv_done_bits[23:0], 8'd0};
@@ -649,6 +687,7 @@ module ez_enc_rec (
       input_done_reg <= 1'b0;
       ej_start <= 1'b0;
       ej_ctx_init_start <= 1'b0;
+      ej_snap_load <= 1'b0;
       done_valid <= 1'b0;
       done_status <= 8'd0;
       done_mb_count <= {EZ_MB_ADDR_W{1'b0}};
@@ -659,7 +698,8 @@ module ez_enc_rec (
       done_cycles <= 32'd0;
     end else begin
       ej_start <= job_take;
-      ej_ctx_init_start <= job_take && !job[EZ_J_DESC+EZ_D_ENTROPY] && !job[EZ_J_ABORT];
+      ej_ctx_init_start <= (job_take && job_cabac && !reuse) || early_start;
+      ej_snap_load <= job_take && job_cabac && reuse && !ej_ctx_init_start && !ej_ctx_init_busy;
       done_valid <= 1'b0;
 
       if (pk_done_valid && job_state_reg != J_IDLE) begin

@@ -159,11 +159,13 @@ class ez_ctx_check;
                               difference(seen, expected, track.slice_type)));
   endfunction
 
-  // Banks are read in the cycle after the snapshot, the neighbor update or the end of init.
+  // Banks are read in the cycle after a snapshot load, the neighbor update or the end of init. An
+  // encode run starts with the snapshot of its initialized bank, because the bank can be loaded
+  // before its job is taken.
   task run();
+    bit enc_first = 0;
     bit enc_sample = 0;
     bit dec_sample = 0;
-    bit enc_busy = 0;
     bit dec_busy = 0;
     int dec_addr = 0;
 `ifdef EZ_GATE_LEVEL
@@ -175,24 +177,22 @@ class ez_ctx_check;
       if (!tb_top.ctl.aresetn) begin
         close_encode();
         close_decode();
+        enc_first = 0;
         enc_sample = 0;
         dec_sample = 0;
-        enc_busy = 0;
         dec_busy = 0;
         dec_init_pending = 0;
         continue;
       end
 
-      if (enc_busy && !tb_top.dut.u_ctx_mem.enc_init_busy)
-        encode_bank(tb_top.dut.u_ctx_mem.enc_state);
-      if (enc_sample) encode_bank(tb_top.dut.u_ctx_mem.snap_state);
+      if (enc_first) start_encode();
+      if (enc_first || enc_sample) encode_bank(tb_top.dut.u_ctx_mem.snap_state);
       if (dec_busy && !tb_top.dut.u_ctx_mem.dec_init_busy)
         decode_init(tb_top.dut.u_ctx_mem.dec_state);
       if (dec_sample) decode_update(dec_addr, tb_top.dut.u_ctx_mem.dec_state);
 
-      enc_busy = tb_top.dut.u_ctx_mem.enc_init_busy;
       dec_busy = tb_top.dut.u_ctx_mem.dec_init_busy;
-      if (tb_top.dut.u_ctx_mem.enc_init_start) start_encode();
+      enc_first = tb_top.dut.u_ctx_mem.snap_init;
       enc_sample = tb_top.dut.u_ctx_mem.snap_take;
       if (tb_top.dut.u_dec_nbr.slice_start) start_decode(tb_top.dut.u_dec_nbr.slice_first_mb,
                                                          tb_top.dut.u_dec_nbr.slice_width_mbs);

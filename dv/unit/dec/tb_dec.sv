@@ -291,6 +291,8 @@ module tb_dec;
       .enc_wr_data0   (7'd0),
       .enc_wr_data1   (7'd0),
       .snap_take      (1'b0),
+      .snap_hold      (1'b0),
+      .snap_load      (1'b0),
       .snap_state     (),
       .dec_state      (real_state),
       .dec_wr_en      (dec_wr_en & {2{real_ctx}}),
