@@ -74,13 +74,6 @@ these.
        this round's scheduler changes (the lookahead input read at pick and
        taken back on a replacement or an abort), and has not been
        root-caused. ``sched_3`` is listed as a known failure.
-   * - Encode slice gap above 100 cycles on some random streams
-     - Counted at the coders, every gap of ``make test`` is at most 84
-       cycles on encode and 42 on decode. Under the Verilator build of
-       ``make coverage``, whose random stream differs, ``gap`` seeds 44 and
-       144 saw gaps of 105 and 108 cycles between CABAC encode slices of
-       different queues, so ``gap`` is listed as a known failure. The cause
-       has not been found yet.
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run every other unit has positive slack,
        but these worst endpoints are short of 208 ps: the DMA (+5 ps, a read

@@ -121,7 +121,7 @@ specification's section Performance defines them, with bins from the model.
 | Encode bins per cycle per slice, coefficient-heavy P slices | at least 2.0 | 2.74 lowest on random slices, 2.12 on the libx264 P stream | `make test` (`perf_enc_p`) |
 | Decode bins per cycle per slice, same I streams, 10% m_axis stall | at least 1.4 | 1.59 lowest on random slices, 1.70 on the libx264 I streams | `make test` (`perf_dec`) |
 | Decode bins per cycle per slice, same P streams | at least 1.4 | 1.61 lowest on random slices, 1.63 on the libx264 P stream | `make test` (`perf_dec_p`) |
-| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest (stream-fed), 83 batch beside an empty live queue, 60 CABAC DRAM-fed, 27 CAVLC. Under the coverage build's random stream `gap` saw 105 and 108 on CABAC (missed, see the known issues) | `make test`, `make coverage` (`gap`, `perf_enc`) |
+| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest (stream-fed, a CABAC slice followed by a CAVLC one), 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC. Under the Verilator build's random stream `gap` saw at most 90, after a CABAC slice that ends in an I_PCM MB | `make test`, `make coverage` (`gap`, `perf_enc`) |
 | Slice gap, decode | at most 100 cycles | 42 largest on CABAC, 39 on CAVLC | `make test` (`gap`, `perf_dec`) |
 | First input beat to first output beat, reported without a target | | up to 4,551 cycles on encode and 31,447 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
 | Slice estimate against coded slice data | within 2% | 0.42% largest on slices of 1,024 bits or more, I and P at QP 22 and below included, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.02% on a 12-bit slice | `make test` (scoreboard) |
@@ -137,10 +137,9 @@ specification's section Performance defines them, with bins from the model.
 | Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
 | Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 4 rows left the table because their lines were rewritten away, and 12 were drawn for the rewritten units | `make mutants` |
 
-`make test` passes every unit test and every top-level test. `gap` and
-`sched_3` are listed as known failures for what they show in the coverage
-build: gaps above 100 cycles, and an encode engine that stalls after an
-abort, which is a hang. Every slice the RTL encodes in the top-level tests, CABAC
+`make test` passes every unit test and every top-level test. `sched_3` is
+listed as a known failure for what it shows in the coverage build: an
+encode engine that stalls after an abort, which is a hang. Every slice the RTL encodes in the top-level tests, CABAC
 and CAVLC, is wrapped with the testbench's own SPS and PPS and decodes in
 ffmpeg with `-err_detect explode`, except the slices that use 16 reference
 pictures, which the wrapper's frame numbers cannot give.
