@@ -16,6 +16,7 @@ module ez_ctx_mem_chk (
     input wire                     init_wr_dec,
     input wire                     snap_take,
     input wire                     snap_init,
+    input wire                     snap_load,
     input wire [EZ_CTX_BANK_W-1:0] snap_bank,
     input wire [   EZ_QUEUE_W-1:0] snap_queue,
     input wire [ EZ_MB_ADDR_W-1:0] snap_mb_addr
@@ -85,6 +86,10 @@ module ez_ctx_mem_chk (
   assert property (@(posedge clk) disable iff (!aresetn) snap_take |-> !enc_init_busy)
   else $error("MB-end snapshot while the encode bank is initialized");
 
+  load_not_in_init :
+  assert property (@(posedge clk) disable iff (!aresetn) snap_load |-> !enc_init_busy)
+  else $error("job-start snapshot while the encode bank is initialized");
+
 endmodule
 
 bind ez_ctx_mem ez_ctx_mem_chk u_ez_ctx_mem_chk (
@@ -104,6 +109,7 @@ bind ez_ctx_mem ez_ctx_mem_chk u_ez_ctx_mem_chk (
     .init_wr_dec   (init_wr_dec),
     .snap_take     (snap_take),
     .snap_init     (snap_init),
+    .snap_load     (snap_load),
     .snap_bank     (snap_bank_reg),
     .snap_queue    (snap_queue_reg),
     .snap_mb_addr  (snap_mb_addr_reg)
