@@ -147,8 +147,10 @@ only as a whole, in one cycle, in two cases:
 * After the last bin of each MB of a CABAC encode job has been coded, it
   takes the encode bank. The tag becomes the job's queue and the address of
   the MB after that one.
-* When a CABAC encode job's context initialization completes, it takes the
-  initialized bank. The tag becomes the job's queue and first_mb_in_slice.
+* Once a CABAC encode job has started and its context initialization has
+  completed, in whichever order, it takes the initialized bank. The tag
+  becomes the job's queue and first_mb_in_slice. The initialization can run
+  before the engine takes the job, while the slice ahead of it drains.
 
 So the tag always names the MB that the snapshot prices. A query presented
 in cycle ``t`` is priced from the snapshot bank and tag as they stand after
@@ -156,10 +158,10 @@ the clock edge that ends cycle ``t``: a snapshot taken in cycle ``t`` is seen
 by that query. From reset until the first snapshot, every context has
 pStateIdx 0 and valMPS 0 (every lane costs 256) and the tag is queue 0,
 MB 0. CAVLC jobs, decode jobs and failed encode jobs after their failing MB
-leave the snapshot bank unchanged. An encode job that was aborted before the
-engine took it runs no context initialization, so it leaves the snapshot
-unchanged too. The snapshot of the last MB of a slice is tagged with the
-address after it, which may be pic_size_in_mbs.
+leave the snapshot bank unchanged. An encode job that was aborted or
+replaced before the engine took it leaves the snapshot unchanged too. The
+snapshot of the last MB of a slice is tagged with the address after it,
+which may be pic_size_in_mbs.
 
 Reset
 -----
