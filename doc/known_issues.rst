@@ -75,13 +75,6 @@ these.
        load or the 6 of a decode load, so at the top level the case is
        covered only by the scheduler's checker, which fails on any DRAM-fed
        job offered with its abort bit.
-   * - Encode slice gap above 100 cycles on some random streams
-     - Counted at the coders, every gap of ``make test`` is at most 84
-       cycles on encode and 42 on decode. Under the Verilator build of
-       ``make coverage``, whose random stream differs, ``gap`` seeds 44 and
-       144 saw gaps of 105 and 108 cycles between CABAC encode slices of
-       different queues, so ``gap`` is listed as a known failure. The cause
-       has not been found yet.
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run every other unit has positive slack,
        but these worst endpoints are short of 208 ps: the DMA (+5 ps, a read
