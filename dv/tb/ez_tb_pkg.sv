@@ -19,6 +19,7 @@ package ez_tb_pkg;
   `include "ez_tests_sched.svh"
   `include "ez_tests_replace.svh"
   `include "ez_tests_lookahead.svh"
+  `include "ez_tests_abort_load.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -192,6 +193,7 @@ package ez_tb_pkg;
       return make_replace_test(name, env);
       "replace_full_ring", "abort_handover", "replace_abort_meet":
       return make_lookahead_test(name, env);
+      "abort_load": return make_abort_load_test(name, env);
       default: return null;
     endcase
   endfunction
