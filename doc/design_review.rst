@@ -315,5 +315,6 @@ does not exist in the repository, with the reason.
        offered with its abort bit
      - The scheduler's unit test, whose abort sweep covers every cycle from
        two after the pick to past the load on both engines, and ``sched_3``
-       under the coverage build. Not yet at the top level: no test aborts a
-       queue within a load
+       under the coverage build. At the top level, ``abort_load`` aborts
+       a queue at every cycle from 0 to 160 after the DESC_TAIL write, on
+       encode with a long and a short header and on decode

@@ -65,16 +65,6 @@ these.
        shifted by the registered used count rather than a window selected
        after both used counts. Holding the rows needs request ports through
        the parser.
-   * - Abort during a descriptor load not tested at the top level
-     - A DRAM-fed job whose queue was aborted while its descriptor was
-       loaded was offered to an idle engine without its input or header
-       tail read, and the engine then waited for beats that never came
-       (row 34 of the design review). The scheduler now drops such a job,
-       and the scheduler's unit test sweeps the abort across the load. No
-       top-level test aborts a queue within the 14 cycles of an encode
-       load or the 6 of a decode load, so at the top level the case is
-       covered only by the scheduler's checker, which fails on any DRAM-fed
-       job offered with its abort bit.
    * - Encode slice gap above 100 cycles on some random streams
      - Counted at the coders, every gap of ``make test`` is at most 84
        cycles on encode and 42 on decode. Under the Verilator build of

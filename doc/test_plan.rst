@@ -358,6 +358,18 @@ ABORTED, the second ABORTED or run after the queue is enabled again, and the
 third run then. Jobs posted after the abort on two other queues and on the
 aborted queue must all complete within the cycle limit of ``wait_done``.
 
+``abort_load`` aborts a DRAM-fed queue at every cycle from 0 to 160 after the
+DESC_TAIL write that posts its only job to an idle engine, with reads of 40
+cycles. This takes in the job's pick and its descriptor load. It runs on the
+encode engine with a 2,000-bit slice header and with a short one, and on the
+decode engine. The job must complete once, as OK or ABORTED, and an ABORTED
+job whose input was never read must write no output. Each pass must see a
+job left in the ring by an early abort, a job ended after its input was
+read, and a job aborted without a read after its descriptor came back. Jobs
+posted after the abort on another queue and on the aborted queue, once
+enabled again, must complete within 60,000 cycles, or ``wait_done`` stops
+the test.
+
 Replacement
 -----------
 
