@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Synthesizes the whole design for the ASAP7 slow corner and reports timing and area by unit.
+# Synthesizes the design, or one unit of it, for the ASAP7 slow corner and reports timing and area by unit.
 # Usage: tools/synth.sh OUT_DIR [ENDPOINTS_PER_UNIT]   (SYNTH_THREADS: threads, all cores by default;
-#        SYNTH_STAGES=1 also writes OUT_DIR/stages for the equivalence checker)
+#        SYNTH_STAGES=1 also writes OUT_DIR/stages for the equivalence checker;
+#        SYNTH_TOP: the module to build as top, ez_cabac_top by default, netlist OUT_DIR/SYNTH_TOP.v)
 set -euo pipefail
 out=${1:-build/synth}
 count=${2:-8}
+top=${SYNTH_TOP:-ez_cabac_top}
 mkdir -p "$out"
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
@@ -18,10 +20,10 @@ sources=$(grep -v "^+" rtl/ez_cabac_top.f | tr "\n" " ")
 
 # Hierarchy is kept only to name cells by unit, and logic is still optimized across it.
 cat >"$out/synth.tcl" <<'EOF'
-lassign $argv out count threads libs sources stages
+lassign $argv out count threads libs sources stages top
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 set_thread_count $threads
-read_rtl -top ez_cabac_top -include rtl $sources
+read_rtl -top $top -include rtl $sources
 set_keep_hierarchy -all -across
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
@@ -76,8 +78,8 @@ close $report
 report_results > $out/results.txt
 report_estimate > $out/estimate.txt
 report_cell_usage > $out/stat.txt
-write_netlist -flat -paths $out/ez_cabac_top.v
+write_netlist -flat -paths $out/$top.v
 EOF
 
 rm -f "$out/unit_paths.txt"
-gatesyn "$out/synth.tcl" "$out" "$count" "${SYNTH_THREADS:-$(nproc)}" "${libs[*]}" "$sources" "${SYNTH_STAGES:-0}" 2>&1 | tee "$out/synth.log"
+gatesyn "$out/synth.tcl" "$out" "$count" "${SYNTH_THREADS:-$(nproc)}" "${libs[*]}" "$sources" "${SYNTH_STAGES:-0}" "$top" 2>&1 | tee "$out/synth.log"
