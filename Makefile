@@ -38,32 +38,54 @@ synth:
 	tools/synth.sh $(BUILD)/synth
 
 # LAYOUT AND GATE LEVEL
-# These run outside CI. make pnr lays out the whole design with OpenROAD-flow-scripts, prints the
-# figures, and fails on an open net, a DRC violation, negative slack at either corner or an
-# equivalence that is not proved. Every check runs before the target fails.
-PNR_DIR := $(BUILD)/pnr
+# These run outside CI. The whole design is too large to route in one piece, so make pnr synthesizes
+# and lays out each unit of the top on its own, smallest first, with the one configuration and the
+# one set of constraints. PNR_UNIT picks a single unit (PNR_UNIT=ez_cabac_top takes the whole
+# design). Each unit prints its figures and fails on an open net, a DRC violation, negative slack
+# at either corner or an equivalence that is not proved. Every check and every unit runs before the
+# target fails.
+PNR_UNITS := ez_dec_front ez_packer ez_enc_rec ez_dec_rec ez_axis_in ez_enc_bae ez_nbr_store \
+  ez_rate_est ez_enc_bin ez_ctx_mem ez_cavlc_enc ez_sched ez_dec_cabac ez_dma
+PNR_UNIT ?=
 PNR_CORES ?= 4
-PNR_NETLIST := $(PNR_DIR)/synth/$(TOP).v
+PNR_TOP := $(or $(PNR_UNIT),$(TOP))
+PNR_DIR := $(BUILD)/pnr/$(PNR_TOP)
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_FLOW := $(abspath $(PNR_DIR)/flow)
+GATE_NETLIST := $(BUILD)/pnr/$(TOP)/synth/$(TOP).v
 RTL_SOURCES := $(shell grep -v '^+' $(RTL_F)) $(shell grep -v '^\s*\#' $(MACRO_F))
 
-$(PNR_NETLIST): $(RTL_SOURCES) syn/constraints.sdc tools/synth.sh
-	SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=1 tools/synth.sh $(PNR_DIR)/synth
+$(BUILD)/pnr/%.v: $(RTL_SOURCES) syn/constraints.sdc tools/synth.sh
+	SYNTH_TOP=$(notdir $*) SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=1 tools/synth.sh $(dir $@)
 
-pnr: $(PNR_NETLIST)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
-	  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) $(PNR_FLOW_ARGS) finish
+ifeq ($(PNR_UNIT),)
+pnr:
 	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit || status=1; done; \
+	for unit in $(PNR_UNITS); do echo "$$unit: $$(cat $(BUILD)/pnr/$$unit/verdict.txt 2>/dev/null || echo not laid out)"; done; \
+	exit $$status
+else
+pnr: $(PNR_NETLIST)
+	start=$$(date +%s); status=0; \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
+	  DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+	  $(PNR_FLOW_ARGS) finish >$(PNR_DIR)/flow.log 2>&1 || { status=1; echo "layout flow failed"; }; \
+	echo "layout took $$(( $$(date +%s) - start )) s (log $(PNR_DIR)/flow.log)"; \
 	syn/layout_report.py $(PNR_FLOW) >$(PNR_DIR)/layout_report.txt || status=1; \
 	cat $(PNR_DIR)/layout_report.txt; \
-	$(EQUIV_ROUTED) $(PNR_DIR) || status=1; \
+	$(EQUIV_ROUTED) $(PNR_DIR) >$(PNR_DIR)/equivalence.txt 2>&1 || status=1; \
+	cat $(PNR_DIR)/equivalence.txt; \
+	verdict=$$([ $$status = 0 ] && echo met || echo FAILED); \
+	echo "$$verdict in $$(( $$(date +%s) - start )) s" >$(PNR_DIR)/verdict.txt; \
+	echo "$(PNR_TOP): $$(cat $(PNR_DIR)/verdict.txt)"; \
 	exit $$status
+endif
 
-gate-test: $(PNR_NETLIST)
-	$(GATE_SIM) test $(PNR_NETLIST) $(BUILD)/gate/test
+gate-test: $(GATE_NETLIST)
+	$(GATE_SIM) test $(GATE_NETLIST) $(BUILD)/gate/test
 
-gate-reset: $(PNR_NETLIST)
-	$(GATE_SIM) reset $(PNR_NETLIST) $(BUILD)/gate/reset
+gate-reset: $(GATE_NETLIST)
+	$(GATE_SIM) reset $(GATE_NETLIST) $(BUILD)/gate/reset
 
 mutants:
 	SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutants.sh dv/mutants.tsv

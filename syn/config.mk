@@ -1,8 +1,9 @@
 # DESIGN
-# The make pnr target gives SYNTH_NETLIST_FILES and OPENROAD_EXE.
+# The make pnr target gives SYNTH_NETLIST_FILES, OPENROAD_EXE and DESIGN_NAME, the top or one unit.
+# Every unit keeps the one nickname, so its results lie under the same path in its own work folder.
 SYN_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
 
-export DESIGN_NAME = ez_cabac_top
+export DESIGN_NAME ?= ez_cabac_top
 export DESIGN_NICKNAME = ez_cabac
 export PLATFORM = asap7
 

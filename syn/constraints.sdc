@@ -1,6 +1,13 @@
 # 480 MHz core clock, ASAP7 time unit is the picosecond
 set clock_period 2083
-set io_max 700
+
+# Port budget
+# This file constrains the top and every unit laid out on its own. A unit's ports are nets inside
+# the chip, so the far side of each port is given a third of the period and the block keeps the
+# rest. The two sides of a path between units then add up to more than one period, so such a path
+# is timed only by the synthesis of the whole design, never by a unit's layout.
+set io_fraction 0.333
+set io_max [expr {round($io_fraction * $clock_period)}]
 set io_min 40
 
 create_clock -name clk -period $clock_period [get_ports clk]

@@ -6,9 +6,17 @@ set constraints_file [file join [file dirname [info script]] constraints.sdc]
 set constraints [open $constraints_file]
 set text [read $constraints]
 close $constraints
-if {![regexp -line {^set io_max\s+(\S+)} $text -> reset_max]
-    || ![regexp -line {^set io_min\s+(\S+)} $text -> reset_min]} {
-  error "no io_max or io_min in $constraints_file"
+
+# Only the budget's own settings are evaluated, in an interpreter of their own.
+set budget [interp create -safe]
+foreach name {clock_period io_fraction io_max io_min} {
+  if {![regexp -line "^set $name\\s.*$" $text line]} {
+    error "no $name in $constraints_file"
+  }
+  $budget eval $line
 }
+set reset_max [$budget eval {set io_max}]
+set reset_min [$budget eval {set io_min}]
+interp delete $budget
 set_input_delay -max $reset_max -clock clk [get_ports aresetn]
 set_input_delay -min $reset_min -clock clk [get_ports aresetn]
