@@ -29,3 +29,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
+
+# TIMING REPAIR
+# Hold is repaired 10 ps past zero, since the repair sees estimated wires and the routed ones
+# took 0.4 ps from one hold path of the decoder front end at BC.
+export HOLD_SLACK_MARGIN = 10
