@@ -41,9 +41,14 @@ def main():
                 failures.append(name)
         rows.append((name, value, verdict))
 
+    # The router's own count stands even when the flow stopped before sign-off.
+    try:
+        drc = count_drc(reports / "5_route_drc.rpt")
+    except OSError as error:
+        print(f"layout report: {error}", file=sys.stderr)
+        drc = None
     try:
         figures = read_sign_off(reports / "6_sign_off.rpt")
-        drc = count_drc(reports / "5_route_drc.rpt")
         needed = ["cells", "cell_area_um2", "utilization_pct", "unrouted_nets"]
         needed += [f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
         missing = [name for name in needed if name not in figures]
@@ -51,6 +56,10 @@ def main():
             raise ValueError(f"6_sign_off.rpt lacks {', '.join(missing)}")
     except (OSError, ValueError) as error:
         print(f"layout report: {error}", file=sys.stderr)
+        if drc is not None:
+            print(f"router DRC violations {drc}")
+        return 1
+    if drc is None:
         return 1
 
     row("cells", f"{figures['cells']:.0f}")
