@@ -17,7 +17,9 @@ MACROS = fakeram7_256x256 fakeram_256x128 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A 6 um halo leaves channels between the tiles for their M4 pins. With 2 um the DMA's 22 register
+# file tiles sat 2.7 um apart and the router left 2,879 violations, with 6 um it left 1,842.
+export MACRO_PLACE_HALO = 6 6
 
 # CORNERS
 export CORNER = WC

@@ -100,8 +100,11 @@ about 45 minutes.
 
 Three targets run outside CI. `make synth` synthesizes the full design for
 the clock less its 10% margin and reports the worst paths and area of each
-unit against the clock. `make pnr` lays the design out whole at the slow and
-fast corners and proves the routed netlist equal to the RTL.
+unit against the clock. `make pnr` synthesizes each of the top's 14 units on
+its own, lays it out at the slow and fast corners and checks its routed
+netlist against its RTL. The whole design (about 322,000 cells) is past what
+the router closes in one piece, so no layout of the whole is made.
+`make pnr PNR_UNIT=ez_dma` takes one unit.
 `make gate-test` and `make gate-reset` run top-level tests and a reset check
 on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
