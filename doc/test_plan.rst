@@ -482,22 +482,33 @@ plan's reference and MVD lists open, so encbin cannot see it.
 Layout and gate level
 ---------------------
 
-``make pnr`` synthesizes the whole design and lays it out whole with
-OpenROAD-flow-scripts on ASAP7, from ``syn/config.mk`` and
-``syn/constraints.sdc``, at the slow (WC) and fast (BC) corners. The target
-fails unless every net is routed, the router reports no DRC violation, the
-worst setup and hold slack at both corners is at least 0 at 2,083 ps, and
-the equivalence checker proves the routed netlist equal to the RTL. The
-proof has two steps, the RTL against the synthesized netlist and that
-netlist against the routed one, and only the checker's success code passes
-either. ``syn/layout_report.py`` prints the figures and fails on a missing
-report or figure. The reset is untimed until the clock tree is built and
-timed from then on (``syn/post_cts.tcl``).
+``make pnr`` synthesizes each of the 14 units of the top on its own and lays
+it out with OpenROAD-flow-scripts on ASAP7, from ``syn/config.mk`` and
+``syn/constraints.sdc``, at the slow (WC) and fast (BC) corners. The whole
+design is about 322,000 cells, past the 40,000 above which the requirements
+allow a layout unit by unit, and it did not route in one piece. The units run
+one after another, smallest first, and ``PNR_UNIT`` picks one of them (or
+``ez_cabac_top`` for the whole design). A unit fails unless every net is
+routed, the router reports no DRC violation, the worst setup and hold slack
+at both corners is at least 0 at 2,083 ps, and the equivalence checker proves
+the routed netlist equal to its RTL. The proof has two steps, the RTL against
+the synthesized netlist and that netlist against the routed one, and only the
+checker's success code passes either. ``syn/layout_report.py`` prints the
+figures and fails on a missing report or figure. Every check of every unit
+runs before the target fails.
 
-The synthesized netlist also runs in the simulator with the ASAP7 cell
-models and the macro models of ``dv/macros``. Specify blocks are off, so
-these runs check function and reset, not timing. Every register starts at X,
-with no random start state. None of these targets runs in CI.
+The same constraints serve the top and every unit. Every port but the clock
+has a minimum and a maximum delay. A unit's ports are nets between units, so
+the far side of each port is given a third of the period (694 ps) for setup
+and 40 ps for hold, and the unit keeps the rest. The two sides of a path
+between units then add up to more than one period, so such a path is timed
+whole only by ``make synth``. The reset is untimed until the clock tree is
+built and timed from then on with the same delays (``syn/post_cts.tcl``).
+
+The synthesized netlist of the whole design also runs in the simulator with
+the ASAP7 cell models and the macro models of ``dv/macros``. Specify blocks
+are off, so these runs check function and reset, not timing. Every register
+starts at X, with no random start state. None of these targets runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -531,19 +542,9 @@ and low. After 32 idle cycles 368 of the 658 data output bits were still X.
 and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
 that ffmpeg decoded.
 
-``make pnr`` has not run to the end, so none of its checks has passed. It
-was run on the same earlier netlist.
-The whole design was laid out, not unit by unit, since placement of all
-353,000 cells took about 25 minutes on 4 cores. The first run stopped at
-the clock tree step on a fault of the reset hook, since mended, and the
-second reached detailed routing, which stopped with 10,066 violations
-left after five rounds and nets unrouted. From the placed
-design, before the clock tree and with the flow's placement estimate of the
-wires, the worst setup slack is -193.6 ps at WC and +766.3 ps at BC, on the
-residual context window of the decoder (``u_resid.window_reg`` and
-``last_ctx0_reg``). After the clock tree and its timing repair the flow
-reports a worst setup slack of -25.8 ps (total -269.5 ps, a shortest period
-of 2,108.8 ps), from ``s_axis_tid[3]`` to the stream input's
-``wr_ptr_reg``, and a worst hold slack of 0.0 ps at BC. The first
-equivalence step, the RTL against the synthesized netlist, gave no answer
-within its hour on a loaded machine (exit 2), so it fails.
+``make pnr`` has not passed for any unit, because no unit has an
+equivalence result. The README gives each unit's figures from its own
+``make pnr PNR_UNIT=<module>`` run on the current RTL, and the known issues
+say which checks fail and why. The earlier run of the whole design reached
+detailed routing, which stopped with 10,066 violations left after five
+rounds and nets unrouted.
