@@ -29,6 +29,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
+
+# These units have more port bits than the edge of a 40% die holds at the default two tracks
+# between pins (3,440 slots for 3,636 bits in the arithmetic encoder, 5,468 for 9,815 in the
+# context memory), so their pins go on every track.
+PIN_BOUND_UNITS = ez_enc_rec ez_enc_bae ez_ctx_mem
+ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
 
