@@ -90,14 +90,42 @@ these.
        the CAVLC encoder (+156 ps). The CAVLC decoder sits inside the decode
        engine and is not reported apart.
    * - Layout does not close
-     - ``make pnr`` was run twice on the RTL as it stood before the last
-       round of timing work (317,792 cells), laid out whole. After the clock
-       tree the worst setup slack was -25.8 ps at WC and the worst hold slack
-       0.0 ps at BC. Detailed routing then stopped with 10,066 violations
-       left after five rounds and nets unrouted, so no routed figure exists.
-       The first equivalence step (the RTL against the synthesized netlist)
-       gave no answer within its hour and fails. The layout has not been run
-       on the current RTL, and it has not been split unit by unit.
+     - The whole design (about 322,000 cells) stopped in detailed routing
+       with 10,066 violations, so ``make pnr`` now lays it out unit by unit.
+       On the current RTL five of the 14 units meet every layout check (the
+       decoder front end, packer, rate estimator, CAVLC encoder and CABAC
+       decoder), with the figures in the README. The five units with SRAM
+       tiles that finished routing all kept violations. The binarizer left
+       1,982 (in its own neighbor store), the DMA 1,842, the stream input
+       1,058, the record emitter 325 and the decoder's neighbor store 59.
+       Most lie on M4 at the tiles' pins, between a pin's wire and the end
+       of a tile power rail or the tile's blockage. A halo of 6 um in place
+       of 2 um took the DMA only from 2,879 to 1,842. For these units the
+       flow stops at its final report, because extraction refuses the
+       shorts, so their slack is not known. The DMA's hold repair also
+       reached its buffer limit and left 6,511 hold violations after global
+       routing. The encoder's record reader routes clean, but its hold repair
+       stopped at its buffer limit and hold misses by 85.3 ps at WC and
+       61.5 ps at BC on paths from its input ports. The scheduler was stopped
+       by hand in its 20th round of detailed routing, with between 2 and 20
+       violations a round. The context memory and the arithmetic encoder have not
+       been laid out with their pins on every track.
+   * - No equivalence result for a unit
+     - The check of the routed netlist reads only the whole design's netlist
+       (``ez_cabac_top``), so it finds none in a unit's folder and fails for
+       every unit. No routed netlist has an equivalence proof.
+   * - Hold buffers make up to 31% of a unit's cells
+     - The clock uncertainty of 50 ps applies to hold as well as setup, and
+       the repair adds 10 ps, so every short path between registers gets a
+       chain of buffers at BC. Of the laid-out cells, hold buffers are 30,508
+       of 99,675 in the CABAC decoder, 18,303 of 68,298 in the CAVLC encoder
+       and 3,335 of 42,991 in the rate estimator. Only 866 of the decoder's
+       are fed from its ports through buffers alone, so most sit between
+       registers. Inputs are timed from the clock at the port while their
+       registers see the clock tree (about 200 ps at WC), so the reset and
+       the data inputs are repaired for more hold than a path between units
+       needs. The decoder's worst setup path (+28.6 ps) runs from
+       ``aresetn`` through 26 of these buffers.
    * - Gate-level runs on the earlier netlist only
      - ``make gate-test`` and ``make gate-reset`` passed on the netlist of the
        RTL before the last round of timing work, and have not been rerun on
