@@ -92,9 +92,10 @@ these.
    * - Layout does not close
      - The whole design (about 322,000 cells) stopped in detailed routing
        with 10,066 violations, so ``make pnr`` now lays it out unit by unit.
-       On the current RTL six of the 14 units meet every layout check (the
-       decoder front end, packer, arithmetic encoder, rate estimator, CAVLC
-       encoder and CABAC decoder), with the figures in the README. The five units with SRAM
+       On the current RTL seven of the 14 units meet every layout check (the
+       decoder front end, packer, arithmetic encoder, rate estimator, context
+       memory, CAVLC encoder and CABAC decoder), with the figures in the
+       README. The five units with SRAM
        tiles that finished routing all kept violations. The binarizer left
        1,982 (in its own neighbor store), the DMA 1,842, the stream input
        1,058, the record emitter 325 and the decoder's neighbor store 59.
@@ -108,8 +109,7 @@ these.
        stopped at its buffer limit and hold misses by 85.3 ps at WC and
        61.5 ps at BC on paths from its input ports. The scheduler was stopped
        by hand in its 20th round of detailed routing, with between 2 and 20
-       violations a round. The context memory has not been laid out with its
-       pins on every track.
+       violations a round.
    * - No equivalence result for a unit
      - The check of the routed netlist reads only the whole design's netlist
        (``ez_cabac_top``), so it finds none in a unit's folder and fails for

@@ -133,7 +133,7 @@ specification's section Performance defines them, with bins from the model.
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 16 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
 | Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 216 ps to spare. Before wide nets are buffered the decode engine's worst endpoint is at -257 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
 | Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
-| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 6 of the 14 units meet every layout check, 5 units with SRAM tiles keep router violations, the encoder's record reader misses hold, and no unit has an equivalence result (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
+| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 7 of the 14 units meet every layout check, 5 units with SRAM tiles keep router violations, the encoder's record reader misses hold, and no unit has an equivalence result (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
 | Gate-level test and reset from X | pass | both pass on the netlist of the RTL before the last round of timing work | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 236 of 244 in the last full run. The 8 missed were B sub_mb_types and ref_idx 15 of 16 on the encode side, which `enc_inter` now codes before it passes | `make coverage` |
@@ -168,7 +168,7 @@ runtime covers the layout and its checks.
 | `ez_nbr_store` | 3,280 | not reached | not reached | not reached | 59 | not reached | 159 | fails, no netlist | violations left, stopped at the final report |
 | `ez_rate_est` | 30,738 | 42,991 | 594.3 | 11.3 | 0 | 0 | 409 | fails, no netlist | layout checks met |
 | `ez_enc_bin` | 21,582 | not reached | not reached | not reached | 1,982 | not reached | 239 | fails, no netlist | violations left, stopped at the final report |
-| `ez_ctx_mem` | 48,409 | not reached | not reached | not reached | not reached | not reached | 35 | fails, no netlist | stopped at pin placement, 9,815 pins for 5,468 slots, not rerun with pins on every track |
+| `ez_ctx_mem` | 48,409 | 81,621 | 453.7 | 6.4 | 0 | 0 | 248 | fails, no netlist | layout checks met |
 | `ez_cavlc_enc` | 47,799 | 68,298 | 333.4 | 7.5 | 0 | 0 | 242 | fails, no netlist | layout checks met |
 | `ez_sched` | 45,332 | not reached | not reached | not reached | 2 at the last round | not reached | about 1,430 | not run | stopped by hand in the 20th round of detailed routing |
 | `ez_dec_cabac` | 61,100 | 99,675 | 28.6 | 8.1 | 0 | 0 | 517 | fails, no netlist | layout checks met |
@@ -177,7 +177,8 @@ runtime covers the layout and its checks.
 The worst setup path of each unit that meets the layout checks runs from
 `rbsp_ready` to `rd_ready` in the decoder front end, from `hdr_valid` to
 `hdr_ready` in the packer, from `u_ctx.s1_bnd_reg[2]` to `est_state1[0]` in
-the arithmetic encoder, from `tap_end` to `done_est[44]` in the rate
+the arithmetic encoder, from `aresetn` to `snap_mb_addr_reg[0]` in the
+context memory, from `tap_end` to `done_est[44]` in the rate
 estimator, from `ej_job[128]` to `u_pack.total_reg[14]` in the CAVLC encoder
 and from `aresetn` to `job_reg[128]` in the CABAC decoder.
 
