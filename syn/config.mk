@@ -1,8 +1,9 @@
 # DESIGN
-# The make pnr target gives SYNTH_NETLIST_FILES and OPENROAD_EXE.
+# The make pnr target gives SYNTH_NETLIST_FILES, OPENROAD_EXE and DESIGN_NAME, the top or one unit.
+# Every unit keeps the one nickname, so its results lie under the same path in its own work folder.
 SYN_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
 
-export DESIGN_NAME = ez_cabac_top
+export DESIGN_NAME ?= ez_cabac_top
 export DESIGN_NICKNAME = ez_cabac
 export PLATFORM = asap7
 
@@ -16,7 +17,9 @@ MACROS = fakeram7_256x256 fakeram_256x128 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A 6 um halo leaves channels between the tiles for their M4 pins. With 2 um the DMA's 22 register
+# file tiles sat 2.7 um apart and the router left 2,879 violations, with 6 um it left 1,842.
+export MACRO_PLACE_HALO = 6 6
 
 # CORNERS
 export CORNER = WC
@@ -26,5 +29,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
+
+# These units have more port bits than the edge of a 40% die holds at the default two tracks
+# between pins (3,440 slots for 3,636 bits in the arithmetic encoder, 5,468 for 9,815 in the
+# context memory), so their pins go on every track.
+PIN_BOUND_UNITS = ez_enc_rec ez_enc_bae ez_ctx_mem
+ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
+
+# TIMING REPAIR
+# Hold is repaired 10 ps past zero, since the repair sees estimated wires and the routed ones
+# took 0.4 ps from one hold path of the decoder front end at BC.
+export HOLD_SLACK_MARGIN = 10
