@@ -273,9 +273,12 @@ fi
 
 # SUMMARY
 # Tests named in dv/known_failures.txt are listed in doc/known_issues.rst and do not fail the run.
+# A line holds a unit test's name, or a top-level test's name and seed ("abort seed 3024").
 passed=$(echo "$results" | grep -c '^PASS')
-expected=$(echo "$results" | awk '$1 == "FAIL" { print $2 }' |
-  grep -c -x -F -f <(grep -v '^#' "$known") || true)
+expected=$(echo "$results" | awk -v known="$known" '
+  BEGIN { while ((getline line < known) > 0) if (line !~ /^#/ && line != "") listed[line] = 1 }
+  $1 == "FAIL" && ($2 in listed || ($3 == "seed" && ($2 " seed " $4) in listed)) { count++ }
+  END { print count + 0 }')
 failed=$(($(echo "$results" | grep -c '^FAIL') - expected))
 echo "known failures (doc/known_issues.rst): $expected"
 echo "$passed passed, $failed failed"
