@@ -187,6 +187,10 @@ run_top() {
       +SEED="$seed" +OUT_DIR=$out/out +FIXTURES=$out/fixtures/manifest.txt "$@" >"$log" 2>&1
   fi
   local status=$?
+  # Verilator goes on past a failed assertion, up to its error limit, so its log is read for them.
+  if [ $status = 0 ] && [ "$use_verilator" = 1 ] && grep -q '%Error' "$log"; then
+    status=1
+  fi
   if [ $status = 0 ] && grep -q '^TEST PASSED' "$log"; then
     echo "PASS $name seed $seed"
   elif [ $status = 124 ]; then

@@ -359,8 +359,12 @@ module ez_sched_order_chk #(
         )
     );
 
+  // The engines' done flags are random until the first reset, so this check starts there.
+  logic reset_seen = 1'b0;
+  always @(posedge clk) if (!aresetn) reset_seen <= 1'b1;
+
   done_of_held_job :
-  assert property (@(posedge clk) disable iff (!aresetn) (enc_done_valid |-> enc_held_count > 0) and (dec_done_valid |-> dec_held_count > 0))
+  assert property (@(posedge clk) disable iff (!aresetn || !reset_seen) (enc_done_valid |-> enc_held_count > 0) and (dec_done_valid |-> dec_held_count > 0))
   else $error("engine done without a job");
 
   held_within_depth :
