@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # Proves the routed netlist of make pnr equal to the RTL, with the SRAM macros compared at their pins.
-# Usage: tools/equiv_routed.sh PNR_DIR [STEP...]   (PNR_DIR holds synth/ and flow/ of make pnr)
+# Usage: tools/equiv_routed.sh PNR_DIR [--top MODULE] [--blackbox MODULE]... [STEP...]
+#   PNR_DIR holds synth/MODULE.v, synth/stages and flow/ of make pnr. MODULE is ez_cabac_top by
+#   default, or a unit's module where PNR_DIR holds that unit alone. Each --blackbox module is left
+#   out of the reference and stays a box in the netlist, so that only the logic around it is proved.
 #   synth:  the RTL against the synthesized netlist, guided by the synthesis stages
 #   routed: the synthesized netlist against the routed one, register by register
 # Both steps run by default, and the routed netlist equals the RTL only if both pass.
@@ -8,9 +11,20 @@
 set -uo pipefail
 pnr=$(realpath "$1")
 shift
-steps=${*:-synth routed}
-synthesized=$pnr/synth/ez_cabac_top.v
-routed=$pnr/flow/results/asap7/ez_cabac/base/6_final.v
+top=ez_cabac_top
+box_args=()
+steps=""
+while [ $# -gt 0 ]; do
+  case $1 in
+    --top) top=$2; shift 2 ;;
+    --blackbox) box_args+=(--blackbox "$2"); shift 2 ;;
+    *) steps="$steps $1"; shift ;;
+  esac
+done
+steps=${steps:-synth routed}
+synthesized=$pnr/synth/$top.v
+routed=$(ls "$pnr"/flow/results/asap7/*/base/6_final.v 2>/dev/null | head -n 1)
+routed=${routed:-$pnr/flow/results/asap7/ez_cabac/base/6_final.v}
 stages=$pnr/synth/stages
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -48,7 +62,7 @@ step_synth() {
   mkdir -p "$work/in"
   cp "$synthesized" "$work/in/net.v"
   cp -r "$stages" "$work/in/stages"
-  gatesyn ref --top ez_cabac_top $(printf -- '--lib %s ' "${macros[@]}") -o "$work/in/ref.v" \
+  gatesyn ref --top "$top" $(printf -- '--lib %s ' "${macros[@]}") "${box_args[@]}" -o "$work/in/ref.v" \
     --findings "$work/in/findings.txt" -f rtl/ez_cabac_top.f >"$work/ref.log" 2>&1 ||
     { echo "FAIL equivalence: no reference (log $work/ref.log)"; return 1; }
 
@@ -65,8 +79,8 @@ step_synth() {
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'ez_cabac_top'
-verilog_design2_top: 'ez_cabac_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${quoted_libs%, }]
 mode: replace
 golden_x: $golden_x
@@ -77,7 +91,7 @@ threads: ${EQUIV_THREADS:-4}
 budget_wall_s: ${EQUIV_WALL_S:-3600}
 report_json: 'report.json'
 JOB
-  prove "RTL against the synthesized netlist" "$work"
+  prove "RTL against the synthesized netlist of $top" "$work"
 }
 
 # Layout buffers, sizes and swaps pins but keeps every register, so they are paired one to one.
@@ -92,8 +106,8 @@ step_routed() {
   cp "$routed" "$work/in/routed.v"
   cat >"$work/job.yaml" <<JOB
 input_paths: ['in/synth.v', 'in/routed.v']
-verilog_design1_top: 'ez_cabac_top'
-verilog_design2_top: 'ez_cabac_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${quoted_libs%, }]
 registers: paired
 clock: ['clk']
@@ -101,7 +115,7 @@ threads: ${EQUIV_THREADS:-4}
 budget_wall_s: ${EQUIV_WALL_S:-3600}
 report_json: 'report.json'
 JOB
-  prove "synthesized against routed netlist" "$work"
+  prove "synthesized against routed netlist of $top" "$work"
 }
 
 status=0
