@@ -9,7 +9,7 @@ MACRO_F := dv/macros/macros.f
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang elab test coverage formal mutants synth clean
-.PHONY: pnr gate-test gate-reset
+.PHONY: pnr equiv gate-test gate-reset
 
 all: lint elab test
 
@@ -58,6 +58,14 @@ pnr: $(PNR_NETLIST)
 	cat $(PNR_DIR)/layout_report.txt; \
 	$(EQUIV_ROUTED) $(PNR_DIR) || status=1; \
 	exit $$status
+
+# make equiv synthesizes each unit of the top as its own top and proves it equal to its RTL, then
+# proves the top's own logic with the units as black boxes. Every unit runs before the target fails.
+EQUIV_DIR := $(BUILD)/equiv
+EQUIV_CORES ?= 2
+
+equiv:
+	SYNTH_THREADS=$(EQUIV_CORES) EQUIV_THREADS=$(EQUIV_CORES) $(EQUIV_UNITS) $(EQUIV_DIR)
 
 gate-test: $(PNR_NETLIST)
 	$(GATE_SIM) test $(PNR_NETLIST) $(BUILD)/gate/test
