@@ -494,6 +494,124 @@ either. ``syn/layout_report.py`` prints the figures and fails on a missing
 report or figure. The reset is untimed until the clock tree is built and
 timed from then on (``syn/post_cts.tcl``).
 
+The equivalence checker gave no answer within an hour on the whole
+synthesized netlist, so ``make equiv`` takes the design apart. Each of the 14
+instances of ``ez_cabac_top`` is synthesized as its own top, with the same
+constraints and clock as the whole design, and proved against its RTL. The
+top itself is then synthesized with every unit module as a black box and
+proved with the units compared at their pins, which covers the logic and
+wiring between them. The SRAM macros are compared at their pins in every
+run. Only the checker's success code passes, a unit without an answer
+fails, and every unit runs before the target fails. Twelve of the 15 runs
+let an unknown value of the RTL take any value in the netlist, since the
+reference holds unknown constants where an if-else chain has no final
+else, and three units (the CAVLC encoder, the decode engine and the
+binarizer) read past the end of an array. These proofs cover netlists built unit by unit, not
+the netlist of ``make synth``, which is optimized across units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Cells
+     - Synthesis (s)
+     - Check (s)
+     - Result
+   * - ``u_axis_in``
+     - ``ez_axis_in``
+     - 4,276
+     - 5
+     - 7
+     - proved
+   * - ``u_cavlc_enc``
+     - ``ez_cavlc_enc``
+     - 47,799
+     - 44
+     - 222
+     - proved
+   * - ``u_ctx_mem``
+     - ``ez_ctx_mem``
+     - 48,409
+     - 26
+     - 103
+     - proved
+   * - ``u_dec_cabac``
+     - ``ez_dec_cabac``
+     - 61,354
+     - 125
+     - 364
+     - proved
+   * - ``u_dec_front``
+     - ``ez_dec_front``
+     - 1,793
+     - 1
+     - 7
+     - proved
+   * - ``u_dec_nbr``
+     - ``ez_nbr_store``
+     - 3,280
+     - 2
+     - 9
+     - proved
+   * - ``u_dec_rec``
+     - ``ez_dec_rec``
+     - 3,634
+     - 2
+     - 8
+     - proved
+   * - ``u_dma``
+     - ``ez_dma``
+     - 35,331
+     - 28
+     - 54
+     - proved
+   * - ``u_enc_bae``
+     - ``ez_enc_bae``
+     - 19,613
+     - 13
+     - 76
+     - proved
+   * - ``u_enc_bin``
+     - ``ez_enc_bin``
+     - 21,582
+     - 26
+     - 78
+     - proved
+   * - ``u_enc_rec``
+     - ``ez_enc_rec``
+     - 5,201
+     - 3
+     - 18
+     - proved
+   * - ``u_packer``
+     - ``ez_packer``
+     - 4,653
+     - 4
+     - 11
+     - proved
+   * - ``u_rate_est``
+     - ``ez_rate_est``
+     - 30,738
+     - 26
+     - 253
+     - proved
+   * - ``u_sched``
+     - ``ez_sched``
+     - 45,332
+     - 40
+     - 75
+     - proved
+   * - Glue
+     - ``ez_cabac_top``, units as boxes
+     - 203
+     - 3
+     - 7
+     - proved
+
+These times were taken with one thread for synthesis and one for the
+checker, on a machine shared with other runs.
+
 The synthesized netlist also runs in the simulator with the ASAP7 cell
 models and the macro models of ``dv/macros``. Specify blocks are off, so
 these runs check function and reset, not timing. Every register starts at X,
