@@ -95,8 +95,11 @@ these.
        tree the worst setup slack was -25.8 ps at WC and the worst hold slack
        0.0 ps at BC. Detailed routing then stopped with 10,066 violations
        left after five rounds and nets unrouted, so no routed figure exists.
-       The first equivalence step (the RTL against the synthesized netlist)
-       gave no answer within its hour and fails. The layout has not been run
+       The first equivalence step (the RTL against the whole synthesized
+       netlist) gave no answer within its hour and fails. ``make equiv`` now
+       proves every unit and the top's glue apart, but those netlists are
+       synthesized unit by unit, so no proof yet covers the netlist that is
+       laid out. The layout has not been run
        on the current RTL, and it has not been split unit by unit.
    * - Gate-level runs on the earlier netlist only
      - ``make gate-test`` and ``make gate-reset`` passed on the netlist of the
