@@ -101,10 +101,23 @@ these.
        synthesized unit by unit, so no proof yet covers the netlist that is
        laid out. The layout has not been run
        on the current RTL, and it has not been split unit by unit.
-   * - Gate-level runs on the earlier netlist only
-     - ``make gate-test`` and ``make gate-reset`` passed on the netlist of the
-       RTL before the last round of timing work, and have not been rerun on
-       the current RTL.
+   * - Gate-level decode stalls from X
+     - On the netlist of the current RTL (322,016 cells) ``make gate-reset``
+       passes, and ``make gate-test`` passes ``enc_dram`` and ``enc_inter``
+       but fails both decode tests. ``dec_dram`` completes none of its 8 jobs
+       and ``dec_inter`` none of its 16 in 400,000 cycles. The same tests
+       pass in RTL from X. The decode
+       engine's context windows (``u_resid.state_a_reg``, ``state_b0_reg``,
+       ``state_b1_reg`` and ``u_inter.window_reg``) have no reset and hold X
+       until loaded. In the synthesized logic their X reaches the engine's
+       context at the first decision of the first job, and from there the
+       decoder's handshakes. The decode engine's own netlist, proved equal
+       to its RTL by ``make equiv``, fails ``dec_dram`` from X with every
+       other unit in RTL, and passes it from a random start state, so we take
+       the cause to be X in the simulation rather than a fault of the
+       netlist. Each of the other 13 unit netlists passes ``dec_dram`` from X
+       in the same way. Resetting these windows would end the case, but they sit on
+       the decode loop, which already misses the synthesis margin.
    * - Live start bound and whole-scheduler order not proved
      - The formal proofs bound the arbiter's picks and the engine's offer of
        its lookahead job, but not the whole time from the end of a running

@@ -641,16 +641,25 @@ with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were run on the netlist of 317,792 cells that
-``make synth`` gave for the RTL before the last round of timing work. ``make gate-reset`` passed. Before the first edge
-10 of the 14 control outputs were X, and after one reset cycle all were known
-and low. After 32 idle cycles 368 of the 658 data output bits were still X.
-``make gate-test`` passed all four tests, which encoded 8 I slices and 10 P
-and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
-that ffmpeg decoded.
+Both gate-level targets were last run on the netlist of 322,016 cells that
+synthesis gives for the current RTL. ``make gate-reset`` passed in 4 seconds.
+Before the first edge 10 of the 14 control outputs were X, and after one
+reset cycle all were known and low. After 32 idle cycles 368 of the 658 data
+output bits were still X. ``make gate-test`` passed ``enc_dram`` (8,647
+cycles, 74 seconds) and ``enc_inter`` (93,497 cycles, 367 seconds), and
+failed both decode tests, ``dec_dram`` with none of its 8 jobs complete and
+``dec_inter`` with none of its 16, after 400,000 cycles each. ffmpeg decoded
+the 18 encoded slices. The whole run took 60 minutes with one test at a
+time. The decode failures come from X in unreset context windows, as the
+known issues describe.
+
+To find the unit behind a gate-level failure we ran ``dec_dram`` with one
+unit's netlist from ``make equiv`` in place of its RTL and every other unit
+in RTL, from X. Only the decode engine's netlist failed, and it passed from
+a random start state.
 
 ``make pnr`` has not run to the end, so none of its checks has passed. It
-was run on the same earlier netlist.
+was run on the netlist of the RTL before the last round of timing work.
 The whole design was laid out, not unit by unit, since placement of all
 353,000 cells took about 25 minutes on 4 cores. The first run stopped at
 the clock tree step on a fault of the reset hook, since mended, and the

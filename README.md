@@ -110,8 +110,8 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 ## Measured results
 
 This is not a release. The decode loop misses the synthesis margin, the
-layout does not close, the routed netlist has no equivalence proof and the
-scheduler testbench shows a stall after an abort, as the known issues say. The figures below come from the runs named in the last
+layout does not close, the routed netlist has no equivalence proof, the
+gate-level decode tests stall from X and the scheduler testbench shows a stall after an abort, as the known issues say. The figures below come from the runs named in the last
 column, on the seeds of the test lists, and targets are those of the
 requirements. Throughput is counted at the ports and the slice gap by a
 testbench probe at the coders' bin interfaces, as the interface
@@ -134,7 +134,7 @@ specification's section Performance defines them, with bins from the model.
 | Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
 | Layout, WC and BC | no violation, no negative slack | does not close: -25.8 ps setup at WC after the clock tree, 10,066 routing violations left, on the RTL before the last round of timing work | `make pnr` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 27 minutes on one core each for synthesis and the checker. The whole design at once gave no answer within an hour | `make equiv` |
-| Gate-level test and reset from X | pass | both pass on the netlist of the RTL before the last round of timing work | `make gate-test`, `make gate-reset` |
+| Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 236 of 244 in the last full run. The 8 missed were B sub_mb_types and ref_idx 15 of 16 on the encode side, which `enc_inter` now codes before it passes | `make coverage` |
 | Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
