@@ -521,96 +521,97 @@ the netlist of ``make synth``, which is optimized across units.
    * - ``u_axis_in``
      - ``ez_axis_in``
      - 4,276
-     - 5
-     - 7
+     - 2
+     - 6
      - proved
    * - ``u_cavlc_enc``
      - ``ez_cavlc_enc``
      - 47,799
-     - 44
-     - 222
+     - 23
+     - 130
      - proved
    * - ``u_ctx_mem``
      - ``ez_ctx_mem``
      - 48,409
-     - 26
-     - 103
+     - 24
+     - 51
      - proved
    * - ``u_dec_cabac``
      - ``ez_dec_cabac``
      - 61,354
-     - 125
-     - 364
+     - 88
+     - 251
      - proved
    * - ``u_dec_front``
      - ``ez_dec_front``
      - 1,793
-     - 1
-     - 7
+     - 2
+     - 6
      - proved
    * - ``u_dec_nbr``
      - ``ez_nbr_store``
      - 3,280
      - 2
-     - 9
+     - 7
      - proved
    * - ``u_dec_rec``
      - ``ez_dec_rec``
      - 3,634
-     - 2
-     - 8
+     - 1
+     - 6
      - proved
    * - ``u_dma``
      - ``ez_dma``
      - 35,331
-     - 28
-     - 54
+     - 14
+     - 39
      - proved
    * - ``u_enc_bae``
      - ``ez_enc_bae``
      - 19,613
-     - 13
-     - 76
+     - 12
+     - 55
      - proved
    * - ``u_enc_bin``
      - ``ez_enc_bin``
      - 21,582
-     - 26
-     - 78
+     - 16
+     - 41
      - proved
    * - ``u_enc_rec``
      - ``ez_enc_rec``
      - 5,201
      - 3
-     - 18
+     - 10
      - proved
    * - ``u_packer``
      - ``ez_packer``
      - 4,653
-     - 4
-     - 11
+     - 3
+     - 7
      - proved
    * - ``u_rate_est``
      - ``ez_rate_est``
      - 30,738
-     - 26
-     - 253
+     - 16
+     - 121
      - proved
    * - ``u_sched``
      - ``ez_sched``
      - 45,332
-     - 40
-     - 75
+     - 27
+     - 55
      - proved
    * - Glue
      - ``ez_cabac_top``, units as boxes
      - 203
+     - 2
      - 3
-     - 7
      - proved
 
-These times were taken with one thread for synthesis and one for the
-checker, on a machine shared with other runs.
+These times come from one ``make equiv`` run with ``EQUIV_CORES=1`` (one
+thread for synthesis and one for the checker), which took 17 minutes in all
+on a machine shared with other runs.
 
 The synthesized netlist also runs in the simulator with the ASAP7 cell
 models and the macro models of ``dv/macros``. Specify blocks are off, so

@@ -133,7 +133,7 @@ specification's section Performance defines them, with bins from the model.
 | Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 216 ps to spare. Before wide nets are buffered the decode engine's worst endpoint is at -257 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
 | Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
 | Layout, WC and BC | no violation, no negative slack | does not close: -25.8 ps setup at WC after the clock tree, 10,066 routing violations left, on the RTL before the last round of timing work | `make pnr` |
-| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 27 minutes on one core each for synthesis and the checker. The whole design at once gave no answer within an hour | `make equiv` |
+| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 17 minutes with one thread for each tool. The whole design at once gave no answer within an hour | `make equiv` |
 | Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 236 of 244 in the last full run. The 8 missed were B sub_mb_types and ref_idx 15 of 16 on the encode side, which `enc_inter` now codes before it passes | `make coverage` |
