@@ -9,7 +9,7 @@ MACRO_F := dv/macros/macros.f
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang elab test coverage formal mutants synth clean
-.PHONY: pnr gate-test gate-reset
+.PHONY: pnr equiv gate-test gate-reset
 
 all: lint elab test
 
@@ -73,13 +73,21 @@ pnr: $(PNR_NETLIST)
 	echo "layout took $$(( $$(date +%s) - start )) s (log $(PNR_DIR)/flow.log)"; \
 	syn/layout_report.py $(PNR_FLOW) >$(PNR_DIR)/layout_report.txt || status=1; \
 	cat $(PNR_DIR)/layout_report.txt; \
-	$(EQUIV_ROUTED) $(PNR_DIR) >$(PNR_DIR)/equivalence.txt 2>&1 || status=1; \
+	$(EQUIV_ROUTED) $(PNR_DIR) --top $(PNR_TOP) >$(PNR_DIR)/equivalence.txt 2>&1 || status=1; \
 	cat $(PNR_DIR)/equivalence.txt; \
 	verdict=$$([ $$status = 0 ] && echo met || echo FAILED); \
 	echo "$$verdict in $$(( $$(date +%s) - start )) s" >$(PNR_DIR)/verdict.txt; \
 	echo "$(PNR_TOP): $$(cat $(PNR_DIR)/verdict.txt)"; \
 	exit $$status
 endif
+
+# make equiv synthesizes each unit of the top as its own top and proves it equal to its RTL, then
+# proves the top's own logic with the units as black boxes. Every unit runs before the target fails.
+EQUIV_DIR := $(BUILD)/equiv
+EQUIV_CORES ?= 2
+
+equiv:
+	SYNTH_THREADS=$(EQUIV_CORES) EQUIV_THREADS=$(EQUIV_CORES) $(EQUIV_UNITS) $(EQUIV_DIR)
 
 gate-test: $(GATE_NETLIST)
 	$(GATE_SIM) test $(GATE_NETLIST) $(BUILD)/gate/test

@@ -550,6 +550,125 @@ between units then add up to more than one period, so such a path is timed
 whole only by ``make synth``. The reset is untimed until the clock tree is
 built and timed from then on with the same delays (``syn/post_cts.tcl``).
 
+The equivalence checker gave no answer within an hour on the whole
+synthesized netlist, so ``make equiv`` takes the design apart. Each of the 14
+instances of ``ez_cabac_top`` is synthesized as its own top, with the same
+constraints and clock as the whole design, and proved against its RTL. The
+top itself is then synthesized with every unit module as a black box and
+proved with the units compared at their pins, which covers the logic and
+wiring between them. The SRAM macros are compared at their pins in every
+run. Only the checker's success code passes, a unit without an answer
+fails, and every unit runs before the target fails. Twelve of the 15 runs
+let an unknown value of the RTL take any value in the netlist, since the
+reference holds unknown constants where an if-else chain has no final
+else, and three units (the CAVLC encoder, the decode engine and the
+binarizer) read past the end of an array. These proofs cover netlists built unit by unit, not
+the netlist of ``make synth``, which is optimized across units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Cells
+     - Synthesis (s)
+     - Check (s)
+     - Result
+   * - ``u_axis_in``
+     - ``ez_axis_in``
+     - 4,276
+     - 2
+     - 6
+     - proved
+   * - ``u_cavlc_enc``
+     - ``ez_cavlc_enc``
+     - 47,799
+     - 23
+     - 130
+     - proved
+   * - ``u_ctx_mem``
+     - ``ez_ctx_mem``
+     - 48,409
+     - 24
+     - 51
+     - proved
+   * - ``u_dec_cabac``
+     - ``ez_dec_cabac``
+     - 61,354
+     - 88
+     - 251
+     - proved
+   * - ``u_dec_front``
+     - ``ez_dec_front``
+     - 1,793
+     - 2
+     - 6
+     - proved
+   * - ``u_dec_nbr``
+     - ``ez_nbr_store``
+     - 3,280
+     - 2
+     - 7
+     - proved
+   * - ``u_dec_rec``
+     - ``ez_dec_rec``
+     - 3,634
+     - 1
+     - 6
+     - proved
+   * - ``u_dma``
+     - ``ez_dma``
+     - 35,331
+     - 14
+     - 39
+     - proved
+   * - ``u_enc_bae``
+     - ``ez_enc_bae``
+     - 19,613
+     - 12
+     - 55
+     - proved
+   * - ``u_enc_bin``
+     - ``ez_enc_bin``
+     - 21,582
+     - 16
+     - 41
+     - proved
+   * - ``u_enc_rec``
+     - ``ez_enc_rec``
+     - 5,201
+     - 3
+     - 10
+     - proved
+   * - ``u_packer``
+     - ``ez_packer``
+     - 4,653
+     - 3
+     - 7
+     - proved
+   * - ``u_rate_est``
+     - ``ez_rate_est``
+     - 30,738
+     - 16
+     - 121
+     - proved
+   * - ``u_sched``
+     - ``ez_sched``
+     - 45,332
+     - 27
+     - 55
+     - proved
+   * - Glue
+     - ``ez_cabac_top``, units as boxes
+     - 203
+     - 2
+     - 3
+     - proved
+
+These times come from one ``make equiv`` run with ``EQUIV_CORES=1`` (one
+thread for synthesis and one for the checker), which took 17 minutes in all
+on a machine shared with other runs.
+
 The synthesized netlist of the whole design also runs in the simulator with
 the ASAP7 cell models and the macro models of ``dv/macros``. Specify blocks
 are off, so these runs check function and reset, not timing. Every register
@@ -579,13 +698,22 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were run on the netlist of 317,792 cells that
-``make synth`` gave for the RTL before the last round of timing work. ``make gate-reset`` passed. Before the first edge
-10 of the 14 control outputs were X, and after one reset cycle all were known
-and low. After 32 idle cycles 368 of the 658 data output bits were still X.
-``make gate-test`` passed all four tests, which encoded 8 I slices and 10 P
-and B slices, decoded 8 I slices and 38 P and B slices, and wrote 18 slices
-that ffmpeg decoded.
+Both gate-level targets were last run on the netlist of 322,016 cells that
+synthesis gives for the current RTL. ``make gate-reset`` passed in 4 seconds.
+Before the first edge 10 of the 14 control outputs were X, and after one
+reset cycle all were known and low. After 32 idle cycles 368 of the 658 data
+output bits were still X. ``make gate-test`` passed ``enc_dram`` (8,647
+cycles, 74 seconds) and ``enc_inter`` (93,497 cycles, 367 seconds), and
+failed both decode tests, ``dec_dram`` with none of its 8 jobs complete and
+``dec_inter`` with none of its 16, after 400,000 cycles each. ffmpeg decoded
+the 18 encoded slices. The whole run took 60 minutes with one test at a
+time. The decode failures come from X in unreset context windows, as the
+known issues describe.
+
+To find the unit behind a gate-level failure we ran ``dec_dram`` with one
+unit's netlist from ``make equiv`` in place of its RTL and every other unit
+in RTL, from X. Only the decode engine's netlist failed, and it passed from
+a random start state.
 
 ``make pnr`` has not passed for any unit, because no unit has an
 equivalence result. The README gives each unit's figures from its own

@@ -98,21 +98,23 @@ cores lint and elab take about a minute, `make test` about 7 minutes,
 `make formal` 7, `make coverage` 8 and `make mutants` about 20, so CI takes
 about 45 minutes.
 
-Three targets run outside CI. `make synth` synthesizes the full design for
+Four targets run outside CI. `make synth` synthesizes the full design for
 the clock less its 10% margin and reports the worst paths and area of each
 unit against the clock. `make pnr` synthesizes each of the top's 14 units on
 its own, lays it out at the slow and fast corners and checks its routed
 netlist against its RTL. The whole design (about 322,000 cells) is past what
 the router closes in one piece, so no layout of the whole is made.
-`make pnr PNR_UNIT=ez_dma` takes one unit.
+`make pnr PNR_UNIT=ez_dma` takes one unit. `make equiv`
+synthesizes each unit of the top on its own and proves it equal to its RTL,
+then proves the top's own logic with the units as black boxes.
 `make gate-test` and `make gate-reset` run top-level tests and a reset check
 on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
 ## Measured results
 
 This is not a release. The decode loop misses the synthesis margin, the
-layout does not close and the routed netlist has no equivalence proof, as
-the known issues say. The figures below come from the runs named in the last
+layout does not close, the routed netlists have no equivalence proof and
+the gate-level decode tests stall from X, as the known issues say. The figures below come from the runs named in the last
 column, on the seeds of the test lists, and targets are those of the
 requirements. Throughput is counted at the ports and the slice gap by a
 testbench probe at the coders' bin interfaces, as the interface
@@ -134,7 +136,8 @@ specification's section Performance defines them, with bins from the model.
 | Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 216 ps to spare. Before wide nets are buffered the decode engine's worst endpoint is at -257 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
 | Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 7 of the 14 units meet every layout check, 5 units with SRAM tiles keep router violations, the encoder's record reader misses hold, and no unit has an equivalence result (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
-| Gate-level test and reset from X | pass | both pass on the netlist of the RTL before the last round of timing work | `make gate-test`, `make gate-reset` |
+| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 17 minutes with one thread for each tool. The whole design at once gave no answer within an hour | `make equiv` |
+| Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 236 of 244 in the last full run. The 8 missed were B sub_mb_types and ref_idx 15 of 16 on the encode side, which `enc_inter` now codes before it passes | `make coverage` |
 | Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
