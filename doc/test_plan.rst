@@ -53,9 +53,8 @@ job:
   store's update, against the model's decode after that MB,
 - the decode bank in the first cycle after ``dec_init_busy`` falls, against
   the initialized states,
-- the encode bank in the first cycle after ``enc_init_busy`` falls and the
-  snapshot bank in the cycle after each ``snap_take``, against the model's
-  encode,
+- the snapshot bank in the cycle after it takes an initialized bank and in
+  the cycle after each ``snap_take``, against the model's encode,
 - in ``loopback``, the decode bank after each MB against the encode bank
   seen after the same MB of the slice that the RTL encoded.
 
@@ -70,7 +69,10 @@ Jobs on one engine run in arbiter order, so the checker narrows the jobs
 that a run of banks can belong to at every bank and, once a bank of the run
 has matched, reports the first differing context of the job it was
 matching. A run that matches no job the scoreboard waits for (a job made
-without the model, or one failing before its first MB) is not judged. A job
+without the model, or one failing before its first MB) is not judged. An
+encode job aborted after it started but before its first MB still takes its
+initialized bank, which matches every waiting job with the same init inputs,
+so a run closes a job only once it has taken an MB snapshot. A job
 that completes OK with no bank matched fails the test, so a lost probe or a
 wrong first bank cannot pass unseen.
 

@@ -203,9 +203,12 @@ class ez_ctx_check;
   endtask
 
   // ENCODE
+  // Close a job only after a run that took an MB snapshot. A job aborted after the engine took it
+  // but before its first MB still takes its initialized bank, which matches every waiting job with
+  // the same init inputs, so it would close a job still to run.
   function void close_encode();
     ez_ctx_track pick = null;
-    if (!enc_running || enc_snaps == 0) begin
+    if (!enc_running || enc_snaps < 2) begin
       enc_candidates.delete();
       enc_running = 0;
       return;
