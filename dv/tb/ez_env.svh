@@ -203,6 +203,8 @@ class ez_ctx_check;
   endtask
 
   // ENCODE
+  // A run that ended after its initialized bank alone belongs to a job with that many banks, or
+  // to a refused job that has no track. Closing another job there would take its own run from it.
   function void close_encode();
     ez_ctx_track pick = null;
     if (!enc_running || enc_snaps == 0) begin
@@ -215,7 +217,7 @@ class ez_ctx_check;
         pick = enc_candidates[i];
         break;
       end
-    if (pick == null && enc_candidates.size() > 0) pick = enc_candidates[0];
+    if (pick == null && enc_candidates.size() > 0 && enc_snaps > 1) pick = enc_candidates[0];
     if (pick != null) pick.closed = 1;
     enc_candidates.delete();
     enc_running = 0;
