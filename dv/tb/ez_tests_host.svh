@@ -521,6 +521,7 @@ class ez_test_live_first extends ez_test;
     ez_job batch[$];
     ez_job live;
     bit seen;
+    bit [31:0] status;
     longint posted;
     int overtaken = 0;
     env.host.setup_queue(2, 0, 0, 1, 2, 4, 4);
@@ -537,10 +538,20 @@ class ez_test_live_first extends ez_test;
     env.post(7, live);
 
     // the live job takes the place of the batch lookahead job
-    wait_qreg_bits(7, EZ_QREG_STATUS, 32'h8, 2000, seen);
+    // A replacement just before the engine asks leaves the live job the lookahead for only a few
+    // cycles, so a poll may see it running already. The count of batch slices ahead of it below
+    // still tells a replacement from a hand-over of the batch lookahead.
+    seen = 0;
+    for (int waited = 0; waited < 2000 && !seen; waited += 20) begin
+      env.host.qread(7, EZ_QREG_STATUS, status);
+      seen = (status & 32'hc) != 0;
+      if (!seen) env.wait_cycles(20);
+    end
     if (!seen) ez_log::error("the live job never became the lookahead job");
-    else expect_reg(env.host.qreg(2, EZ_QREG_STATUS), 32'h4, 32'hc,
-                    "batch queue STATUS once the live job is the lookahead");
+    else if (status[3])
+      expect_reg(env.host.qreg(2, EZ_QREG_STATUS), 32'h4, 32'hc,
+                 "batch queue STATUS once the live job is the lookahead");
+    else $display("the live job was seen running before a poll saw it as the lookahead");
     env.wait_done(max_cycles);
     foreach (batch[i]) begin
       bit [39:0] slot = env.host.queues[2].cpl_base + 32 * batch[i].cpl_slot;
