@@ -26,6 +26,7 @@ class ez_test_rate_query extends ez_test;
   longint queries;
   int timing_errors;
   int used_first[16][$];
+  int last_tag[16] = '{default: -1};  // MB of the last snapshot of the queue's latest job
 
   function new(ez_env env);
     super.new(env);
@@ -103,13 +104,14 @@ class ez_test_rate_query extends ez_test;
   endtask
 
   // JOBS
-  // The slice shape is drawn again until its first MB is new to the queue, so that the tag of
-  // every job's first snapshot differs from the last tag of the job before it.
+  // The slice shape is drawn again until its first MB is new to the queue and differs from the
+  // last tag of the queue's job before it, so that every job's first snapshot changes the tag. A
+  // job that fails at an MB ends its tags there.
   function ez_slice rate_slice(int q, int slice_type);
     ez_slice slice;
     for (int tries = 0; tries < 100; tries++) begin
       slice = small_slice(8);
-      if (!(slice.first_mb inside {used_first[q]})) break;
+      if (!(slice.first_mb inside {used_first[q]}) && slice.first_mb != last_tag[q]) break;
     end
     used_first[q].push_back(slice.first_mb);
     slice.slice_type = slice_type;
@@ -136,6 +138,7 @@ class ez_test_rate_query extends ez_test;
     end
     job_snapshots.push_back(list);
     rate_jobs.push_back(job);
+    last_tag[q] = list[$].mb_addr;
   endfunction
 
   task post_encode(int q, int slice_type, int kind = -1);
