@@ -74,6 +74,18 @@ these.
        this round's scheduler changes (the lookahead input read at pick and
        taken back on a replacement or an abort), and has not been
        root-caused. ``sched_3`` is listed as a known failure.
+   * - Encode engine hangs after an abort of a stream queue beside another
+       stream queue
+     - Under Verilator, ``abort`` seed 3024 aborts stream-fed queue 5 while
+       its running job (4 of 24 MBs coded) and its lookahead job are held,
+       with stream-fed queue 10's first packet posted behind them. Both
+       queue 5 jobs complete ABORTED (cycles 1217 and 1236), then the encode
+       engine runs queue 10's first job (ENC_STATUS ``0xa1``) and never
+       completes it, so 7 jobs are outstanding after 400,000 cycles and
+       ``s_axis`` holds 3 of the 12 packets unsent. The simulator's run of
+       the same seed passes. This is a hang, so it blocks a release. It has
+       not been root-caused. ``abort`` is listed as a known failure, which
+       also covers its other seeds.
    * - Encode slice gap above 100 cycles on some random streams
      - Counted at the coders, every gap of ``make test`` is at most 84
        cycles on encode and 42 on decode. Under the Verilator build of
