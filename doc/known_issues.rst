@@ -82,7 +82,10 @@ these.
        queue 5 jobs complete ABORTED (cycles 1217 and 1236), then the encode
        engine runs queue 10's first job (ENC_STATUS ``0xa1``) and never
        completes it, so 7 jobs are outstanding after 400,000 cycles and
-       ``s_axis`` holds 3 of the 12 packets unsent. The simulator's run of
+       ``s_axis`` holds 3 of the 12 packets unsent. The abort was written in
+       cycle 1029 while queue 5's last packet was being taken, and all
+       three queue 10 packets had been taken by cycle 1211, so the job
+       stalls with its packet already inside the design. The simulator's run of
        the same seed passes. This is a hang, so it blocks a release. It has
        not been root-caused. ``abort`` is listed as a known failure, which
        also covers its other seeds.
