@@ -218,7 +218,7 @@ class ez_ctx_check;
         pick = enc_candidates[i];
         break;
       end
-    if (pick == null && enc_candidates.size() > 0) pick = enc_candidates[0];
+    if (pick == null && enc_candidates.size() > 0 && enc_snaps > 1) pick = enc_candidates[0];
     if (pick != null) pick.closed = 1;
     enc_candidates.delete();
     enc_running = 0;
