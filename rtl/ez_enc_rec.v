@@ -741,16 +741,23 @@ module ez_enc_rec (
           end
         end
         J_RUN: begin
+          // An abort in the cycle that the last beat passes is taken as in
+          // J_WAIT. The binarizer already has the whole slice and would leave
+          // a fail item unread, which the next job would then take as its own.
           if (beat_fail) begin
             job_state_reg <= J_FAIL;
             status_reg <= beat_status;
             err_mb_reg <= expect_addr;
+          end else if (pass && hold_last_reg) begin
+            job_state_reg <= J_WAIT;
+            if (abort) begin
+              status_reg <= EZ_ST_ABORTED;
+              err_mb_reg <= expect_addr;
+            end
           end else if (abort) begin
             job_state_reg <= J_FAIL;
             status_reg <= EZ_ST_ABORTED;
             err_mb_reg <= expect_addr;
-          end else if (pass && hold_last_reg) begin
-            job_state_reg <= J_WAIT;
           end
         end
         J_FAIL: begin
