@@ -9,7 +9,8 @@ rate estimator, the scheduling changes and the port-counted figures added
 rows 17 to 26. Rows 27 to 29 come from the review of the lookahead
 replacement and the width of est_bits, and rows 30 to 33 from the review of
 the decode loop's rebuild and of the replacement. Row 34 is a hang that the
-scheduler's unit test found under the coverage build. "Not yet" means the covering test or run
+scheduler's unit test found under the coverage build, and row 35 one that a
+seed of ``abort`` found under Verilator. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -317,3 +318,15 @@ does not exist in the repository, with the reason.
        two after the pick to past the load on both engines, and ``sched_3``
        under the coverage build. Not yet at the top level: no test aborts a
        queue within a load
+   * - 35. A stream queue is aborted in the cycle that the record reader
+       passes its running job's last beat. The abort won over the last
+       beat, so the reader sent a fail item after the binarizer already had
+       the whole slice. The binarizer finished the slice and left the item
+       unread, the next job took it as its own fail, and the job after that
+       had its own fail item consumed in place of its first header, so the
+       encode engine stalled with that job's packet inside the design
+     - High
+     - A last beat that passes in the cycle of an abort ends the job as it
+       would in J_WAIT, so the job completes ABORTED and no fail item is
+       sent
+     - Test ``abort`` seed 3024 under Verilator

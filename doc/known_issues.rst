@@ -75,21 +75,6 @@ these.
        load or the 6 of a decode load, so at the top level the case is
        covered only by the scheduler's checker, which fails on any DRAM-fed
        job offered with its abort bit.
-   * - Encode engine hangs after an abort of a stream queue beside another
-       stream queue
-     - Under Verilator, ``abort`` seed 3024 aborts stream-fed queue 5 while
-       its running job (4 of 24 MBs coded) and its lookahead job are held,
-       with stream-fed queue 10's first packet posted behind them. Both
-       queue 5 jobs complete ABORTED (cycles 1217 and 1236), then the encode
-       engine runs queue 10's first job (ENC_STATUS ``0xa1``) and never
-       completes it, so 7 jobs are outstanding after 400,000 cycles and
-       ``s_axis`` holds 3 of the 12 packets unsent. The abort was written in
-       cycle 1029 while queue 5's last packet was being taken, and all
-       three queue 10 packets had been taken by cycle 1211, so the job
-       stalls with its packet already inside the design. The simulator's run of
-       the same seed passes. This is a hang, so it blocks a release. It has
-       not been root-caused. ``abort`` is listed as a known failure, which
-       also covers its other seeds.
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run every other unit has positive slack,
        but these worst endpoints are short of 208 ps: the DMA (+5 ps, a read
