@@ -24,8 +24,10 @@ these.
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the
        terminate pricing was corrected the largest error below 1,024 bits
-       in ``make test`` is 13.02% on a 12-bit slice, and 0.42% at 1,024 bits
-       and above. Such slices are reported, not failed.
+       in ``make test`` is 13.06% on a 14-bit slice, and 0.42% at 1,024 bits
+       and above. A ``rate_query`` run under Verilator on a seed outside the
+       list saw 22.14% on a 9-bit slice. Such slices are reported, not
+       failed.
    * - CAVLC encoder below one coefficient per cycle
      - The walker codes a block of n coefficients in n cycles, but MB header
        items and MB boundaries take cycles of their own, so the

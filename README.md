@@ -129,7 +129,7 @@ specification's section Performance defines them, with bins from the model.
 | Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest (stream-fed, a CABAC slice followed by a CAVLC one), 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC. Under the Verilator build's random stream `gap` saw at most 90, after a CABAC slice that ends in an I_PCM MB | `make test`, `make coverage` (`gap`, `perf_enc`) |
 | Slice gap, decode | at most 100 cycles | 42 largest on CABAC, 39 on CAVLC | `make test` (`gap`, `perf_dec`) |
 | First input beat to first output beat, reported without a target | | up to 4,551 cycles on encode and 31,447 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
-| Slice estimate against coded slice data | within 2% | 0.42% largest on slices of 1,024 bits or more, I and P at QP 22 and below included, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.02% on a 12-bit slice | `make test` (scoreboard) |
+| Slice estimate against coded slice data | within 2% | 0.42% largest on slices of 1,024 bits or more, I and P at QP 22 and below included, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.06% on a 14-bit slice | `make test` (scoreboard) |
 | Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 8,850 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 16 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
