@@ -290,8 +290,8 @@ does not exist in the repository, with the reason.
      - Requests come from registers in the parser, the inter unit and the
        residual parser, windows load by group, the bank is never read inside
        the loop, and synthesis builds for the clock less its margin. The
-       estimate then meets 2,083 ps with 216 ps to spare, but the decode
-       engine's worst endpoint before wide nets are buffered is -257 ps
+       estimate then meets 2,083 ps with 183 ps to spare, but the decode
+       engine's worst endpoint before wide nets are buffered is -149 ps
      - ``make synth``, and ``perf_dec`` and ``perf_dec_p`` for the rate
        (1.59 bins per cycle at the lowest)
    * - 33. After a batch pick the host posts descriptors until the ring is

@@ -55,11 +55,11 @@ these.
        ``sched_3`` check the scheduler's side of it.
    * - Decode bin loop short of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin),
-       and its estimate of the layout meets that with 8 ps to spare, so the
-       2,083 ps clock is met with 216 ps. Before wide nets are buffered the
-       decode engine's worst endpoint is still at -257 ps against 2,083 ps,
+       and its estimate of the layout misses that by 25 ps, so the 2,083 ps
+       clock is met with 183 ps to spare. Before wide nets are buffered the
+       decode engine's worst endpoint is still at -149 ps against 2,083 ps,
        on the residual block parser's registered request states
-       (``state_b0_reg``), reached from the inter unit's request registers
+       (``state_b1_reg``), reached from the inter unit's window slots
        through the arithmetic decoder's bins. Two rounds were run on this
        loop. The window slots do not hold their rLPS rows, so the arithmetic
        decoder still reads rangeTabLPS after the parser's request
@@ -69,12 +69,13 @@ these.
        the parser.
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run every other unit has positive slack,
-       but these worst endpoints are short of 208 ps: the DMA (+5 ps, a read
-       client's ``slot_zero_reg``), the decoder front end (+69 ps), the
-       binarizer (+113 ps, the neighbor store's response), the stream input
-       (+125 ps), the scheduler (+134 ps, the head cache's fill arbiter) and
-       the CAVLC encoder (+156 ps). The CAVLC decoder sits inside the decode
-       engine and is not reported apart.
+       but these worst endpoints are short of 208 ps: the decoder front end
+       (+90 ps, ``fill_reg``), the scheduler (+99 ps, the head cache's fill
+       arbiter), the binarizer (+101 ps, the neighbor store's response), the
+       DMA (+121 ps, a read client's ``slot_one_reg``), the arithmetic
+       encoder (+146 ps) and the context memory (+199 ps, the init engine's
+       products). The CAVLC decoder sits inside the decode engine and is not
+       reported apart.
    * - Layout does not close
      - The whole design (about 322,000 cells) stopped in detailed routing
        with 10,066 violations, so ``make pnr`` now lays it out unit by unit.

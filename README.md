@@ -133,8 +133,8 @@ specification's section Performance defines them, with bins from the model.
 | Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 8,850 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 16 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
-| Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 216 ps to spare. Before wide nets are buffered the decode engine's worst endpoint is at -257 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
-| Size, full design | | 322,361 cells, 58,374 registers, 60,782 um2 | `make synth` |
+| Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 183 ps to spare, 25 ps short of the 1,875 ps that synthesis builds for. Before wide nets are buffered the decode engine's worst endpoint is at -149 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
+| Size, full design | | 322,646 cells, 58,395 registers, 60,752 um2 | `make synth` |
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 7 of the 14 units meet every layout check, 5 units with SRAM tiles keep router violations, the encoder's record reader misses hold, and no unit has an equivalence result (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 17 minutes with one thread for each tool. The whole design at once gave no answer within an hour | `make equiv` |
 | Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
