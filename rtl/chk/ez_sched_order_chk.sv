@@ -359,13 +359,14 @@ module ez_sched_order_chk #(
         )
     );
 
-  // The engines' done flags are random until the first reset, so this check starts there.
-  logic reset_seen = 1'b0;
-  always @(posedge clk) if (!aresetn) reset_seen <= 1'b1;
+  // One assertion an engine, because Verilator drops the disable of two implications joined by and.
+  enc_done_of_held_job :
+  assert property (@(posedge clk) disable iff (!aresetn) enc_done_valid |-> enc_held_count > 0)
+  else $error("encode engine done without a job");
 
-  done_of_held_job :
-  assert property (@(posedge clk) disable iff (!aresetn || !reset_seen) (enc_done_valid |-> enc_held_count > 0) and (dec_done_valid |-> dec_held_count > 0))
-  else $error("engine done without a job");
+  dec_done_of_held_job :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_done_valid |-> dec_held_count > 0)
+  else $error("decode engine done without a job");
 
   held_within_depth :
   assert property (@(posedge clk) disable iff (!aresetn) enc_held_count < HOLD && dec_held_count < HOLD)
