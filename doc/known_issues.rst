@@ -78,29 +78,27 @@ these.
        reported apart.
    * - Layout does not close
      - The whole design (about 322,000 cells) stopped in detailed routing
-       with 10,066 violations, so ``make pnr`` now lays it out unit by unit.
-       On the current RTL seven of the 14 units meet every layout check (the
-       decoder front end, packer, arithmetic encoder, rate estimator, context
-       memory, CAVLC encoder and CABAC decoder), with the figures in the
-       README. The five units with SRAM
-       tiles that finished routing all kept violations. The binarizer left
-       1,982 (in its own neighbor store), the DMA 1,842, the stream input
-       1,058, the record emitter 325 and the decoder's neighbor store 59.
-       Most lie on M4 at the tiles' pins, between a pin's wire and the end
-       of a tile power rail or the tile's blockage. A halo of 6 um in place
-       of 2 um took the DMA only from 2,879 to 1,842. For these units the
-       flow stops at its final report, because extraction refuses the
-       shorts, so their slack is not known. The DMA's hold repair also
-       reached its buffer limit and left 6,511 hold violations after global
-       routing. The encoder's record reader routes clean, but its hold repair
-       stopped at its buffer limit and hold misses by 85.3 ps at WC and
-       61.5 ps at BC on paths from its input ports. The scheduler was stopped
-       by hand in its 20th round of detailed routing, with between 2 and 20
-       violations a round.
-   * - No equivalence result for a unit
-     - The check of the routed netlist reads only the whole design's netlist
-       (``ez_cabac_top``), so it finds none in a unit's folder and fails for
-       every unit. No routed netlist has an equivalence proof.
+       with 10,066 violations, so ``make pnr`` lays it out unit by unit.
+       Seven of the 14 units pass every check on the current RTL, with
+       both equivalence steps proved (the decoder front end, packer,
+       arithmetic encoder, rate estimator, context memory, CAVLC encoder and
+       CABAC decoder), with the figures in the README. The five units with
+       SRAM tiles that finished routing all kept violations. The binarizer
+       left 1,982 (in its own neighbor store), the DMA 1,842, the stream
+       input 1,058, the record emitter 325 and the decoder's neighbor store
+       59. Most lie on M4 at the tiles' pins, between a pin's wire and the
+       end of a tile power rail or the tile's blockage. A halo of 6 um in
+       place of 2 um took the DMA only from 2,879 to 1,842. For these units
+       the flow stops at its final report, because extraction refuses the
+       shorts, so their slack is not known and their routed netlists are
+       not checked. The DMA's hold repair also reached its buffer limit and
+       left 6,511 hold violations after global routing. The encoder's record
+       reader routes clean, but its hold repair stopped at its buffer limit
+       and hold misses by 85.3 ps at WC and 61.5 ps at BC on paths from its
+       input ports. The scheduler was stopped by hand in its 20th round of
+       detailed routing, with between 2 and 20 violations a round. The
+       record reader and the scheduler were laid out on the RTL before the
+       last fixes to their abort handling and the early context init.
    * - Hold buffers make up to 31% of a unit's cells
      - The clock uncertainty of 50 ps applies to hold as well as setup, and
        the repair adds 10 ps, so every short path between registers gets a

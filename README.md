@@ -112,9 +112,10 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
 ## Measured results
 
-This is not a release. The decode loop misses the synthesis margin, the
-layout does not close, the routed netlists have no equivalence proof and
-the gate-level decode tests stall from X, as the known issues say. The figures below come from the runs named in the last
+This is not a release. Seven of the 14 units pass `make pnr`, and the other
+seven do not close their layout. The decode loop misses the synthesis
+margin and the gate-level decode tests stall from X, as the known issues
+say. The figures below come from the runs named in the last
 column, on the seeds of the test lists, and targets are those of the
 requirements. Throughput is counted at the ports and the slice gap by a
 testbench probe at the coders' bin interfaces, as the interface
@@ -135,7 +136,7 @@ specification's section Performance defines them, with bins from the model.
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 16 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
 | Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 183 ps to spare, 25 ps short of the 1,875 ps that synthesis builds for. Before wide nets are buffered the decode engine's worst endpoint is at -149 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
 | Size, full design | | 322,646 cells, 58,395 registers, 60,752 um2 | `make synth` |
-| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 7 of the 14 units meet every layout check, 5 units with SRAM tiles keep router violations, the encoder's record reader misses hold, and no unit has an equivalence result (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
+| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 7 of the 14 units pass every check, equivalence of both steps included (decoder front end, packer, arithmetic encoder, rate estimator, context memory, CAVLC encoder and CABAC decoder). 5 units with SRAM tiles keep router violations, the record reader misses hold and the scheduler did not finish routing (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 17 minutes with one thread for each tool. The whole design at once gave no answer within an hour | `make equiv` |
 | Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
@@ -156,35 +157,35 @@ Each unit below was laid out on its own by `make pnr PNR_UNIT=<module>` on
 machine shared with other runs. Cells are counted after synthesis and after
 layout, where the count takes in the clock tree and every buffer that repair
 added but no fill or tap cell. Slack is the flow's worst at 2,083 ps, and
-runtime covers the layout and its checks.
+runtime is that of the layout. Equivalence is proved in two steps, the RTL
+against the unit's synthesized netlist and that netlist against the routed
+one. The record reader (`ez_enc_rec`) and the scheduler (`ez_sched`) were
+laid out on the RTL before the last fixes to their abort handling and to the
+early context init, and have not been laid out since.
 
 | Unit | Cells, synthesis | Cells, layout | WC setup WNS (ps) | BC hold WNS (ps) | DRC | Unrouted nets | Runtime (s) | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ez_dec_front` | 1,793 | 2,803 | 343.9 | 10.0 | 0 | 0 | 85 | fails, no netlist | layout checks met |
-| `ez_packer` | 4,653 | 7,373 | 400.2 | 9.2 | 0 | 0 | 119 | fails, no netlist | layout checks met |
-| `ez_enc_rec` | 5,201 | 10,521 | 517.8 | -61.5 | 0 | 0 | 97 | fails, no netlist | hold fails from input ports (-85.3 ps at WC), repair stopped at its buffer limit |
-| `ez_dec_rec` | 3,634 | not reached | not reached | not reached | 325 | not reached | 136 | fails, no netlist | violations left, stopped at the final report |
-| `ez_axis_in` | 4,276 | not reached | not reached | not reached | 1,058 | not reached | 89 | fails, no netlist | violations left, stopped at the final report |
-| `ez_enc_bae` | 19,613 | 30,303 | 163.4 | 7.6 | 0 | 0 | 133 | fails, no netlist | layout checks met |
-| `ez_nbr_store` | 3,280 | not reached | not reached | not reached | 59 | not reached | 159 | fails, no netlist | violations left, stopped at the final report |
-| `ez_rate_est` | 30,738 | 42,991 | 594.3 | 11.3 | 0 | 0 | 409 | fails, no netlist | layout checks met |
-| `ez_enc_bin` | 21,582 | not reached | not reached | not reached | 1,982 | not reached | 239 | fails, no netlist | violations left, stopped at the final report |
-| `ez_ctx_mem` | 48,409 | 81,621 | 453.7 | 6.4 | 0 | 0 | 248 | fails, no netlist | layout checks met |
-| `ez_cavlc_enc` | 47,799 | 68,298 | 333.4 | 7.5 | 0 | 0 | 242 | fails, no netlist | layout checks met |
+| `ez_dec_front` | 1,793 | 2,803 | 343.9 | 10.0 | 0 | 0 | 112 | proved | met |
+| `ez_packer` | 4,653 | 7,373 | 400.2 | 9.2 | 0 | 0 | 103 | proved | met |
+| `ez_enc_rec` | 5,201 | 10,521 | 517.8 | -61.5 | 0 | 0 | 97 | not run | hold fails from input ports (-85.3 ps at WC), repair stopped at its buffer limit |
+| `ez_dec_rec` | 3,634 | not reached | not reached | not reached | 325 | not reached | 136 | not reached | violations left, stopped at the final report |
+| `ez_axis_in` | 4,276 | not reached | not reached | not reached | 1,058 | not reached | 89 | not reached | violations left, stopped at the final report |
+| `ez_enc_bae` | 19,642 | 30,097 | 144.5 | 8.9 | 0 | 0 | 499 | proved | met |
+| `ez_nbr_store` | 3,280 | not reached | not reached | not reached | 59 | not reached | 159 | not reached | violations left, stopped at the final report |
+| `ez_rate_est` | 30,738 | 42,991 | 594.3 | 11.3 | 0 | 0 | 601 | proved | met |
+| `ez_enc_bin` | 21,582 | not reached | not reached | not reached | 1,982 | not reached | 239 | not reached | violations left, stopped at the final report |
+| `ez_ctx_mem` | 48,474 | 81,115 | 404.5 | 4.8 | 0 | 0 | 381 | proved | met |
+| `ez_cavlc_enc` | 47,799 | 68,298 | 333.4 | 7.5 | 0 | 0 | 250 | proved | met |
 | `ez_sched` | 45,332 | not reached | not reached | not reached | 2 at the last round | not reached | about 1,430 | not run | stopped by hand in the 20th round of detailed routing |
-| `ez_dec_cabac` | 61,100 | 99,675 | 28.6 | 8.1 | 0 | 0 | 517 | fails, no netlist | layout checks met |
-| `ez_dma` | 35,331 | not reached | not reached | not reached | 1,842 | not reached | 472 | fails, no netlist | violations left, stopped at the final report |
+| `ez_dec_cabac` | 61,100 | 99,675 | 28.6 | 8.1 | 0 | 0 | 471 | proved | met |
+| `ez_dma` | 35,331 | not reached | not reached | not reached | 1,842 | not reached | 472 | not reached | violations left, stopped at the final report |
 
-The worst setup path of each unit that meets the layout checks runs from
-`rbsp_ready` to `rd_ready` in the decoder front end, from `hdr_valid` to
-`hdr_ready` in the packer, from `u_ctx.s1_bnd_reg[2]` to `est_state1[0]` in
-the arithmetic encoder, from `aresetn` to `snap_mb_addr_reg[0]` in the
-context memory, from `tap_end` to `done_est[44]` in the rate
-estimator, from `ej_job[128]` to `u_pack.total_reg[14]` in the CAVLC encoder
-and from `aresetn` to `job_reg[128]` in the CABAC decoder.
+The worst setup path runs from `rbsp_ready` to `rd_ready` in the decoder
+front end, from `hdr_valid` to `hdr_ready` in the packer, from `tap_end` to
+`done_est[44]` in the rate estimator, from `ej_job[128]` to
+`u_pack.total_reg[14]` in the CAVLC encoder and from `aresetn` to
+`job_reg[128]` in the CABAC decoder.
 
-No unit has an equivalence result. The check of the routed netlist reads
-only the whole design's netlist, so it finds no netlist in a unit's folder
-and fails. Where the router left violations the flow stops at its final
-report, because extraction refuses the shorts, so slack and unrouted nets
-are not known for those units.
+Where the router left violations the flow stops at its final report,
+because extraction refuses the shorts, so slack and unrouted nets are not
+known for those units and their routed netlists are not checked.
