@@ -717,9 +717,9 @@ unit's netlist from ``make equiv`` in place of its RTL and every other unit
 in RTL, from X. Only the decode engine's netlist failed, and it passed from
 a random start state.
 
-``make pnr`` has not passed for any unit, because no unit has an
-equivalence result. The README gives each unit's figures from its own
-``make pnr PNR_UNIT=<module>`` run on the current RTL, and the known issues
-say which checks fail and why. The earlier run of the whole design reached
+``make pnr`` passes for seven of the 14 units, each with both equivalence
+steps proved, and fails for the other seven. The README gives each unit's
+figures from its own ``make pnr PNR_UNIT=<module>`` run, and the known
+issues say which checks fail and why. The earlier run of the whole design reached
 detailed routing, which stopped with 10,066 violations left after five
 rounds and nets unrouted.
