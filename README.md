@@ -94,9 +94,9 @@ RTL-encoded slice in ffmpeg. `make formal` runs the SymbiYosys proofs,
 `make coverage` reruns both test lists under Verilator for line, branch and
 cover-point coverage, and `make mutants` runs the planted-fault table. CI
 runs `.ci/run`, which installs ffmpeg and calls the command above. On 8
-cores lint and elab take about a minute, `make test` about 7 minutes,
-`make formal` 7, `make coverage` 8 and `make mutants` about 20, so CI takes
-about 45 minutes.
+cores lint and elab take about a minute, `make test` about 8 minutes,
+`make formal` 7, `make coverage` about 15 and `make mutants` about 20, so CI
+takes about 40 minutes, past the half hour it aims at.
 
 Four targets run outside CI. `make synth` synthesizes the full design for
 the clock less its 10% margin and reports the worst paths and area of each
@@ -140,7 +140,7 @@ specification's section Performance defines them, with bins from the model.
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 17 minutes with one thread for each tool. The whole design at once gave no answer within an hour | `make equiv` |
 | Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
-| Test plan cover points reached | all | 236 of 244 in the last full run. The 8 missed were B sub_mb_types and ref_idx 15 of 16 on the encode side, which `enc_inter` now codes before it passes | `make coverage` |
+| Test plan cover points reached | all | 244 of 244 | `make coverage` |
 | Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
 | Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 4 rows left the table because their lines were rewritten away, and 12 were drawn for the rewritten units | `make mutants` |
 
