@@ -13,15 +13,7 @@ threads=${SYNTH_THREADS:-2}
 export EQUIV_THREADS=${EQUIV_THREADS:-2}
 export EQUIV_WALL_S=${EQUIV_WALL_S:-1800}
 
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=()
-for family in AO INVBUF OA SEQ SIMPLE; do
-  libs+=("$(ls "$lib_dir"/asap7sc7p5t_${family}_RVT_SS_nldm_*.lib* | head -n 1)")
-done
-for macro in $(grep -v '^\s*#' dv/macros/macros.f); do
-  libs+=("$lib_dir/$(basename "$macro" .v).lib")
-done
-sources=$(grep -v "^+" rtl/ez_cabac_top.f | tr "\n" " ")
+source "$(dirname "$0")/design_inputs.sh"
 
 # UNITS OF THE TOP
 declare -A module_of

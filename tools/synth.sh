@@ -8,15 +8,7 @@ out=${1:-build/synth}
 count=${2:-8}
 top=${SYNTH_TOP:-ez_cabac_top}
 mkdir -p "$out"
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=()
-for family in AO INVBUF OA SEQ SIMPLE; do
-  libs+=("$(ls "$lib_dir"/asap7sc7p5t_${family}_RVT_SS_nldm_*.lib* | head -n 1)")
-done
-for macro in $(grep -v '^\s*#' dv/macros/macros.f); do
-  libs+=("$lib_dir/$(basename "$macro" .v).lib")
-done
-sources=$(grep -v "^+" rtl/ez_cabac_top.f | tr "\n" " ")
+source "$(dirname "$0")/design_inputs.sh"
 
 # Hierarchy is kept only to name cells by unit, and logic is still optimized across it.
 cat >"$out/synth.tcl" <<'EOF'
