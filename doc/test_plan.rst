@@ -141,6 +141,17 @@ Jobs that the model does not generate (the plain I_16x16 slices of
 ``selfloop``) are priced by running the model on their records when they
 complete.
 
+The rate estimator's own testbench drives its tap port and compares the
+46-bit estimate at each job's end with a sum kept in the testbench, priced
+from the cost formula of the interface specification and the state of each
+tapped bin. ``rate_1`` and ``rate_2`` run random jobs and two long ones just
+past 2^32. ``rate_wide_1`` carries a job past 2^32 and then a job of heavy
+taps (two LPS bins of states 48 to 62, a raw beat, 31 bypass bins and two
+flushes, with one tap in eight drawn at random) past the specification's
+bound for a slice of 2^18 MBs, about 9.46 * 10^12, so that every bit from 32
+to 43 has carried. Short jobs after each check that the next job starts from
+zero. It runs about 216 million taps in under a minute.
+
 Rate queries
 ------------
 
