@@ -110,9 +110,9 @@ does not exist in the repository, with the reason.
      - High
      - Disable and abort drop the head-cache entry and any refill in flight.
        Enable fetches the head again
-     - Test ``reenable`` for a disable. Not yet for an abort, because no test
-       rewrites the cached head descriptor of an aborted queue before it is
-       enabled again
+     - Test ``reenable`` for a disable, and ``abort_cached_head`` for an
+       abort, on both engines, of an idle queue and of one with a running and
+       a lookahead job
    * - 13. A batch packet at the head of the stream is never picked because
        a live DRAM-fed queue always wins, and a live stream-fed queue behind
        it starves
@@ -167,7 +167,8 @@ does not exist in the repository, with the reason.
        takes back its input
      - The scheduler's unit tests ``sched_1`` to ``sched_3``, which replace
        a batch job with a 1,500-bit header by a live job with a 1,200-bit
-       one. No top-level test replaces a job with a long header
+       one, and the top-level test ``replace_long_header``, which does the
+       same with the batch job's header tail in flight and returned
    * - 19. A 1-MB P slice whose only MB is skipped codes 9 bits, but a
        terminate bin of 1 priced at 1,469 plus ten flush bits gives 16.4.
        The terminate bin's own renormalization bits are counted twice, about

@@ -371,6 +371,18 @@ ABORTED, the second ABORTED or run after the queue is enabled again, and the
 third run then. Jobs posted after the abort on two other queues and on the
 aborted queue must all complete within the cycle limit of ``wait_done``.
 
+``abort_cached_head`` aborts a queue whose head descriptor the head cache
+holds, rewrites that descriptor in memory and enables the queue again, on
+each engine. In one round the queue is idle and its two-entry completion
+ring holds an unread completion, so the head is cached but not picked. In
+the other a long slice runs with the next job as the lookahead, so the head
+cache holds the third job, and the abort ends the first two. The descriptor
+read of the slot must have returned before the abort and the slot must be
+read again after the enable. The stale job must read no input and write no
+output, and the scoreboard holds the rewritten job, so a run of the stale
+copy fails on its tag and data. The test stops with a fatal error unless
+all four rounds show this.
+
 ``abort_load`` aborts a DRAM-fed queue at every cycle from 0 to 160 after the
 DESC_TAIL write that posts its only job to an idle engine, with reads of 40
 cycles. This takes in the job's pick and its descriptor load. It runs on the
@@ -437,6 +449,14 @@ may follow one more slice. A ``REPLACE`` line reports each post.
        writes at least two cycles apart, which is already after the
        replacement, so only the stream-fed pass reaches the cycle in which
        abort and replacement meet
+   * - ``replace_long_header``
+     - A 24-MB slice runs with a batch job whose header has 1,500 bits as
+       its lookahead, and a live job with a 1,200-bit header is posted from
+       0 to 1,200 cycles after the batch job's header tail read is issued.
+       The batch job's tail read before the post and the live job's output
+       ahead of the batch job's show the replacement, and the batch job must
+       read its tail again and run after the live job. Both NAL units are
+       compared with the model. A round without a replacement fails the test
 
 ``est_swing`` codes a 32-MB slice of I_16x16 MBs whose coefficients are all
 present, with levels of 2 and 15 in turn from MB to MB, and compares the

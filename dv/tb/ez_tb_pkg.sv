@@ -20,6 +20,7 @@ package ez_tb_pkg;
   `include "ez_tests_replace.svh"
   `include "ez_tests_lookahead.svh"
   `include "ez_tests_abort_load.svh"
+  `include "ez_tests_review_rows.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -194,6 +195,7 @@ package ez_tb_pkg;
       "replace_full_ring", "abort_handover", "replace_abort_meet":
       return make_lookahead_test(name, env);
       "abort_load": return make_abort_load_test(name, env);
+      "abort_cached_head", "replace_long_header": return make_review_rows_test(name, env);
       default: return null;
     endcase
   endfunction
