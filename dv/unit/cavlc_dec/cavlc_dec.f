@@ -1,4 +1,5 @@
 -Irtl
++incdir+dv/unit
 +incdir+dv/model
 rtl/ez_cavlc_dec.v
 rtl/ez_cavlc_dec_bits.v

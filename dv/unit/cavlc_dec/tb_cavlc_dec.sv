@@ -324,20 +324,13 @@ module tb_cavlc_dec;
 
   // A stalled decoder ends the run at once, since every later slice would
   // wait on it too.
-  task automatic stalled(input string name, input string what, input longint cycles);
-    $error("%s: %s after %0d cycles", name, what, cycles);
-    failures++;
-    $display("0 passed, 1 failed");
-    $finish;
-  endtask
+  `include "ez_cycle_watchdog.svh"
+  initial watchdog_verdict = "0 passed, 1 failed";
 
   task automatic wait_idle(input string name, input longint limit);
-    longint waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited >= limit) stalled(name, "not idle after the kill", waited);
-    end while (!idle);
+    arm({name, " idle after the kill"}, limit);
+    do @(posedge clk); while (!idle);
+    disarm();
   endtask
 
   typedef struct {
@@ -445,6 +438,7 @@ module tb_cavlc_dec;
     started = cycle_count;
     limit = 200000 + 4 * longint'(data_bits);
 
+    arm({s.name, " end or error flag"}, limit);
     fork
       begin
         do @(posedge clk); while (!(end_pulses > 0 || flag_status >= 0));
@@ -454,12 +448,9 @@ module tb_cavlc_dec;
         else if (s.reset_at > 0) repeat (s.reset_at) @(posedge clk);
         else wait (0);
       end
-      begin
-        repeat (limit) @(posedge clk);
-        stalled(s.name, "neither an end nor an error flag", limit);
-      end
     join_any
     disable fork;
+    disarm();
 
     if (s.reset_at > 0 && end_pulses == 0 && flag_status < 0) begin
       // A reset in mid-slice: the decoder and the neighbor store restart

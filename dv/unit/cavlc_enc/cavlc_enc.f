@@ -1,4 +1,5 @@
 -Irtl
++incdir+dv/unit
 +incdir+dv/model
 rtl/ez_skid.v
 rtl/ez_enc_rec.v

@@ -191,26 +191,7 @@ module tb_cavlc_enc;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // WAIT WATCHDOG
-  // Each wait on the encoder is armed with a cycle limit, so a stalled
-  // encoder ends the run at once, naming the wait.
-  string wait_name = "";
-  longint wait_limit = 0;  // 0 while no wait is armed
-  longint wait_start = 0;
-
-  task automatic arm(input string name, input longint limit);
-    wait_name = name;
-    wait_start = cycle;
-    wait_limit = limit;
-  endtask
-
-  always @(posedge clk) begin
-    if (wait_limit > 0 && cycle - wait_start >= wait_limit) begin
-      $error("%s: still waiting after %0d cycles", wait_name, cycle - wait_start);
-      $display("TEST FAILED on the cycle watchdog");
-      $finish;
-    end
-  end
+  `include "ez_cycle_watchdog.svh"
 
   always @(posedge clk) begin
     if (done_valid) begin
@@ -443,7 +424,7 @@ module tb_cavlc_enc;
     pk_done_valid <= 1'b0;
     arm($sformatf("slice %0d record reader done", seed), limit);
     while (!rec_done_valid) @(posedge clk);
-    wait_limit = 0;
+    disarm();
     if (rec_done_status != EZ_ST_OK || rec_done_mb_count != mbs) begin
       errors++;
       $error("slice %0d: record reader status %h with %0d MBs, the model has %0d", seed,
@@ -477,7 +458,7 @@ module tb_cavlc_enc;
     pk_done_valid <= 1'b0;
     arm($sformatf("slice %0d record reader done", seed), limit);
     while (!rec_done_valid) @(posedge clk);
-    wait_limit = 0;
+    disarm();
     if (rec_done_status != EZ_ST_ENC_RECORD) begin
       errors++;
       $error("slice %0d: record reader status %h for a broken record", seed, rec_done_status);

@@ -1,4 +1,5 @@
 -Irtl
++incdir+dv/unit
 rtl/ez_dec_cabac.v
 rtl/ez_dec_edge.v
 rtl/ez_dec_bad.v

@@ -448,31 +448,8 @@ module tb_dec;
     if (done_valid) done_log.push_back('{done_status, done_mb_count, done_err_mb, done_out_bytes, done_bins, cycle_count});
   end
 
-  // WAIT WATCHDOG
-  // Every wait on the decoder is armed with a cycle limit before it starts,
-  // so a decoder that stalls ends the run at once, naming the wait.
-  string wait_name = "";
-  longint wait_limit = 0;  // 0 while no wait is armed
-  longint wait_start = 0;
-
-  task automatic arm(input string name, input longint limit);
-    wait_name = name;
-    wait_start = cycle_count;
-    wait_limit = limit;
-  endtask
-
-  task automatic disarm();
-    wait_limit = 0;
-  endtask
-
-  always @(posedge clk) begin
-    if (wait_limit > 0 && cycle_count - wait_start >= wait_limit) begin
-      $error("%s: still waiting after %0d cycles", wait_name, cycle_count - wait_start);
-      failures++;
-      $display("0 passed, 1 failed");
-      $finish;
-    end
-  end
+  `include "ez_cycle_watchdog.svh"
+  initial watchdog_verdict = "0 passed, 1 failed";
 
   // The limit of one job is several times what it needs with the slowest
   // input and output the testbench gives, counted from its bins, input

@@ -1,4 +1,5 @@
 -Irtl
++incdir+dv/unit
 rtl/ez_skid.v
 rtl/ez_packer.v
 rtl/ez_packer_ep.v

@@ -221,24 +221,12 @@ module tb_packer;
 
   // JOB WATCHDOG
   // A job gets several times the cycles its header beats, tokens and bytes
-  // need with the port stalls, and a stalled packer ends the run at once,
-  // naming the waits still open.
-  longint cycle = 0;
-  longint job_begin = 0;
-  longint job_limit = 0;  // 0 between jobs
-  int job_index = 0;
+  // need with the port stalls. The message names the waits still open.
   string output_wait = "";
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (job_limit > 0 && cycle - job_begin >= job_limit) begin
-      $error("job %0d: still waiting for%s%s %s after %0d cycles", job_index,
-             hdr_q.size() != 0 ? " hdr_ready" : "", tok_q.size() != 0 ? " tok_ready" : "",
-             output_wait, cycle - job_begin);
-      $error("TEST FAILED: cycle watchdog");
-      $finish;
-    end
-  end
+`define EZ_WATCHDOG_DETAIL $sformatf(" for%s%s %s", hdr_q.size() != 0 ? " hdr_ready" : "", \
+    tok_q.size() != 0 ? " tok_ready" : "", output_wait)
+  `include "ez_cycle_watchdog.svh"
+  initial watchdog_verdict = "TEST FAILED: cycle watchdog";
 
   // DRIVERS
   task automatic drive_header();
@@ -338,15 +326,14 @@ module tb_packer;
       @(negedge clk);
       job_start   = 1'b0;
       start_cycle = $time;
-      job_index = j;
-      job_begin = cycle;
-      job_limit = 20000 + 16 * longint'(hdr_q.size() + tok_q.size()) + 4 * longint'(exp_q.size());
+      arm($sformatf("job %0d", j),
+          20000 + 16 * longint'(hdr_q.size() + tok_q.size()) + 4 * longint'(exp_q.size()));
       fork
         drive_header();
         drive_tokens();
         collect();
       join
-      job_limit = 0;
+      disarm();
       total_cycles += ($time - start_cycle) / 2;
       check_job(j);
     end
