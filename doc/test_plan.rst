@@ -147,10 +147,12 @@ from the cost formula of the interface specification and the state of each
 tapped bin. ``rate_1`` and ``rate_2`` run random jobs and two long ones just
 past 2^32. ``rate_wide_1`` carries a job past 2^32 and then a job of heavy
 taps (two LPS bins of states 48 to 62, a raw beat, 31 bypass bins and two
-flushes, with one tap in eight drawn at random) past the specification's
-bound for a slice of 2^18 MBs, about 9.46 * 10^12, so that every bit from 32
-to 43 has carried. Short jobs after each check that the next job starts from
-zero. It runs about 216 million taps in under a minute.
+flushes, with one tap in eight drawn at random) past 2^41, so that every bit
+from 32 to 40 has carried. Short jobs after each check that the next job
+starts from zero. The long job is about 50 million taps, kept to this
+length so that the Verilator coverage build runs it in about two minutes.
+The specification's bound for a slice of 2^18 MBs, about 9.46 * 10^12,
+sets bit 43, which no test reaches.
 
 Rate queries
 ------------

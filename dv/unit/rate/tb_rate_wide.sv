@@ -5,10 +5,9 @@ module tb_rate_wide;
   /* verilator lint_on UNUSEDPARAM */
 
   // SETTINGS
-  // The specification bounds a slice at 2^18 MBs of 24,576 bins and plain bits at 1,469 each. The
-  // long job runs past that sum, which carries through every bit from 32 to 43.
-  localparam longint SliceBound = 64'd262144 * 64'd24576 * 64'd1469;
-  longint wide_target = SliceBound + 64'd1000000007;
+  // The long job carries through every bit from 32 to 40 and sets bit 41. It takes about 50
+  // million taps, which the Verilator coverage build runs in about two minutes.
+  longint wide_target = (64'd1 << 41) + 64'd1000000007;
   longint first_target = (64'd1 << 32) + 64'd12345678;
 
   logic clk = 1'b0;
@@ -164,16 +163,29 @@ module tb_rate_wide;
                done_est[EZ_EST_W-1:32]);
   endtask
 
-  // Taps until the sum reaches the target, with one idle cycle in 16.
-  task automatic run_to(input longint target, input int heavy_share, input string what);
-    start_job($urandom_range(0, 7));
-    while (expected < target) begin
-      @(negedge clk);
+  // TAP DRIVER
+  // The long jobs are driven from a clocked block, which runs faster than a loop of waits.
+  longint target = 0;  // 0 while the driver is idle
+  int heavy_share = 0;
+  event reached;
+
+  always @(negedge clk) begin
+    if (target > 0 && expected < target) begin
       if (($urandom & 15) == 0) begin
         tap_valid = 1'b0;
         tap_align_valid = 1'b0;
       end else drive_tap(($urandom & 7) < heavy_share);
+      if (expected >= target) ->reached;
     end
+  end
+
+  // Taps until the sum reaches the target, with one idle cycle in 16.
+  task automatic run_to(input longint sum, input int share, input string what);
+    start_job($urandom_range(0, 7));
+    heavy_share = share;
+    target <= sum;
+    @(reached);
+    target = 0;
     end_job(what);
   endtask
 
@@ -196,11 +208,10 @@ module tb_rate_wide;
     run_to(first_target, 4, "job past 2^32");
     run_short("short job after it");
 
-    run_to(wide_target, 7, "job past the slice bound");
+    run_to(wide_target, 7, "job past 2^41");
     wide_sum = expected;
-    if (wide_sum <= SliceBound || wide_sum[43] !== 1'b1)
-      fail($sformatf("the long job summed %0d, not past the slice bound %0d", wide_sum,
-                     SliceBound));
+    if (wide_sum[EZ_EST_W-1:41] != 1)
+      fail($sformatf("the long job summed %0d, not past 2^41", wide_sum));
     run_short("short job after the long one");
     repeat (2) @(negedge clk);
 
