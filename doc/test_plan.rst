@@ -145,14 +145,15 @@ The rate estimator's own testbench drives its tap port and compares the
 46-bit estimate at each job's end with a sum kept in the testbench, priced
 from the cost formula of the interface specification and the state of each
 tapped bin. ``rate_1`` and ``rate_2`` run random jobs and two long ones just
-past 2^32. ``rate_wide_1`` carries a job past 2^32 and then a job of heavy
-taps (two LPS bins of states 48 to 62, a raw beat, 31 bypass bins and two
-flushes, with one tap in eight drawn at random) past 2^41, so that every bit
-from 32 to 40 has carried. Short jobs after each check that the next job
-starts from zero. The long job is about 50 million taps, kept to this
-length so that the Verilator coverage build runs it in about two minutes.
-The specification's bound for a slice of 2^18 MBs, about 9.46 * 10^12,
-sets bit 43, which no test reaches.
+past 2^32. ``rate_wide_1`` runs two long jobs of mostly heavy taps (two LPS
+bins of states 48 to 62, a raw beat, 31 bypass bins and two flushes) mixed
+with taps drawn at random. They end with est_bits[45:32] at 0xAA and 0x155,
+so every bit from 32 to 40 is compared both set and clear, and every carry
+into them has been taken. A short job after each checks that the next job
+starts from zero. The two jobs hold about 58 million taps, a length chosen
+so that the Verilator coverage build runs them within a few minutes. The
+specification's bound for a slice of 2^18 MBs, about 9.46 * 10^12, sets
+bit 43, and no test sets bits 41 to 45.
 
 Rate queries
 ------------

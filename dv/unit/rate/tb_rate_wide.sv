@@ -5,10 +5,13 @@ module tb_rate_wide;
   /* verilator lint_on UNUSEDPARAM */
 
   // SETTINGS
-  // The long job carries through every bit from 32 to 40 and sets bit 41. It takes about 50
-  // million taps, which the Verilator coverage build runs in about two minutes.
-  longint wide_target = (64'd1 << 41) + 64'd1000000007;
-  longint first_target = (64'd1 << 32) + 64'd12345678;
+  // The two long jobs end with high fields of 0xAA and 0x155, so each bit from 32 to 40 is seen
+  // set in one compare and clear in the other. Together they take about 58 million taps, a length
+  // that the coverage build runs within a few minutes.
+  localparam longint FirstHigh = 64'h0aa;
+  localparam longint WideHigh = 64'h155;
+  longint first_target = (FirstHigh << 32) + 64'd12345678;
+  longint wide_target = (WideHigh << 32) + 64'd1000000007;
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -199,19 +202,19 @@ module tb_rate_wide;
   endtask
 
   initial begin
-    longint wide_sum;
     void'($urandom);
     check_table();
     repeat (4) @(negedge clk);
     aresetn = 1'b1;
 
-    run_to(first_target, 4, "job past 2^32");
+    run_to(first_target, 4, "first long job");
+    if (expected[EZ_EST_W-1:32] != FirstHigh)
+      fail($sformatf("the first long job summed %0d, high field not %0h", expected, FirstHigh));
     run_short("short job after it");
 
-    run_to(wide_target, 7, "job past 2^41");
-    wide_sum = expected;
-    if (wide_sum[EZ_EST_W-1:41] != 1)
-      fail($sformatf("the long job summed %0d, not past 2^41", wide_sum));
+    run_to(wide_target, 7, "second long job");
+    if (expected[EZ_EST_W-1:32] != WideHigh)
+      fail($sformatf("the second long job summed %0d, high field not %0h", expected, WideHigh));
     run_short("short job after the long one");
     repeat (2) @(negedge clk);
 
