@@ -183,7 +183,8 @@ does not exist in the repository, with the reason.
      - Medium
      - est_bits is 46 bits, with bits 45:32 in completion bits 95:82 (row 29)
      - The unit tests ``rate_1`` and ``rate_2``, which drive the estimator
-       past 32 bits, and ``est_swing``
+       past 32 bits, ``rate_wide_1``, which sets and clears every bit from 32
+       to 40, and ``est_swing``
    * - 21. A CAVLC decode yields a record that CABAC cannot code: an 8x8
        transform MB with a luma CBP bit and no coefficients in that 8x8
        block, or P_8x8ref0. Re-encoding it in a CABAC job had no defined
@@ -259,8 +260,8 @@ does not exist in the repository, with the reason.
        bin cost times the MB count that the address field allows. It never
        wraps or saturates
      - The unit tests ``rate_1`` and ``rate_2`` (past the old 32-bit limit),
-       ``est_swing`` and the estimate compare of every CABAC encode
-       completion
+       ``rate_wide_1`` (past 2^40), ``est_swing`` and the estimate compare of
+       every CABAC encode completion
    * - 30. A pair can use 14 bits, and with the buffer shift moved a cycle
        late the next cycle needs the bits after this cycle's as well as its
        own. A 16-bit window lacks up to 12 of them, and at the end of every
