@@ -13,13 +13,19 @@ these.
 
    * - Issue
      - Reason and figure
-   * - est_bits above 32 bits not reached by a test
+   * - est_bits above bit 40 not reached, and bits 45:32 not set at the top level
      - est_bits is 46 bits, and the model and the scoreboard compare all 46.
        A slice needs more than 16,777,215 bits of estimate (about 2 MB of
-       slice data) to set bit 32, which would take millions of cycles, so
-       no test of the list sets the upper field (completion bits 95:82).
-       ``est_swing`` compares a slice whose price swings from MB to MB, far
-       below that size.
+       slice data) to set bit 32, which would take millions of cycles, so no
+       top-level test sets the upper field (completion bits 95:82), and
+       ``est_swing`` stays far below that size. The rate estimator's unit
+       test ``rate_wide_1`` drives about 58 million taps through its own
+       port and compares all 46 bits with a sum kept in the testbench, at
+       the end of two jobs whose upper fields end at 0xAA and 0x155, so
+       every bit from 32 to 40 is seen set and clear. Bits 41 to 45 are set
+       by no test. The specification's largest slice (2^18 MBs, about
+       9.46 * 10^12) sets bit 43, and reaching it takes about 216 million
+       taps, which the coverage build runs in over ten minutes.
    * - Estimate of slices under 1,024 bits outside 2%
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the
