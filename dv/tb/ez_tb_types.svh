@@ -144,3 +144,40 @@ class ez_bin_log;
     runs[path][$].count++;
   endfunction
 endclass
+
+// Encode engine events seen by ez_init_probe: job hand-overs and dones at the record reader, and
+// the starts and ends of encode bank init at the context memory.
+typedef enum {
+  EZ_EV_TAKE,
+  EZ_EV_DONE,
+  EZ_EV_INIT_START,
+  EZ_EV_INIT_END
+} ez_enc_event_kind;
+
+class ez_enc_event;
+  ez_enc_event_kind kind;
+  realtime at;
+  bit [EZ_JOB_W-1:0] job;  // EZ_EV_TAKE
+  bit [3219:0] bank;  // EZ_EV_INIT_END, the encode bank as init left it
+endclass
+
+class ez_enc_log;
+  static ez_enc_event events[$];
+
+  static function void add(ez_enc_event_kind kind, realtime at);
+    ez_enc_event event_seen = new();
+    event_seen.kind = kind;
+    event_seen.at = at;
+    events.push_back(event_seen);
+  endfunction
+
+  static function void take(bit [EZ_JOB_W-1:0] job, realtime at);
+    add(EZ_EV_TAKE, at);
+    events[$].job = job;
+  endfunction
+
+  static function void init_end(bit [3219:0] bank, realtime at);
+    add(EZ_EV_INIT_END, at);
+    events[$].bank = bank;
+  endfunction
+endclass
