@@ -63,6 +63,15 @@ class ez_ctx_track;
   ez_bank seen[$];
   ez_ctx_track source;  // encode job whose banks a loopback decode must reproduce
   bit closed;
+  bit whole;  // closed by a run that took every bank of the model
+endclass
+
+// An encode run that ended before the last MB of every job it can belong to. Its owner is the
+// one whose completion reports as many MBs as the run took MB snapshots.
+class ez_ctx_cut;
+  ez_ctx_track candidates[$];
+  int mbs;
+  realtime ended;
 endclass
 
 // Compares the decode bank after every MB, and the encode bank at every snapshot, with the model.
@@ -80,6 +89,9 @@ class ez_ctx_check;
   ez_ctx_track enc_candidates[$];
   int enc_snaps;
   bit enc_running;
+  ez_ctx_cut enc_cuts[$];
+  int cuts_owned;
+  int cuts_unowned;
 
   // DECODE RUN
   ez_ctx_track dec_candidates[$];
@@ -148,6 +160,7 @@ class ez_ctx_check;
     foreach (track_of[job]) track_of[job].closed = 1;
     enc_candidates.delete();
     dec_candidates.delete();
+    enc_cuts.delete();
     enc_running = 0;
     dec_running = 0;
   endfunction
@@ -187,6 +200,7 @@ class ez_ctx_check;
 
       if (enc_first) start_encode();
       if (enc_first || enc_sample) encode_bank(tb_top.dut.u_ctx_mem.snap_state);
+      if (enc_cuts.size() > 0) own_cuts();
       if (dec_busy && !tb_top.dut.u_ctx_mem.dec_init_busy)
         decode_init(tb_top.dut.u_ctx_mem.dec_state);
       if (dec_sample) decode_update(dec_addr, tb_top.dut.u_ctx_mem.dec_state);
@@ -208,6 +222,7 @@ class ez_ctx_check;
   // the same init inputs, so it would close a job still to run.
   function void close_encode();
     ez_ctx_track pick = null;
+    ez_ctx_cut cut;
     if (!enc_running || enc_snaps < 2) begin
       enc_candidates.delete();
       enc_running = 0;
@@ -218,10 +233,52 @@ class ez_ctx_check;
         pick = enc_candidates[i];
         break;
       end
-    if (pick == null && enc_candidates.size() > 0 && enc_snaps > 1) pick = enc_candidates[0];
-    if (pick != null) pick.closed = 1;
+    if (pick != null) begin
+      pick.closed = 1;
+      pick.whole = 1;
+    end else if (enc_candidates.size() > 0) begin
+      // A run cut short also matches every waiting job that starts with the same MBs, and the
+      // first of them in queue order may still be to run, so the completions decide.
+      cut = new();
+      cut.candidates = enc_candidates;
+      cut.mbs = enc_snaps - 1;
+      cut.ended = $realtime;
+      enc_cuts.push_back(cut);
+    end
     enc_candidates.delete();
     enc_running = 0;
+  endfunction
+
+  // A cut run belongs to the candidate whose completion counts its MBs. Once every candidate has
+  // completed without such a count, the run is dropped and no job is closed by it.
+  function void own_cuts();
+    ez_ctx_cut still[$];
+    foreach (enc_cuts[c]) begin
+      ez_ctx_track owner = null;
+      bit open = 0;
+      foreach (enc_cuts[c].candidates[i]) begin
+        ez_job job = enc_cuts[c].candidates[i].job;
+        if (!job.done) open = 1;
+        else if (job.completion[EZ_C_MB_COUNT+:18] == enc_cuts[c].mbs &&
+                 job.completion[EZ_C_STATUS+:8] != EZ_ST_OK && owner == null)
+          owner = enc_cuts[c].candidates[i];
+      end
+      if (owner != null) begin
+        owner.closed = 1;
+        cuts_owned++;
+        if (trace)
+          $display("%0t contexts: run of %0d MBs cut at %0t belongs to %s", $time,
+                   enc_cuts[c].mbs, enc_cuts[c].ended, owner.job.name);
+      end else if (!open) begin
+        cuts_unowned++;
+        if (trace)
+          $display("%0t contexts: run of %0d MBs cut at %0t matches no completion", $time,
+                   enc_cuts[c].mbs, enc_cuts[c].ended);
+      end else begin
+        still.push_back(enc_cuts[c]);
+      end
+    end
+    enc_cuts = still;
   endfunction
 
   function void start_encode();
@@ -374,6 +431,9 @@ class ez_ctx_check;
       ez_log::error($sformatf("contexts: %0d bank mismatches in all", mismatches));
     $display("contexts: %0d encode snapshots, %0d decode MBs compared with the model, %0d decode MBs with the encoder",
              encode_compared, decode_compared, loop_compared);
+    if (cuts_owned + cuts_unowned > 0)
+      $display("contexts: %0d cut encode runs owned by a completion's MB count, %0d by none",
+               cuts_owned, cuts_unowned);
   endfunction
 endclass
 
