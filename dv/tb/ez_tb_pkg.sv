@@ -20,6 +20,7 @@ package ez_tb_pkg;
   `include "ez_tests_replace.svh"
   `include "ez_tests_lookahead.svh"
   `include "ez_tests_abort_load.svh"
+  `include "ez_tests_early_init.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -194,6 +195,9 @@ package ez_tb_pkg;
       "replace_full_ring", "abort_handover", "replace_abort_meet":
       return make_lookahead_test(name, env);
       "abort_load": return make_abort_load_test(name, env);
+      "init_reload_idc", "init_reload_qp", "init_reload_type", "init_reuse", "init_abort",
+          "init_cavlc", "end_abort", "end_error", "track_cut":
+      return make_early_init_test(name, env);
       default: return null;
     endcase
   endfunction
