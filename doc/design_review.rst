@@ -65,7 +65,9 @@ does not exist in the repository, with the reason.
        with the model and with the slice data written (tests ``enc_dram``
        and ``enc_inter``, whose random intra MBs are I_PCM at 5%, and
        ``perf_enc``), and ``rate_query`` checks the snapshot after each
-       context init
+       context init. ``init_abort`` checks that a lookahead job aborted
+       after its early init leaves the snapshot as the slice before it
+       left it
    * - 7. One chained two-bin decode loop with window select and state
        lookup takes about 3.0 ns against 2.083 ns
      - High

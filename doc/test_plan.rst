@@ -76,6 +76,13 @@ so a run closes a job only once it has taken an MB snapshot. A job
 that completes OK with no bank matched fails the test, so a lost probe or a
 wrong first bank cannot pass unseen.
 
+A run that ends before the last MB of every job it still matches (a job
+aborted inside its slice) is not given to the first of them in queue order,
+because another job with the same first MBs may still be waiting to run.
+The run is held until a completion decides it: the job that completes with
+as many MBs as the run took MB snapshots owns it and is closed. The other
+jobs stay open for runs of their own. ``track_cut`` shows the difference.
+
 Performance
 -----------
 
@@ -243,7 +250,8 @@ syntax item found, crossed with the direction (encoded, decoded). A decode
 failure of a P or B slice whose status and err_mb matched the model samples
 ``decode_error_cg``. The replacement tests sample ``replace_cg`` when a live
 job ran next while a batch job whose input was read during the slice before
-it ran later.
+it ran later. The early init tests sample ``init_path_cg`` with each case
+that a round reached.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +303,15 @@ it ran later.
        first read after the live job's first bin, so no replaced pick's read
        is seen at the port. A round whose running slice's input fits the read
        client's buffer is still needed
+   * - ``init_path_cg``
+     - A bank loaded early and loaded again for a live job that differs in
+       cabac_init_idc, SliceQPY or the slice type, kept for one with the
+       same inputs, a CAVLC job taken after an early init, a lookahead job
+       aborted after its init, an abort and a record error after a slice's
+       last MB, and a job cut inside its slice ahead of a job with the same first MBs
+     - ``init_reload_idc``, ``init_reload_qp``, ``init_reload_type``,
+       ``init_reuse``, ``init_cavlc``, ``init_abort``, ``end_abort``,
+       ``end_error``, ``track_cut``
 
 P and B slice decode
 --------------------
@@ -430,6 +447,83 @@ may follow one more slice. A ``REPLACE`` line reports each post.
 ``est_swing`` codes a 32-MB slice of I_16x16 MBs whose coefficients are all
 present, with levels of 2 and 15 in turn from MB to MB, and compares the
 46-bit est_bits with the model's.
+
+Early context init and job ends
+-------------------------------
+
+The encode bank is loaded for the lookahead job while the slice ahead of it
+drains, so these tests need to see when that happens. A probe bound into the
+record reader logs each job hand-over (``job_valid`` and ``job_ready``, with
+the job) and each done, and one bound into the context memory logs each
+start of ``enc_init_start`` and the encode bank in the first cycle after
+``enc_init_busy`` falls. The bank tells which job an init was for, by
+comparison with the model's initialized states. The tests also query the
+rate port in every cycle, and its tag tells when the snapshot reaches an MB.
+
+The running slice of the init tests is an I slice of three I_PCM MBs on a
+DRAM-fed batch queue. Its samples drain through the packer after the last
+context write, which leaves about 55 cycles between the lookahead job's init
+and the engine's request for its next job. Every round fails when its case
+was not reached, so a test cannot pass on a path it missed, and every job is
+checked by the scoreboard, by the context check (all of its banks must have
+been compared) and, when it completes OK, by ffmpeg.
+
+For every CABAC job taken, the last init started before the take and after
+the previous CABAC job began to code must have left the model's initialized
+states of the job taken, or an init must start between the take and the
+job's first bin. A bank loaded for the same inputs must not be loaded again
+when the job taken is the one it was loaded for and no other job was taken
+in between. A bank loaded for a job that is taken only after a CAVLC job is
+reported when it is loaded again, not failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``init_reload_idc``, ``init_reload_qp``, ``init_reload_type``
+     - The ``s_axis`` packet of a live stream-fed job is sent in the cycle
+       the lookahead job's init starts. The live job must replace the
+       lookahead job and be taken next, and its bank must be loaded again.
+       The two jobs differ only in cabac_init_idc (0 to 1, 1 to 2), in
+       SliceQPY (P and B slices) or in the slice type (P to I, I to B)
+   * - ``init_reuse``
+     - The same with equal slice type, cabac_init_idc and SliceQPY (B and I
+       slices). The live job must be taken with the bank as it was loaded
+   * - ``init_abort``
+     - The lookahead job's queue is aborted once its init has started. The
+       abort must land before the running job's done, the job must complete
+       ABORTED without a hand-over or output, and the next job, which
+       differs in the init inputs, must be taken with that bank and load it
+       again. In the first round the next job is posted after the abort's
+       completion, and the snapshot tag must still name the running slice's
+       queue and the MB after its last
+   * - ``init_cavlc``
+     - A live CAVLC job replaces the lookahead job after its init and is
+       taken with no init of its own. Then a lookahead job is aborted after
+       its init and a CAVLC job and a CABAC job follow
+   * - ``end_abort``
+     - A DRAM-fed and a stream-fed slice ending in I_PCM MBs are aborted
+       once the snapshot tag names the MB after their last. The abort must
+       land before the job's done. The job may complete OK (exact NAL unit)
+       or ABORTED (with every MB counted), since the interface specification
+       does not say which. The lookahead job picked behind it and a job
+       posted on the queue once enabled again must be exact
+   * - ``end_error``
+     - After the records of a whole slice comes one more beat: a block beat
+       where the next header belongs, or the next MB's header with one
+       block and no beats after it. The beat follows at once from DRAM and
+       400 cycles after the last whole record on ``s_axis``. The job must
+       end with the model's ENC_RECORD or ENC_SHORT at the MB after the
+       slice, and the next jobs of its queue and of another queue must be
+       exact
+   * - ``track_cut``
+     - Two jobs of the same P slice wait at once. The one on queue 11 runs
+       first and is aborted after 2 to 6 MBs, and the one on queue 3 runs
+       after the abort's completion. Every bank of the second must be
+       compared, which fails when the cut run is given to the first waiting
+       job in queue order, and the first job's mb_count must equal the MB
+       snapshots of its run
 
 Formal proofs
 -------------
