@@ -57,6 +57,22 @@ module ez_enc_bin_chk (
   ))
   else $error("bundle changed before it was taken");
 
+  // NO FAIL ITEM AFTER THE SLICE
+  // The binarizer takes no fail item once the slice's last beat has passed, so
+  // one sent then would end the next job instead.
+  logic slice_passed;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) slice_passed <= 1'b0;
+    else if (ej_start) slice_passed <= 1'b0;
+    else if (rb_valid && rb_ready && rb_slice_last && rb_kind != EZ_RB_FAIL) slice_passed <= 1'b1;
+  end
+
+  no_fail_after_slice :
+  assert property (@(posedge clk) disable iff (!aresetn) rb_valid && rb_kind == EZ_RB_FAIL |->
+      !slice_passed || ej_start)
+  else $error("fail item sent after the slice's last beat");
+
   // BUNDLE SHAPE
   bins_shape :
   assert property (@(posedge clk) disable iff (!aresetn) bnd_valid && kind == EZ_BND_BINS |->

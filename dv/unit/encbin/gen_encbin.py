@@ -1017,6 +1017,20 @@ def main():
                      beats=sum((mb_beats(mb, True) for mb in mbs), []),
                      bins=[('E', 0, 0)], status=ST_ABORTED, count=0, err=0, abort=1))
 
+    # an abort in the cycle the last record beat passes, or later: the whole slice is coded and
+    # the job ends ABORTED at its last MB, on either input, and the job after it runs as usual
+    for stream in (1, 0):
+        for event in (6, 5, 5):
+            mbs = [random_mb(rng, i, True, False, 0.3, 0.0) for i in range(4)]
+            bins, beats = build_job(True, False, 2, 0, mbs)
+            jobs.append(dict(stream=stream, chroma=1, t8x8=0, width=2, size=8, first=0,
+                             beats=beats, bins=bins, status=ST_ABORTED, count=4, err=3,
+                             event=event, at=rng.randint(0, 60)))
+        mbs = [random_mb(rng, i, True, False, 0.3, 0.0) for i in range(3)]
+        bins, beats = build_job(True, False, 3, 0, mbs)
+        jobs.append(dict(stream=stream, chroma=1, t8x8=0, width=3, size=6, first=0, beats=beats,
+                         bins=bins, status=ST_OK, count=3, err=0))
+
     write_jobs(args.out, jobs)
 
 

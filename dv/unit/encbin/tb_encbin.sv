@@ -2,6 +2,7 @@
 module tb_encbin;
 
   `include "ez_defs.vh"
+  `include "ez_enc_bin_defs.vh"
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -14,6 +15,9 @@ module tb_encbin;
   logic                    job_ready;
   logic [    EZ_JOB_W-1:0] job = '0;
   logic                    abort = 1'b0;
+  logic                    abort_on_pass = 1'b0;  // abort in the cycle the last beat passes
+  wire                     abort_in = abort || (abort_on_pass && rb_valid && rb_ready &&
+      rb_slice_last && rb_kind != EZ_RB_FAIL);
   logic                    done_valid;
   logic [             7:0] done_status;
   logic [EZ_MB_ADDR_W-1:0] done_mb_count;
@@ -62,7 +66,7 @@ module tb_encbin;
       .job_ready         (job_ready),
       .job               (job),
       .look_valid        (1'b0),
-      .abort             (abort),
+      .abort             (abort_in),
       .done_valid        (done_valid),
       .done_status       (done_status),
       .done_mb_count     (done_mb_count),
@@ -187,9 +191,11 @@ module tb_encbin;
   logic sx_take = 1'b0;
   logic rd_take = 1'b0;
   logic job_take = 1'b0;
+  int slices_passed = 0;  // record beats with rb_slice_last taken by the binarizer
 
   always @(negedge clk) begin
     sx_take  <= sx_valid && sx_ready;
+    if (rb_valid && rb_ready && rb_slice_last && rb_kind != EZ_RB_FAIL) slices_passed++;
     rd_take  <= rd_valid && rd_ready;
     job_take <= job_valid && job_ready;
     if (bnd_valid && bnd_ready) take_bundle(bnd);
@@ -205,16 +211,23 @@ module tb_encbin;
   // Each edge sees one assignment to a valid, so a simulator that orders
   // same-time nonblocking writes differently still sees the same stream.
   // Input events: 1 abort when beat `at` is taken, 2 cut the packet before
-  // beat `at`, 3 bus error on the last beat, 4 short last beat.
+  // beat `at`, 3 bus error on the last beat, 4 short last beat, 5 abort `at` cycles after
+  // the last beat has passed to the binarizer, or when its last bundle is out, 6 abort in the
+  // cycle the last beat passes.
   localparam int EV_ABORT = 1;
   localparam int EV_CUT = 2;
   localparam int EV_BUS_ERR = 3;
   localparam int EV_SHORT = 4;
+  localparam int EV_LATE_ABORT = 5;
+  localparam int EV_PASS_ABORT = 6;
 
   task automatic feed(bit stream, ref logic [127:0] beats[$], input int event_kind,
                       input int at);
     int count;
+    int passed;
+    passed = slices_passed;
     count = (event_kind == EV_CUT) ? at + 1 : beats.size();
+    abort_on_pass <= (event_kind == EV_PASS_ABORT);
     for (int i = 0; i < count; i++) begin
       while ($urandom_range(99, 0) < stall) begin
         sx_valid <= 1'b0;
@@ -246,6 +259,17 @@ module tb_encbin;
     rd_valid <= 1'b0;
     rd_err   <= 1'b0;
     rd_bytes <= 5'd16;
+    if (event_kind == EV_PASS_ABORT) begin
+      while (slices_passed == passed) @(posedge clk);
+      abort_on_pass <= 1'b0;
+    end
+    if (event_kind == EV_LATE_ABORT) begin
+      while (slices_passed == passed) @(posedge clk);
+      for (int i = 0; i < at && final_seen == 0; i++) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
   endtask
 
   task automatic finish_job();
