@@ -312,6 +312,16 @@ order the queue's jobs were picked.
   as ABORTED without running. Writes already issued for the running job
   complete before its completion record is written. Descriptors not yet
   picked stay in the ring and DESC_HEAD points to the first of them.
+* An encode job is running until the engine reports it done, so an abort
+  that arrives after its last record beat has passed to the binarizer still
+  ends it as ABORTED. Its slice is then coded and written in full, and the
+  completion gives mb_count, out_bytes, bins and the estimate of the whole
+  slice, with err_mb equal to the slice's last MB. The host must not use the
+  output of a job that completed as ABORTED, whatever it holds. Stream-fed
+  and DRAM-fed jobs behave alike, and the engine's next job is not affected.
+  A decode job whose last MB has been decoded is no longer running, because
+  the decode engine has taken its next job, so it completes as without the
+  abort.
 * Each engine holds one running job and one lookahead job. The lookahead job
   is picked when the running job starts, and its input and header tail are
   fetched behind the running job's at once, whatever the class of either
@@ -325,8 +335,8 @@ order the queue's jobs were picked.
   handed over marked as aborted instead, so that the engine drains its
   ``s_axis`` packet or sends its ``m_axis`` trailer. An abort that arrives
   while the engine takes the job, or later, ends it after the hand-over
-  with the same completion. Dones and completions of an engine stay in pick
-  order.
+  with the same completion, as for any running job. Dones and completions
+  of an engine stay in pick order.
 * A job whose descriptor fails its checks or whose descriptor read fails
   completes without running and without any DMA transfer. A stream-fed job
   that ends so leaves its ``s_axis`` packet to the queue's next job.
@@ -440,6 +450,10 @@ Ordering where requests meet
        eligible stream-fed queue
    * - Abort and a pick of the same queue in one cycle
      - The picked job is aborted too
+   * - Abort of the queue of a running encode job in the cycle in which its
+       last record beat passes to the binarizer
+     - The job completes as ABORTED with its whole slice coded, as for a
+       later abort. An abort in an earlier cycle ends it at its last MB
    * - A live queue becoming eligible while the lookahead job is a batch
        job, before the engine asks for its next job
      - The live queue replaces the lookahead job (see Scheduling)
