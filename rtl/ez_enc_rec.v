@@ -630,21 +630,21 @@ module ez_enc_rec (
 
   // EARLY CONTEXT INIT
   // Once the arithmetic encoder has written back the running job's last
-  // contexts, the encode bank is loaded for the job that the scheduler has
-  // picked next, while the running job's tail still drains through the packer.
-  // The picked job can still be replaced, so the job taken later reuses the
-  // bank only when its init inputs are the same, and is loaded again
-  // otherwise. The snapshot is not moved for a job that has not been taken.
+  // contexts, the encode bank is loaded for the job picked next, while the
+  // running job's tail still drains through the packer. The job taken later
+  // reuses the bank only when its init inputs are the same. A CAVLC job or one
+  // handed over aborted leaves the bank and the snapshot to the job after it.
   reg early_reg;  // the bank is loaded, or loading, for a job not yet taken
+  reg early_tried_reg;  // an early init was started during the running job
   wire job_islice = job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] == EZ_SLICE_I;
   wire [1:0] job_idc = job[EZ_J_DESC+EZ_D_INIT_IDC+:2];
   wire [5:0] job_qp = job[EZ_J_DESC+EZ_D_SLICE_QP+:6];
   wire job_cabac = !job[EZ_J_DESC+EZ_D_ENTROPY] && !job[EZ_J_ABORT];
-  wire early_start = (job_state_reg == J_WAIT) && !cavlc && ej_ctx_free && look_valid &&
-      job_cabac && !early_reg;
   wire init_same = (job_islice == ej_ctx_init_islice) && (job_idc == ej_ctx_init_idc) &&
       (job_qp == ej_ctx_init_qp);
   wire reuse = early_reg && init_same;
+  wire early_start = (job_state_reg == J_WAIT) && !cavlc && ej_ctx_free && look_valid &&
+      job_cabac && !early_tried_reg && !reuse;
 
   assign ej_snap_hold = early_reg;
 
@@ -655,9 +655,9 @@ module ez_enc_rec (
       ej_ctx_init_idc <= 2'd0;
       ej_ctx_init_qp <= 6'd0;
     end else begin
-      if (job_take) early_reg <= 1'b0;
+      if (job_take) early_reg <= early_reg && !job_cabac;
       else if (early_start) early_reg <= 1'b1;
-      if (job_take || early_start) begin
+      if ((job_take && job_cabac) || early_start) begin
         ej_ctx_init_islice <= job_islice;
         ej_ctx_init_idc <= job_idc;
         ej_ctx_init_qp <= job_qp;
@@ -798,6 +798,13 @@ module ez_enc_rec (
   // JOB REGISTER
   always @(posedge clk) begin
     if (job_take) ej_job <= job;
+  end
+
+  // ONE EARLY INIT A JOB
+  always @(posedge clk) begin
+    if (!aresetn) early_tried_reg <= 1'b0;
+    else if (job_take) early_tried_reg <= 1'b0;
+    else if (early_start) early_tried_reg <= 1'b1;
   end
 
 endmodule
