@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs the neighbor store and binarizer testbenches over a few generated cases.
+# Runs the neighbor store, binarizer and record reader testbenches over a few generated cases.
 set -u
 : "${SIM:?SIM must name the simulator command}"
 build=${BUILD:-build/encbin}
@@ -33,6 +33,11 @@ for seed in $seeds; do
     check "encbin_${seed}_stall$stall" "$log"
   done
 done
+
+# Early context init of the record reader against a model of the bank and its snapshot
+log=$build/enc_rec_init.log
+$SIM -f dv/unit/encbin/enc_rec_init.f --top tb_enc_rec_init --seed 1 >"$log" 2>&1
+check enc_rec_init "$log"
 
 # Context states after every MB against the team's reference model
 model_c=$(ls dv/model/*.c | grep -v _cli.c)

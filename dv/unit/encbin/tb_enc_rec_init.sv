@@ -1,0 +1,327 @@
+// Record reader's early context init against a model of the encode bank and its snapshot.
+module tb_enc_rec_init;
+
+  `include "ez_defs.vh"
+  `include "ez_enc_bin_defs.vh"
+
+  logic clk = 1'b0;
+  logic aresetn = 1'b0;
+  always #1 clk = ~clk;
+
+  int                      errors = 0;
+
+  // DUT
+  logic                    job_valid = 1'b0;
+  logic                    job_ready;
+  logic [    EZ_JOB_W-1:0] job = '0;
+  logic                    look_valid = 1'b0;
+  logic                    done_valid;
+  logic                    sx_valid = 1'b0;
+  logic                    sx_ready;
+  logic [           127:0] sx_data = '0;
+  logic                    rd_valid = 1'b0;
+  logic                    rd_ready;
+  logic [           127:0] rd_data = '0;
+  logic                    ej_start;
+  logic [    EZ_JOB_W-1:0] ej_job;
+  logic                    ej_ctx_init_start;
+  logic                    ej_ctx_init_islice;
+  logic [             1:0] ej_ctx_init_idc;
+  logic [             5:0] ej_ctx_init_qp;
+  logic                    ej_snap_hold;
+  logic                    ej_snap_load;
+  logic                    pk_done_valid = 1'b0;
+  logic                    est_done_valid = 1'b0;
+  logic                    cv_done_valid = 1'b0;
+  logic                    init_busy = 1'b0;
+
+  ez_enc_rec u_rec (
+      .clk               (clk),
+      .aresetn           (aresetn),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .look_valid        (look_valid),
+      .abort             (1'b0),
+      .done_valid        (done_valid),
+      .done_status       (),
+      .done_mb_count     (),
+      .done_err_mb       (),
+      .done_out_bytes    (),
+      .done_est          (),
+      .done_bins         (),
+      .done_cycles       (),
+      .sx_valid          (sx_valid),
+      .sx_ready          (sx_ready),
+      .sx_data           (sx_data),
+      .sx_last           (1'b1),
+      .sx_cut            (1'b0),
+      .sx_active         (),
+      .rd_valid          (rd_valid),
+      .rd_ready          (rd_ready),
+      .rd_data           (rd_data),
+      .rd_last           (1'b1),
+      .rd_bytes          (5'd16),
+      .rd_err            (1'b0),
+      .rd_flush          (),
+      .ej_start          (ej_start),
+      .ej_job            (ej_job),
+      .ej_ctx_init_start (ej_ctx_init_start),
+      .ej_ctx_init_islice(ej_ctx_init_islice),
+      .ej_ctx_init_idc   (ej_ctx_init_idc),
+      .ej_ctx_init_qp    (ej_ctx_init_qp),
+      .ej_ctx_init_busy  (init_busy),
+      .ej_ctx_free       (1'b1),
+      .ej_snap_hold      (ej_snap_hold),
+      .ej_snap_load      (ej_snap_load),
+      .pk_done_valid     (pk_done_valid),
+      .pk_done_bytes     (32'd64),
+      .pk_done_overflow  (1'b0),
+      .bae_done_valid    (1'b0),
+      .bae_done_bins     (32'd0),
+      .bae_done_cycles   (32'd0),
+      .est_done_valid    (est_done_valid),
+      .est_done_bits     (32'd256),
+      .cv_done_valid     (cv_done_valid),
+      .cv_done_bits      (32'd8),
+      .cv_done_cycles    (32'd4),
+      .rb_valid          (),
+      .rb_ready          (1'b1),
+      .rb_data           (),
+      .rb_kind           (),
+      .rb_mb_last        (),
+      .rb_slice_last     ()
+  );
+
+  // CONTEXT MEMORY MODEL
+  // Busy from the cycle after a request for the init's 34 cycles, restarted by a new request.
+  // The bank holds the inputs of the last request once busy falls. The snapshot is copied in
+  // the cycle after busy falls while the hold is low, and at the job-start load.
+  localparam int INIT_CYCLES = 34;
+  int          busy_left = 0;
+  logic        busy_prev = 1'b0;
+  logic [ 8:0] pending_inputs = '0;
+  logic [ 8:0] bank_inputs = '1;
+  logic [ 8:0] snap_inputs = '1;
+  logic [ 3:0] snap_queue = '0;
+  int          snap_count = 0;
+  int          init_starts = 0;
+
+  always @(negedge clk) if (ej_ctx_init_start) init_starts++;
+
+  function automatic logic [8:0] inputs_of(logic [EZ_JOB_W-1:0] word);
+    return {word[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] == EZ_SLICE_I, word[EZ_J_DESC+EZ_D_INIT_IDC+:2],
+            word[EZ_J_DESC+EZ_D_SLICE_QP+:6]};
+  endfunction
+
+  function automatic bit cabac_of(logic [EZ_JOB_W-1:0] word);
+    return !word[EZ_J_DESC+EZ_D_ENTROPY] && !word[EZ_J_ABORT];
+  endfunction
+
+  always @(posedge clk) begin
+    busy_prev <= init_busy;
+    if (ej_ctx_init_start) begin
+      init_busy <= 1'b1;
+      busy_left <= INIT_CYCLES;
+      pending_inputs <= {ej_ctx_init_islice, ej_ctx_init_idc, ej_ctx_init_qp};
+    end else if (busy_left > 1) begin
+      busy_left <= busy_left - 1;
+    end else if (init_busy) begin
+      init_busy   <= 1'b0;
+      busy_left   <= 0;
+      bank_inputs <= pending_inputs;
+    end
+
+    // Every snapshot copy must hold the running job's own initialized states.
+    if ((busy_prev && !init_busy && !ej_snap_hold) || ej_snap_load) begin
+      snap_inputs <= bank_inputs;
+      snap_queue  <= ej_job[EZ_J_QUEUE+:4];
+      snap_count  <= snap_count + 1;
+      if (!cabac_of(ej_job)) begin
+        errors++;
+        $error("snapshot copied during the job of queue %0d, which uses no context init",
+               ej_job[EZ_J_QUEUE+:4]);
+      end else if (bank_inputs != inputs_of(ej_job)) begin
+        errors++;
+        $error("snapshot of queue %0d copied from a bank loaded for %h, the job needs %h",
+               ej_job[EZ_J_QUEUE+:4], bank_inputs, inputs_of(ej_job));
+      end
+    end
+  end
+
+  // JOBS
+  function automatic logic [EZ_JOB_W-1:0] make_job(int queue, bit cavlc, bit islice, int idc,
+                                                   int qp, bit stream, bit aborted);
+    logic [EZ_JOB_W-1:0] word = '0;
+    word[EZ_J_DESC+EZ_D_ENTROPY] = cavlc;
+    word[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] = islice ? EZ_SLICE_I : 2'd0;
+    word[EZ_J_DESC+EZ_D_INIT_IDC+:2] = idc[1:0];
+    word[EZ_J_DESC+EZ_D_SLICE_QP+:6] = qp[5:0];
+    word[EZ_J_DESC+EZ_D_CHROMA+:2] = 2'd1;
+    word[EZ_J_DESC+EZ_D_PIC_SIZE+:18] = 18'd4;
+    word[EZ_J_QUEUE+:4] = queue[3:0];
+    word[EZ_J_STREAM] = stream;
+    word[EZ_J_ABORT] = aborted;
+    return word;
+  endfunction
+
+  // One I_16x16 MB with no residual, or for a P slice one skipped MB.
+  function automatic logic [127:0] record_of(logic [EZ_JOB_W-1:0] word);
+    logic [127:0] beat = '0;
+    beat[EZ_R_TAG+:4] = EZ_TAG_MB;
+    if (word[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] == EZ_SLICE_I) beat[EZ_R_MB_TYPE+:6] = 6'd1;
+    else beat[EZ_R_SKIP] = 1'b1;
+    return beat;
+  endfunction
+
+  logic [EZ_JOB_W-1:0] running = '0;
+  logic sx_take = 1'b0;
+  logic rd_take = 1'b0;
+  logic job_take = 1'b0;
+
+  always @(negedge clk) begin
+    sx_take  <= sx_valid && sx_ready;
+    rd_take  <= rd_valid && rd_ready;
+    job_take <= job_valid && job_ready;
+  end
+
+  // Hands the job over, feeds its one record beat `lead` cycles later, offers `look` as the next
+  // job and answers with the packer's and coder's dones `drain` cycles after the beat was taken.
+  // Values are read at the falling edge.
+  task automatic run_job(logic [EZ_JOB_W-1:0] word, logic [EZ_JOB_W-1:0] look, int lead,
+                         int drain, bit reuse_expected);
+    bit reload_seen;
+    int starts_at_take;
+    int snaps_at_take;
+    @(posedge clk);
+    look_valid <= 1'b0;
+    job <= word;
+    job_valid <= 1'b1;
+    do @(posedge clk); while (!job_take);
+    job_valid <= 1'b0;
+    running = word;
+    @(negedge clk);
+    starts_at_take = init_starts;
+    snaps_at_take  = snap_count;
+
+    // the bank must hold the job's inputs before its first bin
+    @(negedge clk);
+    while (init_busy || ej_ctx_init_start) @(negedge clk);
+    reload_seen = init_starts != starts_at_take;
+    if (cabac_of(word)) begin
+      if (bank_inputs != inputs_of(word)) begin
+        errors++;
+        $error("queue %0d: bank loaded for %h, the job needs %h", word[EZ_J_QUEUE+:4],
+               bank_inputs, inputs_of(word));
+      end
+      if (reuse_expected == reload_seen) begin
+        errors++;
+        $error("queue %0d: %0s", word[EZ_J_QUEUE+:4], reload_seen ?
+               "the bank was loaded again though the early init matched" :
+               "the bank was not loaded at the take");
+      end
+    end else if (reload_seen) begin
+      errors++;
+      $error("queue %0d: context init for a job that uses none", word[EZ_J_QUEUE+:4]);
+    end
+
+    @(posedge clk);
+    repeat (lead) @(posedge clk);
+    if (word[EZ_J_STREAM]) begin
+      sx_valid <= 1'b1;
+      sx_data  <= record_of(word);
+      do @(posedge clk); while (!sx_take);
+      sx_valid <= 1'b0;
+    end else begin
+      rd_valid <= 1'b1;
+      rd_data  <= record_of(word);
+      do @(posedge clk); while (!rd_take);
+      rd_valid <= 1'b0;
+    end
+
+    job <= look;
+    look_valid <= 1'b1;
+    repeat (drain) @(posedge clk);
+    pk_done_valid <= 1'b1;
+    if (word[EZ_J_DESC+EZ_D_ENTROPY]) cv_done_valid <= 1'b1;
+    else est_done_valid <= 1'b1;
+    @(posedge clk);
+    pk_done_valid  <= 1'b0;
+    cv_done_valid  <= 1'b0;
+    est_done_valid <= 1'b0;
+    while (!done_valid) @(posedge clk);
+    @(negedge clk);
+    if (cabac_of(word) && snap_count == snaps_at_take) begin
+      errors++;
+      $error("queue %0d: the snapshot was never copied for the job", word[EZ_J_QUEUE+:4]);
+    end
+  endtask
+
+  initial begin : main
+    logic [EZ_JOB_W-1:0] jobs[$];
+    logic [EZ_JOB_W-1:0] looks[$];
+    int leads[$];
+    int drains[$];
+    bit reuses[$];
+    repeat (4) @(posedge clk);
+    aresetn <= 1'b1;
+    @(posedge clk);
+
+    // Each job is offered as the lookahead of the one before it, except where a different
+    // lookahead stands for a job that was replaced before the hand-over. A drain of 5 cycles
+    // takes the next job while the early init still runs, one of 60 after it has ended. A lead
+    // of 40 lets that init end inside the job taken.
+    jobs = '{
+        make_job(1, 0, 1, 0, 26, 0, 0),  // first job, no early init
+        make_job(2, 0, 1, 0, 26, 0, 0),  // same inputs, taken while the init runs
+        make_job(3, 0, 1, 1, 30, 1, 0),  // I slice of another idc, loaded again
+        make_job(4, 0, 0, 2, 20, 0, 0),  // replaces a job of other inputs, loaded again
+        make_job(5, 0, 1, 0, 26, 1, 1),  // aborted stream job taken while the init runs
+        make_job(6, 0, 0, 1, 33, 0, 0),  // reused after the init
+        make_job(7, 1, 0, 0, 26, 1, 0),  // CAVLC job taken while the init runs
+        make_job(8, 0, 0, 0, 40, 0, 0),  // loaded at its take
+        make_job(9, 0, 0, 0, 40, 1, 0),  // same inputs, reused after the init
+        make_job(10, 0, 1, 0, 12, 0, 0),  // P slice offered, I slice taken, loaded again
+        make_job(11, 1, 1, 0, 26, 0, 0),  // CAVLC job between an early init and its job
+        make_job(12, 0, 1, 0, 26, 0, 0),  // reuses the init made before the CAVLC job
+        make_job(13, 0, 0, 2, 18, 1, 1),  // aborted stream job, its lookahead's init ends inside
+        make_job(14, 0, 0, 2, 18, 0, 0),  // reuses the init made before the aborted job
+        make_job(15, 0, 0, 0, 30, 1, 1),  // aborted stream job, another lookahead after it
+        make_job(0, 0, 0, 0, 22, 0, 0)  // reuses the init made during the aborted job
+    };
+    reuses = '{0, 1, 0, 0, 0, 1, 0, 0, 1, 0, 0, 1, 0, 1, 0, 1};
+    leads = '{0, 0, 0, 0, 40, 0, 40, 0, 0, 0, 0, 0, 40, 0, 0, 0};
+    looks = '{
+        jobs[1],
+        make_job(3, 0, 1, 3, 30, 1, 0),
+        make_job(4, 0, 0, 2, 21, 0, 0),
+        make_job(5, 0, 0, 1, 33, 0, 0),
+        jobs[5],
+        make_job(7, 0, 0, 1, 33, 0, 0),
+        jobs[7],
+        jobs[8],
+        make_job(10, 0, 0, 0, 12, 0, 0),
+        jobs[0],
+        jobs[11],
+        jobs[13],
+        jobs[13],
+        make_job(15, 0, 1, 0, 30, 0, 0),
+        jobs[15],
+        jobs[0]
+    };
+    drains = '{5, 60, 5, 5, 60, 5, 60, 60, 5, 60, 5, 5, 5, 5, 60, 60};
+    for (int i = 0; i < jobs.size(); i++) run_job(jobs[i], looks[i], leads[i], drains[i], reuses[i]);
+    repeat (50) @(posedge clk);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("TEST FAILED on timeout");
+    $finish;
+  end
+
+endmodule
