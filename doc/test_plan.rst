@@ -471,10 +471,8 @@ been compared) and, when it completes OK, by ffmpeg.
 For every CABAC job taken, the last init started before the take and after
 the previous CABAC job began to code must have left the model's initialized
 states of the job taken, or an init must start between the take and the
-job's first bin. A bank loaded for the same inputs must not be loaded again
-when the job taken is the one it was loaded for and no other job was taken
-in between. A bank loaded for a job that is taken only after a CAVLC job is
-reported when it is loaded again, not failed.
+job's first bin. A bank loaded for the same inputs must not be loaded again,
+also when a CAVLC job or a job handed over aborted was taken in between.
 
 .. list-table::
    :header-rows: 1
@@ -505,10 +503,11 @@ reported when it is loaded again, not failed.
    * - ``end_abort``
      - A DRAM-fed and a stream-fed slice ending in I_PCM MBs are aborted
        once the snapshot tag names the MB after their last. The abort must
-       land before the job's done. The job may complete OK (exact NAL unit)
-       or ABORTED (with every MB counted), since the interface specification
-       does not say which. The lookahead job picked behind it and a job
-       posted on the queue once enabled again must be exact
+       land before the job's done. The job must complete ABORTED with the
+       whole slice's mb_count, out_bytes, bins and est_bits, err_mb on its
+       last MB and the model's NAL unit written. The lookahead job picked
+       behind it and a job posted on the queue once enabled again must be
+       exact
    * - ``end_error``
      - After the records of a whole slice comes one more beat: a block beat
        where the next header belongs, or the next MB's header with one

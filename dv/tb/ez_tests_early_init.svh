@@ -210,11 +210,8 @@ class ez_test_early_init extends ez_test_lookahead;
   endfunction
 
   // Every CABAC job taken must code with a bank loaded for its inputs: one loaded early for the
-  // same inputs is kept, any other is loaded again after the take. A bank loaded for a job that
-  // was taken after a CAVLC job or a job handed over aborted may be loaded again, since the
-  // specification fixes the reuse only for the job taken next.
-  int late_reloads;
-
+  // same inputs is kept, also across a CAVLC job or one handed over aborted, and any other is
+  // loaded again after the take.
   function void check_takes();
     foreach (ez_enc_log::events[i]) begin
       ez_enc_event taken = ez_enc_log::events[i];
@@ -235,10 +232,9 @@ class ez_test_early_init extends ez_test_lookahead;
         ez_log::error($sformatf("%s: the init started before the take never ended", job.name));
         continue;
       end
-      if (bank_of(bank, job) && again && take_between(early, i)) late_reloads++;
-      else if (bank_of(bank, job) && again)
-        ez_log::error($sformatf("%s: the bank loaded before the take for the same inputs was loaded again",
-                                job.name));
+      if (bank_of(bank, job) && again)
+        ez_log::error($sformatf("%s: the bank loaded before the take for the same inputs was loaded again%s",
+                                job.name, take_between(early, i) ? ", after another job" : ""));
       if (!bank_of(bank, job) && !again)
         ez_log::error($sformatf("%s: the bank loaded before the take for other inputs was kept",
                                 job.name));
@@ -494,9 +490,9 @@ class ez_test_early_init extends ez_test_lookahead;
 
   // ABORT AND RECORD ERROR AFTER THE LAST MB
   // The slice's queue is aborted once the snapshot tag names the MB after its last, while its
-  // I_PCM samples still drain. The interface specification does not say whether such a job ends
-  // OK or ABORTED, so either is accepted: OK with the whole NAL unit, ABORTED with every MB
-  // counted. The next jobs of the engine, one of them already picked, must be exact.
+  // I_PCM samples still drain. The job must end ABORTED with the whole slice coded and written,
+  // and its completion must give the model's figures of the whole slice. The next jobs of the
+  // engine, one of them already picked, must be exact.
   task end_abort_round(bit stream);
     int q = stream ? end_stream_queue : end_dram_queue;
     ez_job job = lead_job(q, 90 + stream, stream);
@@ -510,7 +506,7 @@ class ez_test_early_init extends ez_test_lookahead;
     realtime seen_at = -1.0;
     realtime abort_taken;
     bit [7:0] status;
-    job.other_status = '{EZ_ST_ABORTED};
+    job.status = EZ_ST_ABORTED;
     env.post(q, job);
     quiet_host();
     wait_take(job, take);
@@ -535,9 +531,8 @@ class ez_test_early_init extends ez_test_lookahead;
       return;
     end
     status = job.completion[EZ_C_STATUS+:8];
-    if (status == EZ_ST_ABORTED && job.completion[EZ_C_MB_COUNT+:18] != job.mb_count)
-      ez_log::error($sformatf("%s abort after the last MB: %s ABORTED with mb_count %0d, but all %0d MBs were coded",
-                              label, job.name, job.completion[EZ_C_MB_COUNT+:18], job.mb_count));
+    if (status == EZ_ST_ABORTED) check_whole_slice(label, job);
+    check_whole(job);
     check_whole(next);
     env.host.enable_queue(q);
     env.post(q, again);
@@ -550,6 +545,21 @@ class ez_test_early_init extends ez_test_lookahead;
              env.to_cycles(ez_enc_log::events[done].at - abort_taken), job.name,
              status == EZ_ST_OK ? "OK" : status == EZ_ST_ABORTED ? "ABORTED" : "with another status");
   endtask
+
+  // Fields and data of a job aborted after its last MB, which are those of the whole slice.
+  function void check_whole_slice(string label, ez_job job);
+    bit [255:0] record = job.completion;
+    int last_mb = job.desc[EZ_D_FIRST_MB+:18] + job.mb_count - 1;
+    if (record[EZ_C_MB_COUNT+:18] != job.mb_count || record[EZ_C_ERR_MB+:18] != last_mb ||
+        record[EZ_C_OUT_BYTES+:32] != job.out_bytes || record[EZ_C_BINS+:32] != job.bin_count ||
+        env.sb.est_bits(record) != job.est_bits)
+      ez_log::error($sformatf("%s abort after the last MB: %s gives mb_count %0d err_mb %0d out_bytes %0d bins %0d est_bits %0d, the whole slice has %0d %0d %0d %0d %0d",
+                              label, job.name, record[EZ_C_MB_COUNT+:18], record[EZ_C_ERR_MB+:18],
+                              record[EZ_C_OUT_BYTES+:32], record[EZ_C_BINS+:32],
+                              env.sb.est_bits(record), job.mb_count, last_mb, job.out_bytes,
+                              job.bin_count, job.est_bits));
+    env.sb.check_encode_data(job, record);
+  endfunction
 
   // Records of a whole slice followed by one more beat that fails: a block beat where the next
   // header belongs (kind 0), or the next MB's header with a block and no more beats (kind 1).
@@ -764,9 +774,6 @@ class ez_test_early_init extends ez_test_lookahead;
     check_takes();
     $display("EARLY_INIT %s: %0d of %0d rounds reached their case, %0d reloads, %0d reuses, %0d CAVLC jobs after an init",
              mode, rounds_reached, expected_rounds, reloads, reuses, cavlc_after_init);
-    if (late_reloads > 0)
-      $display("EARLY_INIT %s: %0d banks loaded early for a job and loaded again when it was taken after another job",
-               mode, late_reloads);
     if (rounds_reached < expected_rounds)
       ez_log::error($sformatf("%s: only %0d of %0d rounds reached their case", mode,
                               rounds_reached, expected_rounds));
