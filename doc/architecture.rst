@@ -456,11 +456,12 @@ cycles:
 
 ``snap_hold`` is high while the bank is loaded for a job that has not been
 taken, so the snapshot keeps the last slice's states and tag until the next
-job starts. The arithmetic encoder writes the encode bank no earlier than two
+job that uses the bank starts. The arithmetic encoder writes the encode bank no earlier than two
 cycles after the busy flag falls or ``snap_load``, so the first copy holds
 the initialized states alone. ``snap_queue`` and ``snap_mb_addr`` give the
 tag. The record reader starts no context init for a CAVLC job or a job
-handed over already aborted, so neither moves the snapshot.
+handed over already aborted, and such a job leaves an early init and the
+hold in place, so neither moves the snapshot.
 
 Arithmetic encoder to rate estimator. The estimator prices each bundle as it
 leaves the encoder's context stage (``est_valid``, one cycle per bundle), so
