@@ -332,4 +332,6 @@ does not exist in the repository, with the reason.
      - A last beat that passes in the cycle of an abort ends the job as it
        would in J_WAIT, so the job completes ABORTED and no fail item is
        sent
-     - Test ``abort`` seed 3024 under Verilator
+     - Test ``abort`` seed 3024 under Verilator, and ``end_abort`` for an
+       abort that lands after the last MB while the slice drains, on a
+       stream-fed and a DRAM-fed job, with the next jobs checked
