@@ -462,11 +462,13 @@ rate port in every cycle, and its tag tells when the snapshot reaches an MB.
 
 The running slice of the init tests is an I slice of three I_PCM MBs on a
 DRAM-fed batch queue. Its samples drain through the packer after the last
-context write, which leaves about 55 cycles between the lookahead job's init
-and the engine's request for its next job. Every round fails when its case
-was not reached, so a test cannot pass on a path it missed, and every job is
-checked by the scoreboard, by the context check (all of its banks must have
-been compared) and, when it completes OK, by ffmpeg.
+context write, which leaves about 60 cycles between the start of the
+lookahead job's init and the engine's request for its next job (the
+``EARLY_INIT`` lines of ``init_abort`` give the abort's place in that time).
+Every round fails when its case was not reached, so a test cannot pass on a
+path it missed, and every job is checked by the scoreboard, by the context
+check (all of its banks must have been compared) and, when its NAL unit is
+whole, by ffmpeg.
 
 For every CABAC job taken, the last init started before the take and after
 the previous CABAC job began to code must have left the model's initialized
@@ -498,8 +500,9 @@ also when a CAVLC job or a job handed over aborted was taken in between.
        queue and the MB after its last
    * - ``init_cavlc``
      - A live CAVLC job replaces the lookahead job after its init and is
-       taken with no init of its own. Then a lookahead job is aborted after
-       its init and a CAVLC job and a CABAC job follow
+       taken with no init of its own, and the replaced job then runs with
+       its bank as it was loaded. Then a lookahead job is aborted after its
+       init and a CAVLC job and a CABAC job follow
    * - ``end_abort``
      - A DRAM-fed and a stream-fed slice ending in I_PCM MBs are aborted
        once the snapshot tag names the MB after their last. The abort must
