@@ -501,8 +501,11 @@ also when a CAVLC job or a job handed over aborted was taken in between.
    * - ``init_cavlc``
      - A live CAVLC job replaces the lookahead job after its init and is
        taken with no init of its own, and the replaced job then runs with
-       its bank as it was loaded. Then a lookahead job is aborted after its
-       init and a CAVLC job and a CABAC job follow
+       its bank as it was loaded. In a third round the running slice has no
+       I_PCM MB, and the CAVLC job must be taken while the init still runs.
+       The snapshot tag must not change while a CAVLC job runs. Then a
+       lookahead job is aborted after its init and a CAVLC job and a CABAC
+       job follow
    * - ``end_abort``
      - A DRAM-fed and a stream-fed slice ending in I_PCM MBs are aborted
        once the snapshot tag names the MB after their last. The abort must

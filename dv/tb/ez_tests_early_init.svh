@@ -15,6 +15,7 @@ class ez_test_early_init extends ez_test_lookahead;
   int tag_mb = -1;
   realtime tag_at;
   bit querying;
+  realtime tag_changes[$];
 
   // PATHS REACHED
   int reloads;
@@ -55,6 +56,7 @@ class ez_test_early_init extends ez_test_lookahead;
         tag_queue = env.rate.resp_queue;
         tag_mb = env.rate.resp_mb_addr;
         tag_at = $realtime;
+        tag_changes.push_back(tag_at);
       end
     end
     env.rate.query_valid = 1'b0;
@@ -63,7 +65,7 @@ class ez_test_early_init extends ez_test_lookahead;
   // JOBS
   // The running slice ends in an I_PCM MB, whose raw samples drain through the packer after the
   // last context write, so the lookahead job's bank is loaded well before the engine asks.
-  function ez_job lead_job(int q, int seed, bit stream = 0);
+  function ez_job lead_job(int q, int seed, bit stream = 0, bit pcm = 1);
     ez_slice slice = new();
     slice.slice_type = EZ_SLICE_I;
     slice.width = 4;
@@ -73,7 +75,7 @@ class ez_test_early_init extends ez_test_lookahead;
     slice.qp = 30;
     slice.chroma = 1;
     slice.t8x8 = 1;
-    slice.pcm_pct = 100;
+    slice.pcm_pct = pcm ? 100 : 0;
     slice.gen_seed = seed;
     return env.encode_job(slice, stream);
   endfunction
@@ -284,8 +286,22 @@ class ez_test_early_init extends ez_test_lookahead;
   // The lookahead job's bank is loaded while the lead slice drains, and the live job's packet is
   // sent in the cycle the init starts. The live job replaces the lookahead job and is taken
   // next, with the bank loaded again or kept.
-  task replace_round(string label, int path, ez_job target, ez_job live);
-    ez_job lead = lead_job(lead_queue, 40 + rounds_reached);
+  // A CAVLC job leaves the snapshot alone, so the tag must not change from a few cycles after its
+  // take, which leaves time for the query latency, to its done.
+  function void check_quiet_snapshot(string label, int take_index);
+    int done = next_of(take_index, EZ_EV_DONE);
+    realtime from = ez_enc_log::events[take_index].at + 4 * env.period;
+    if (done < 0) return;
+    foreach (tag_changes[i])
+      if (tag_changes[i] > from && tag_changes[i] <= ez_enc_log::events[done].at) begin
+        ez_log::error($sformatf("%s: the snapshot tag changed while a CAVLC job ran", label));
+        return;
+      end
+  endfunction
+
+  task replace_round(string label, int path, ez_job target, ez_job live, bit short_drain = 0);
+    ez_job lead = lead_job(lead_queue, 40 + rounds_reached, 0, !short_drain);
+    int init_end;
     int lead_take;
     int start;
     int next_take;
@@ -316,9 +332,15 @@ class ez_test_early_init extends ez_test_lookahead;
                               target.name, live.name));
       return;
     end
+    init_end = next_of(early, EZ_EV_INIT_END);
+    if (short_drain && init_end >= 0 &&
+        ez_enc_log::events[init_end].at < ez_enc_log::events[next_take].at)
+      ez_log::error($sformatf("%s: the init of %s ended before %s was taken", label, target.name,
+                              live.name));
     if (live.desc[EZ_D_ENTROPY]) begin
       if (reinit(next_take))
         ez_log::error($sformatf("%s: an init ran for the CAVLC job %s", label, live.name));
+      check_quiet_snapshot(label, next_take);
       cavlc_after_init++;
     end else if (same_inputs(target, live)) begin
       if (reinit(next_take))
@@ -744,8 +766,10 @@ class ez_test_early_init extends ez_test_lookahead;
       "init_abort": for (int round = 0; round < 2; round++) abort_round(round);
       "init_cavlc": begin
         replace_rounds();
+        replace_round("CAVLC live job taken during the init", 4, param_job(EZ_SLICE_B, 0, 31, 9),
+                      param_job(EZ_SLICE_P, 0, 31, 10, 1, 1), 1);
         cavlc_after_abort();
-        expected_rounds = 3;
+        expected_rounds = 4;
       end
       "end_abort": begin
         env.host.setup_queue(end_dram_queue, 0, 0, 0, 1, 4, 4);
