@@ -491,13 +491,17 @@ also when a CAVLC job or a job handed over aborted was taken in between.
      - The same with equal slice type, cabac_init_idc and SliceQPY (B and I
        slices). The live job must be taken with the bank as it was loaded
    * - ``init_abort``
-     - The lookahead job's queue is aborted once its init has started. The
-       abort must land before the running job's done, the job must complete
-       ABORTED without a hand-over or output, and the next job, which
-       differs in the init inputs, must be taken with that bank and load it
-       again. In the first round the next job is posted after the abort's
+     - The queue of a DRAM-fed lookahead job is aborted once its init has
+       started. The abort must land before the running job's done, the job
+       must complete ABORTED without a hand-over or output, and the next
+       job, which differs in the init inputs, must be taken with that bank
+       and load it again. In the first round the next job is posted after the abort's
        completion, and the snapshot tag must still name the running slice's
-       queue and the MB after its last
+       queue and the MB after its last. Two more rounds abort a stream-fed
+       lookahead job, which must be handed over marked as aborted with no
+       init and no change of the snapshot tag. The next job then differs in
+       the init inputs and must load the bank again, or has the aborted
+       job's inputs and must keep it
    * - ``init_cavlc``
      - A live CAVLC job replaces the lookahead job after its init and is
        taken with no init of its own, and the replaced job then runs with

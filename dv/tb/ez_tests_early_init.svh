@@ -286,15 +286,16 @@ class ez_test_early_init extends ez_test_lookahead;
   // The lookahead job's bank is loaded while the lead slice drains, and the live job's packet is
   // sent in the cycle the init starts. The live job replaces the lookahead job and is taken
   // next, with the bank loaded again or kept.
-  // A CAVLC job leaves the snapshot alone, so the tag must not change from a few cycles after its
-  // take, which leaves time for the query latency, to its done.
+  // A CAVLC job or one handed over aborted leaves the snapshot alone, so the tag must not change
+  // from a few cycles after its take, which leaves time for the query latency, to its done.
   function void check_quiet_snapshot(string label, int take_index);
     int done = next_of(take_index, EZ_EV_DONE);
     realtime from = ez_enc_log::events[take_index].at + 4 * env.period;
     if (done < 0) return;
     foreach (tag_changes[i])
       if (tag_changes[i] > from && tag_changes[i] <= ez_enc_log::events[done].at) begin
-        ez_log::error($sformatf("%s: the snapshot tag changed while a CAVLC job ran", label));
+        ez_log::error($sformatf("%s: the snapshot tag changed while a job that codes no bin ran",
+                                label));
         return;
       end
   endfunction
@@ -398,11 +399,20 @@ class ez_test_early_init extends ez_test_lookahead;
   // without output and leaves the snapshot as the lead slice left it. The next job differs in all
   // three init inputs. It is posted after the abort's completion in the first round, so that the
   // engine is idle when the tag is read, and at once in the second.
+  //
+  // Rounds 2 and 3 abort a stream-fed lookahead job, which is handed over marked as aborted and
+  // must neither start an init nor move the snapshot. The next job differs in round 2, and has
+  // the aborted job's inputs in round 3, where it must keep the bank.
   task abort_round(int round);
+    bit stream = round >= 2;
+    bit same = round == 3;
+    int target_queue = stream ? end_stream_queue : other_queue;
     ez_job lead = lead_job(lead_queue, 60 + round);
-    ez_job target = param_job(EZ_SLICE_P, 0, 26, 61 + 10 * round);
-    ez_job next = round ? param_job(EZ_SLICE_I, 0, 34, 62 + 10 * round) :
+    ez_job target = param_job(EZ_SLICE_P, 0, 26, 61 + 10 * round, stream);
+    ez_job next = same ? param_job(EZ_SLICE_P, 0, 26, 62 + 10 * round) :
+        round % 2 ? param_job(EZ_SLICE_I, 0, 34, 62 + 10 * round) :
         param_job(EZ_SLICE_B, 2, 20, 62 + 10 * round);
+    int target_take;
     int lead_take;
     int start;
     int lead_done;
@@ -418,12 +428,12 @@ class ez_test_early_init extends ez_test_lookahead;
     quiet_host();
     wait_take(lead, lead_take);
     if (lead_take < 0) return;
-    env.post(other_queue, target);
+    env.post(target_queue, target);
     wait_early_init(lead_take, lead_queue, lead.desc[EZ_D_FIRST_MB+:18], start);
     mark = $realtime;
-    env.host.abort_queue(other_queue);
+    env.host.abort_queue(target_queue);
     resume_host();
-    if (round == 1) env.post(next_queue, next);
+    if (round > 0) env.post(next_queue, next);
     for (int waited = 0; !target.done && waited < 20000; waited++) env.wait_cycles(1);
     if (round == 0) begin
       env.wait_cycles(40);
@@ -435,7 +445,7 @@ class ez_test_early_init extends ez_test_lookahead;
     end
     env.wait_done(max_cycles);
 
-    abort_taken = abort_after(other_queue, mark);
+    abort_taken = abort_after(target_queue, mark);
     lead_done = next_of(lead_take, EZ_EV_DONE);
     if (start < 0 || abort_taken < 0 || lead_done < 0 ||
         abort_taken >= ez_enc_log::events[lead_done].at) begin
@@ -446,19 +456,32 @@ class ez_test_early_init extends ez_test_lookahead;
     if (!init_bank(start, bank) || !bank_of(bank, target))
       ez_log::error($sformatf("abort round %0d: the init before the abort was not for %s", round,
                               target.name));
-    if (take_of(target) >= 0)
+    target_take = take_of(target);
+    if (!stream && target_take >= 0)
       ez_log::error($sformatf("abort round %0d: the aborted lookahead job %s was taken", round,
                               target.name));
+    if (stream && (target_take < 0 || !ez_enc_log::events[target_take].job[EZ_J_ABORT])) begin
+      ez_log::error($sformatf("abort round %0d: %s was not handed over marked as aborted", round,
+                              target.name));
+      return;
+    end
+    if (stream) begin
+      if (reinit(target_take))
+        ez_log::error($sformatf("abort round %0d: an init ran for %s, handed over aborted", round,
+                                target.name));
+      check_quiet_snapshot($sformatf("abort round %0d", round), target_take);
+    end
     next_take = take_of(next);
     early = next_take < 0 ? -1 : early_init(next_take);
-    if (early != start || !reinit(next_take))
-      ez_log::error($sformatf("abort round %0d: %s was not taken with the bank of %s and loaded again",
-                              round, next.name, target.name));
+    if (early != start || reinit(next_take) == same)
+      ez_log::error($sformatf("abort round %0d: %s was not taken with the bank of %s and %s", round,
+                              next.name, target.name, same ? "kept it" : "loaded again"));
+    else if (same) reuses++;
     else reloads++;
-    if (env.output_first(target) >= 0)
+    if (!stream && env.output_first(target) >= 0)
       ez_log::error($sformatf("abort round %0d: %s wrote output", round, target.name));
     check_whole(next);
-    env.host.enable_queue(other_queue);
+    env.host.enable_queue(target_queue);
     init_path_cg.sample(5);
     rounds_reached++;
     $display("EARLY_INIT abort round %0d: %s aborted %0.0f cycles after its init started, %0.0f before %s was done",
@@ -763,7 +786,11 @@ class ez_test_early_init extends ez_test_lookahead;
     env.host.setup_queue(next_queue, 0, 0, 1, 1, 4, 4);
     env.host.setup_queue(other_queue, 0, 0, 1, 1, 4, 4);
     case (mode)
-      "init_abort": for (int round = 0; round < 2; round++) abort_round(round);
+      "init_abort": begin
+        env.host.setup_queue(end_stream_queue, 0, 1, 1, 1, 4, 4);
+        for (int round = 0; round < 4; round++) abort_round(round);
+        expected_rounds = 4;
+      end
       "init_cavlc": begin
         replace_rounds();
         replace_round("CAVLC live job taken during the init", 4, param_job(EZ_SLICE_B, 0, 31, 9),
