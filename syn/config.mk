@@ -17,9 +17,10 @@ MACROS = fakeram7_256x256 fakeram_256x128 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# A 6 um halo leaves channels between the tiles for their M4 pins. With 2 um the DMA's 22 register
-# file tiles sat 2.7 um apart and the router left 2,879 violations, with 6 um it left 1,842.
-export MACRO_PLACE_HALO = 6 6
+# Tiles go in columns with their pin edges facing the logic and their pins on the M3, M4 and M5
+# tracks (see the script).
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
 export CORNER = WC
