@@ -17,14 +17,14 @@ proc tile_um {value} {
 # Narrowest channel in front of a pair of columns, and least space between the tiles of a column,
 # in microns.
 set channel 8.0
-set tile_gap 4.0
+set tile_gap 1.0
 # Space behind the back of a column and above and below the tiles, for the wires of the ports.
 set back_gap 2.0
-set edge_gap 2.0
+set edge_gap 1.0
 
 # TRACKS
-set layer [[ord::get_db_tech] findLayer M4]
-lassign [[$block findTrackGrid $layer] getGridPatternY 0] m4_origin m4_count m4_pitch
+set m4 [[ord::get_db_tech] findLayer M4]
+lassign [[$block findTrackGrid $m4] getGridPatternY 0] m4_origin m4_count m4_pitch
 set m5 [[ord::get_db_tech] findLayer M5]
 set keep_out [tile_um 0.1]
 
@@ -37,22 +37,20 @@ foreach inst [$block getInsts] {
 }
 set tiles [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $tiles]
 
-# Pin edge, pin width and the lowest pin centre, taken from the master in R0.
+# Farthest start of a signal pin from the left edge, and the lowest pin centre, in R0.
 proc pin_frame {master} {
-  set low_x 1e12
-  set high_x -1e12
-  set low_y 1e12
+  set start_x 0
+  set low_y [$master getHeight]
   foreach mterm [$master getMTerms] {
     if {[$mterm getSigType] in {POWER GROUND}} continue
     foreach mpin [$mterm getMPins] {
       foreach box [$mpin getGeometry] {
-        set low_x [expr {min($low_x, [$box xMin])}]
-        set high_x [expr {max($high_x, [$box xMax])}]
+        set start_x [expr {max($start_x, [$box xMin])}]
         set low_y [expr {min($low_y, ([$box yMin] + [$box yMax]) / 2)}]
       }
     }
   }
-  return [list $low_x $high_x $low_y]
+  return [list $start_x $low_y]
 }
 
 # COLUMNS
@@ -91,8 +89,8 @@ set placed 0
 set index 0
 foreach inst $tiles {
   set master [$inst getMaster]
-  lassign [pin_frame $master] pin_low pin_high pin_y
-  if {$pin_low != 0} {
+  lassign [pin_frame $master] pin_x pin_y
+  if {$pin_x != 0} {
     error "macro_place: [$master getName] has signal pins off its left edge"
   }
   set column [expr {$index / $per_column}]
