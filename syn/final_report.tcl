@@ -14,19 +14,23 @@ foreach net [[ord::get_db_block] getNets] {
 puts $channel "unrouted_nets $unrouted"
 
 # AREA
+# Hold repair names each buffer it inserts hold<N>, and later steps keep that name.
 set cells 0
+set hold_buffers 0
 set cell_area 0.0
 set block [ord::get_db_block]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST}} continue
   incr cells
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} { incr hold_buffers }
   set cell_area [expr {$cell_area + [$master getWidth] * [$master getHeight]}]
 }
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy]}]
 puts $channel "cells $cells"
+puts $channel "hold_buffers $hold_buffers"
 puts $channel [format "cell_area_um2 %.1f" [expr {$cell_area / $dbu / $dbu}]]
 puts $channel [format "utilization_pct %.1f" [expr {100.0 * $cell_area / $core_area}]]
 

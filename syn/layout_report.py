@@ -9,19 +9,36 @@ DESIGN = "asap7/ez_cabac/base"
 CORNERS = ("WC", "BC")
 
 
+FIGURES = ["cells", "hold_buffers", "cell_area_um2", "utilization_pct", "unrouted_nets"]
+FIGURES += [f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
+DRC_LINE = re.compile(r"violation type: .+|\s+(srcs:.*|congestion information:.*|bbox = .+ on Layer \S+)")
+
+
 def read_sign_off(path):
     figures = {}
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
-        if len(words) != 2:
-            raise ValueError(f"{path}: unreadable line '{line}'")
-        figures[words[0]] = float(words[1])
+        if len(words) != 2 or words[0] not in FIGURES or words[0] in figures:
+            raise ValueError(f"{path}:{number}: unreadable line '{line}'")
+        try:
+            figures[words[0]] = float(words[1])
+        except ValueError:
+            raise ValueError(f"{path}:{number}: unreadable line '{line}'") from None
+        if figures[words[0]] != figures[words[0]]:
+            raise ValueError(f"{path}:{number}: no figure in '{line}'")
+    missing = [name for name in FIGURES if name not in figures]
+    if missing:
+        raise ValueError(f"{path.name} lacks {', '.join(missing)}")
     return figures
 
 
 def count_drc(path):
-    text = path.read_text()
-    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+    count = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not DRC_LINE.fullmatch(line):
+            raise ValueError(f"{path}:{number}: unreadable line '{line}'")
+        count += line.startswith("violation type:")
+    return count
 
 
 def main():
@@ -44,16 +61,11 @@ def main():
     # The router's own count stands even when the flow stopped before sign-off.
     try:
         drc = count_drc(reports / "5_route_drc.rpt")
-    except OSError as error:
+    except (OSError, ValueError) as error:
         print(f"layout report: {error}", file=sys.stderr)
         drc = None
     try:
         figures = read_sign_off(reports / "6_sign_off.rpt")
-        needed = ["cells", "cell_area_um2", "utilization_pct", "unrouted_nets"]
-        needed += [f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
-        missing = [name for name in needed if name not in figures]
-        if missing:
-            raise ValueError(f"6_sign_off.rpt lacks {', '.join(missing)}")
     except (OSError, ValueError) as error:
         print(f"layout report: {error}", file=sys.stderr)
         if drc is not None:
@@ -63,6 +75,9 @@ def main():
         return 1
 
     row("cells", f"{figures['cells']:.0f}")
+    share = 100.0 * figures["hold_buffers"] / figures["cells"] if figures["cells"] else 0.0
+    row("hold buffers", f"{figures['hold_buffers']:.0f}")
+    row("hold buffer share (%)", f"{share:.1f}")
     row("cell area (um2)", f"{figures['cell_area_um2']:.1f}")
     row("utilization (%)", f"{figures['utilization_pct']:.1f}")
     for corner in CORNERS:
