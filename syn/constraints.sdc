@@ -8,10 +8,28 @@ set clock_period 2083
 # is timed only by the synthesis of the whole design, never by a unit's layout.
 set io_fraction 0.333
 set io_max [expr {round($io_fraction * $clock_period)}]
-set io_min 40
+
+# Earliest input change
+# An input is driven by a register of the neighboring unit, so it changes no earlier than that
+# register's clock insertion delay plus its clock-to-Q, while the ports themselves see the ideal
+# clock. Both figures are the smallest at BC, so hold is never taken for granted at either corner.
+# The insertion delay is the shortest clock latency to a register of the record reader's tree at BC
+# (49.5 ps, 81.6 ps at WC), the shallowest tree among the units laid out. The clock-to-Q is the
+# fastest arc of DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into 0.72 fF).
+set clock_insertion_min 49
+set clock_to_q_min 32
+set io_min [expr {$clock_insertion_min + $clock_to_q_min}]
+
+# An output feeds a register of the neighboring unit, whose hold is timed there from io_min.
+set output_min 40
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Uncertainty
+# Setup keeps 50 ps for jitter and the tree's estimate. Hold compares two edges of the same
+# clock cycle, so jitter drops out and 20 ps is kept for the skew that the tree estimate misses.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Data ports only
 # The reset fans out to every register and is not buffered before placement, so it is left
@@ -21,4 +39,4 @@ set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports areset
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]

@@ -9,7 +9,7 @@ close $constraints
 
 # Only the budget's own settings are evaluated, in an interpreter of their own.
 set budget [interp create -safe]
-foreach name {clock_period io_fraction io_max io_min} {
+foreach name {clock_period io_fraction io_max clock_insertion_min clock_to_q_min io_min} {
   if {![regexp -line "^set $name\\s.*$" $text line]} {
     error "no $name in $constraints_file"
   }
