@@ -11,7 +11,7 @@ CORNERS = ("WC", "BC")
 
 FIGURES = ["cells", "hold_buffers", "cell_area_um2", "utilization_pct", "unrouted_nets"]
 FIGURES += [f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
-DRC_LINE = re.compile(r"violation type: .+|\s+(srcs:.*|congestion information:.*|bbox = .+ on Layer \S+)")
+DRC_LINE = re.compile(r"violation type: .+|\s+(srcs:.*|bbox = .+ on Layer \S+)")
 
 
 def read_sign_off(path):
