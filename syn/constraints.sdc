@@ -14,7 +14,8 @@ set io_max [expr {round($io_fraction * $clock_period)}]
 # register's clock insertion delay plus its clock-to-Q, while the ports themselves see the ideal
 # clock. Both figures are the smallest at BC, so hold is never taken for granted at either corner.
 # The insertion delay is the shortest clock latency to a register of the record reader's tree at BC
-# (49.5 ps, 81.6 ps at WC), the shallowest tree among the units laid out. The clock-to-Q is the
+# (49.5 ps, 82.0 ps at WC), the shallowest of the units laid out. The scheduler's starts at 55.5 ps,
+# the CAVLC encoder's at 99.2 ps and the CABAC decoder's at 117.8 ps. The clock-to-Q is the
 # fastest arc of DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into 0.72 fF).
 set clock_insertion_min 49
 set clock_to_q_min 32
@@ -26,8 +27,8 @@ set output_min 40
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Uncertainty
-# Setup keeps 50 ps for jitter and the tree's estimate. Hold compares two edges of the same
-# clock cycle, so jitter drops out and 20 ps is kept for the skew that the tree estimate misses.
+# Setup keeps 50 ps for jitter and the tree's estimate. Hold compares launch and capture on the
+# same clock edge, so jitter drops out and 20 ps is kept for the skew that the estimate misses.
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
