@@ -40,14 +40,6 @@ ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The scheduler's head cache tiles are moved off the M5 tracks after macro placement. Where the
-# macro placer had left them, an M5 track crossed the pin column of two of the four tiles, and the
-# router stopped at 717 violations, every one on M4 at those two pin columns.
-TRACK_ALIGNED_UNITS = ez_sched
-ifneq ($(filter $(DESIGN_NAME),$(TRACK_ALIGNED_UNITS)),)
-export POST_MACRO_PLACE_TCL = $(SYN_DIR)/tile_tracks.tcl
-endif
-
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
 
