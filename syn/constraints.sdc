@@ -10,18 +10,23 @@ set io_fraction 0.333
 set io_max [expr {round($io_fraction * $clock_period)}]
 
 # Earliest input change
-# An input is driven by a register of the neighboring unit, so it changes no earlier than that
-# register's clock insertion delay plus its clock-to-Q, while the ports themselves see the ideal
-# clock. Both figures are the smallest at BC, so hold is never taken for granted at either corner.
-# The insertion delay is the shortest clock latency to a register of the record reader's tree at BC
-# (49.5 ps, 82.0 ps at WC), the shallowest of the units laid out. The scheduler's starts at 55.5 ps,
-# the CAVLC encoder's at 99.2 ps and the CABAC decoder's at 117.8 ps. The clock-to-Q is the
-# fastest arc of DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into 0.72 fF).
-set clock_insertion_min 49
+# An input is driven by a register of the neighboring unit, on the same clock tree as the registers
+# here, so it changes no earlier than the clock reaches a register plus that register's clock-to-Q.
+# The minimum delays are given from the clock pin of one of this unit's own registers, so that the
+# insertion delay follows the unit's tree at each corner. A fixed figure taken from the shallowest
+# tree at BC left the DMA's inputs short of hold by its whole insertion delay at WC (about 390 ps),
+# and the buffers that repaired it broke setup. The layout moves the reference to the register
+# that the tree reaches first, once the tree is built. The clock-to-Q is the fastest arc of
+# DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into 0.72 fF).
 set clock_to_q_min 32
-set io_min [expr {$clock_insertion_min + $clock_to_q_min}]
+set launch_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} { lappend launch_pins $name }
+}
+set launch_reference [lindex [lsort $launch_pins] 0]
 
-# An output feeds a register of the neighboring unit, whose hold is timed there from io_min.
+# An output feeds a register of the neighboring unit, whose hold is timed there from its own inputs.
 set output_min 40
 
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -38,6 +43,6 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports aresetn]]
 set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set_input_delay -min $clock_to_q_min -clock clk -reference_pin [get_pins $launch_reference] $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]

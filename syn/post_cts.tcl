@@ -9,14 +9,37 @@ close $constraints
 
 # Only the budget's own settings are evaluated, in an interpreter of their own.
 set budget [interp create -safe]
-foreach name {clock_period io_fraction io_max clock_insertion_min clock_to_q_min io_min} {
+foreach name {clock_period io_fraction io_max clock_to_q_min} {
   if {![regexp -line "^set $name\\s.*$" $text line]} {
     error "no $name in $constraints_file"
   }
   $budget eval $line
 }
 set reset_max [$budget eval {set io_max}]
-set reset_min [$budget eval {set io_min}]
+set launch_min [$budget eval {set clock_to_q_min}]
 interp delete $budget
+
+# Earliest register
+# The minimum input delays move to the register that the tree now reaches first, at either corner,
+# so that no input is taken to change later than the earliest launch of a neighbor.
+set earliest ""
+set earliest_arrival ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![string match */CLK [get_full_name $pin]]} continue
+  set arrival [get_property $pin arrival_min_rise]
+  if {![string is double -strict $arrival]} {
+    error "no clock arrival at [get_full_name $pin]"
+  }
+  if {$earliest eq "" || $arrival < $earliest_arrival} {
+    set earliest $pin
+    set earliest_arrival $arrival
+  }
+}
+if {$earliest eq ""} {
+  error "no register clock pin for the input delays"
+}
+puts "input delays from [get_full_name $earliest], clock at $earliest_arrival"
+
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -min $launch_min -clock clk -reference_pin $earliest $inputs
 set_input_delay -max $reset_max -clock clk [get_ports aresetn]
-set_input_delay -min $reset_min -clock clk [get_ports aresetn]
