@@ -8,10 +8,34 @@ set clock_period 2083
 # is timed only by the synthesis of the whole design, never by a unit's layout.
 set io_fraction 0.333
 set io_max [expr {round($io_fraction * $clock_period)}]
-set io_min 40
+
+# Earliest input change
+# An input is driven by a register of the neighboring unit, on the same clock tree as the registers
+# here, so it changes no earlier than the clock reaches a register plus that register's clock-to-Q.
+# The minimum delays are given from the clock pin of one of this unit's own registers, so that the
+# insertion delay follows the unit's tree at each corner. A fixed figure taken from the shallowest
+# tree at BC left the DMA's inputs short of hold by its whole insertion delay at WC (about 390 ps),
+# and the buffers that repaired it broke setup. The layout moves the reference to the register
+# that the tree reaches first, once the tree is built. The clock-to-Q is the fastest arc of
+# DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into 0.72 fF).
+set clock_to_q_min 32
+set launch_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} { lappend launch_pins $name }
+}
+set launch_reference [lindex [lsort $launch_pins] 0]
+
+# An output feeds a register of the neighboring unit, whose hold is timed there from its own inputs.
+set output_min 40
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Uncertainty
+# Setup keeps 50 ps for jitter and the tree's estimate. Hold compares launch and capture on the
+# same clock edge, so jitter drops out and 20 ps is kept for the skew that the estimate misses.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Data ports only
 # The reset fans out to every register and is not buffered before placement, so it is left
@@ -19,6 +43,6 @@ set_clock_uncertainty 50 [get_clocks clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports aresetn]]
 set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set_input_delay -min $clock_to_q_min -clock clk -reference_pin [get_pins $launch_reference] $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
