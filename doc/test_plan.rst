@@ -451,6 +451,10 @@ start from reset, and an undecided or timed-out run fails.
    * - ``ez_sched_engine_enc``, ``ez_sched_engine_dec``
      - picks of 2 queues, 8 picks followed
      - bounded, 12 steps
+   * - ``ez_sched_ring2``, ``ez_sched_ring4``
+     - whole scheduler, 2 queues, 4-entry descriptor rings, 2-entry or
+       4-entry completion rings, both engines
+     - bounded, 31 steps
    * - ``ez_axis_in``
      - 2 queues, 16 beats followed
      - bounded, 11 steps
@@ -463,6 +467,10 @@ step 4. The encoder also completes a job with a header tail read at step 7.
 The port filter's reach run delivers a whole packet, a beat after a dropped
 packet and a beat after a discarded packet at step 8, and a cut marker at
 step 9.
+In the whole-scheduler proof the decoder gets its first job at step 20, the
+first completion record is written at step 22 and the encoder gets its first
+job at step 30, so within its depth that proof covers the first jobs of
+both engines only.
 
 We hold these rules as follows:
 
@@ -470,12 +478,17 @@ We hold these rules as follows:
   and none for a replaced pick. The engine proof and its twin
   ``ez_sched_engine_order_chk`` hold this in pick order for replaced,
   aborted lookahead and aborted running jobs, and ``ez_sched_order_chk``
-  holds ring order at the scheduler's ports.
+  holds ring order at the scheduler's ports. The whole-scheduler proof
+  holds ring order, hand-over only of posted and uncompleted jobs and
+  completion only after the engine's done up to 31 steps, and its twin
+  ``ez_sched_job_chk`` holds them in ``sched_job_1`` and ``sched_job_2``.
 - A job is owned by at most one engine, and its completion slot is reserved
   before the pick. The engine proof holds one hand-over per pick, and
   ``ez_sched_order_chk`` checks at every hand-over that no engine holds the
   job and that the unread completions and the jobs ahead of it leave room,
-  and at every completion that the ring is not full.
+  and at every completion that the ring is not full. The whole-scheduler
+  proof and ``ez_sched_job_chk`` check at every hand-over that neither
+  engine holds the job.
 - A DRAM-fed job aborted before its offer has made no read, so it is
   dropped and never offered with its abort bit. The engine proofs hold this,
   and ``ez_sched_chk`` checks it in every test.
@@ -493,9 +506,12 @@ We hold these rules as follows:
 
 The bound from the end of the running slice to the start of a live job that
 became ready during it is not proved end to end. The arbiter proof bounds the
-picks and the engine proof the offer, but the replacement, the new pick and
-its load lie between them, and the time they take depends on the head
-cache's memory reads, which the wrappers leave free.
+picks and the engine proof the offer. The whole-scheduler proof states the
+rule (a live job ready for 24 cycles when the engine asks is handed over
+next, within 6 cycles, with memory answering within two cycles), but no
+ask after such a wait lies within its 31 steps. ``ez_sched_job_chk`` holds
+the same rule in simulation, where seed 1 reaches it 33 times on the
+encoder and 11 times on the decoder.
 
 Planted faults
 --------------
