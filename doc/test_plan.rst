@@ -470,7 +470,9 @@ step 9.
 In the whole-scheduler proof the decoder gets its first job at step 20, the
 first completion record is written at step 22 and the encoder gets its first
 job at step 30, so within its depth that proof covers the first jobs of
-both engines only.
+both engines only. Its twin ``ez_sched_job_chk`` is bound in the scheduler
+unit runs ``sched_job_1`` and ``sched_job_2`` only, not in the top-level
+tests.
 
 We hold these rules as follows:
 
