@@ -483,7 +483,8 @@ module ez_sched_fv #(
   wire dec_rehanded = handed_reg[dec_q][dec_job_index[DESC_LOG2-1:0]];
   wire both_same = enc_handover && dec_handover && enc_q == dec_q && enc_job_index == dec_job_index;
 
-  // (a) completions of each queue in ring order, into the next completion
+  // RING ORDER
+  // Completions of each queue in ring order, into the next completion
   // slot, never into a full ring and only for posted descriptors
   always @(posedge clk) begin
     if (settled && cpl_low) begin
@@ -495,7 +496,8 @@ module ez_sched_fv #(
     end
   end
 
-  // (b) a job handed over completes once, after its engine's done, and a
+  // ONE COMPLETION PER JOB
+  // A job handed over completes once, after its engine's done, and a
   // finished job is recorded within CPL_BOUND cycles
   reg late;
   always @(*) begin
@@ -513,7 +515,7 @@ module ez_sched_fv #(
     end
   end
 
-  // (c) a descriptor held by at most one engine
+  // ONE OWNER PER JOB
   always @(posedge clk) begin
     if (settled) begin
       if (enc_handover) enc_job_unowned : assert (enc_job_queue < QUEUES && !enc_owned);
@@ -522,12 +524,13 @@ module ez_sched_fv #(
     end
   end
 
-  // (d) LIVE START BOUND
+  // LIVE START BOUND
   // A live job that was ready (its queue eligible with its head descriptor
-  // cached, or itself the lookahead job) for READY_AGE cycles when the engine asks is the next job handed
-  // over, within START_BOUND cycles. A batch lookahead job whose slot the
-  // host has posted over is not replaced, and a disable or an abort can take
-  // the live job away, so the check is dropped in those cases.
+  // cached, or itself the lookahead job) for READY_AGE cycles when the
+  // engine asks is the next job handed over, within START_BOUND cycles. A
+  // batch lookahead job whose slot the host has posted over is not replaced,
+  // and a disable or an abort can take the live job away, so the check is
+  // dropped in those cases.
   wire enc_live_ready = |(u_dut.elig_enc & u_dut.live_enc & u_dut.q_cached) ||
       (u_dut.enc_lookahead && u_dut.u_enc.look_live_reg);
   wire dec_live_ready = |(u_dut.elig_dec & u_dut.live_dec & u_dut.q_cached) ||

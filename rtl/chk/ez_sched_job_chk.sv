@@ -1,4 +1,4 @@
-// Checker bound onto ez_sched for ring order, one completion and one owner per job, and the live start.
+// Checker bound onto ez_sched for ring order, job ownership and the live start.
 module ez_sched_job_chk #(
     parameter integer JOB_W       = 534,
     parameter integer READY_AGE   = 24,   // cycles a live job is ready before the ask
@@ -264,9 +264,9 @@ module ez_sched_job_chk #(
 
   // LIVE START
   // A live job ready (its queue eligible with its head descriptor cached, or
-  // itself the lookahead job) for READY_AGE cycles when its engine asks is the next
-  // job handed over, within START_BOUND cycles in which the engine takes a
-  // job and the command ports and the header stream are free. A batch
+  // itself the lookahead job) for READY_AGE cycles when its engine asks is
+  // the next job handed over, within START_BOUND cycles in which the engine
+  // takes a job and the command ports and the header stream are free. A batch
   // lookahead job whose slot the host has posted over is not replaced, and a
   // disable or an abort can take the live job away, so those cases are left
   // out.
