@@ -134,10 +134,23 @@ these.
        netlist. Each of the other 13 unit netlists passes ``dec_dram`` from X
        in the same way. Resetting these windows would end the case, but they sit on
        the decode loop, which already misses the synthesis margin.
-   * - Live start bound and whole-scheduler order not proved
-     - The formal proofs bound the arbiter's picks and the engine's offer of
-       its lookahead job, but not the whole time from the end of a running
-       slice to the start of a live job. Ring order per queue, ownership
-       across the two engines and the completion-ring check are held by the
-       bound twins in simulation only, since a proof of the whole scheduler
-       at its ports did not reach a completion in 20 steps.
+   * - Whole-scheduler order proved only near reset
+     - The whole-scheduler proofs (``ez_sched_ring2``, ``ez_sched_ring4``)
+       are bounded at 31 steps from reset. That reaches the first job of each
+       queue on both engines, but no replacement and no second completion of
+       one queue. Ring order across several jobs, the replacement rules and
+       single ownership after a replacement are held by the scheduler job
+       checker in simulation only (``sched_job_1``, ``sched_job_2``). A
+       deeper or full proof did not finish: each step past 31 takes minutes,
+       and a 25-minute PDR run proved nothing, because the 16-queue state
+       stays in the model (the scheduler has no queue-count parameter) and an
+       encode load alone takes 12 cycles.
+   * - Live start bound not proved
+     - The whole-scheduler proof states the rule: a live job ready for 24
+       cycles when the engine asks is handed over next, within 6 cycles,
+       with memory answering within 2 cycles. No such ask lies within its 31
+       steps, so only the simulation checker holds it, counting its wait in
+       cycles when the engine and its command ports are free. Readiness
+       counts only once the queue's head descriptor is cached, because a
+       queue stays eligible while its head is fetched and head-cache fills
+       can queue behind other queues' fills.
