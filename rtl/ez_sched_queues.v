@@ -140,6 +140,7 @@ module ez_sched_queues (
   reg  [ 3:0] sx_claim_queue_reg;
 
   wire [15:0] stream_encode = q_stream & ~q_decode;
+  wire [15:0] unwritten;  // picked jobs whose completion is not written
 
   genvar g;
   generate
@@ -149,12 +150,33 @@ module ez_sched_queues (
       wire [15:0] reserved = (cpl_alloc_reg[g] - q_cpl_head[16*g+:16]) & cpl_mask;
       assign posted[g] = (desc_head_reg[g] != (q_desc_tail[16*g+:16] & desc_mask));
       assign room[g] = (reserved < cpl_mask);
+      assign unwritten[g] = (cpl_alloc_reg[g] != cpl_tail_reg[g]);
       assign q_desc_head[16*g+:16] = desc_head_reg[g];
       assign q_cpl_tail[16*g+:16] = cpl_tail_reg[g];
     end
   endgenerate
 
   wire any_live_stream = |(q_enable & stream_encode & ~q_batch & posted);
+
+  // JOBS HELD BY THE OTHER ENGINE
+  // A queue whose direction was changed while disabled stays off its new
+  // engine until every job picked on the old one has its completion written,
+  // because the two engines would otherwise complete it out of pick order.
+  // The flag is set from the pick itself, since the reserved slots only count
+  // it a cycle later, and it clears a cycle after the last completion.
+  reg [15:0] owed_reg;
+  reg [15:0] owed_decode_reg;  // direction of the owed jobs
+  wire [15:0] held_other = owed_reg & (owed_decode_reg ^ q_decode);
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      owed_reg        <= 16'd0;
+      owed_decode_reg <= 16'd0;
+    end else begin
+      owed_reg        <= unwritten | q_take;
+      owed_decode_reg <= (owed_decode_reg & ~q_take) | (q_decode & q_take);
+    end
+  end
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -171,7 +193,7 @@ module ez_sched_queues (
   wire [15:0] sx_head_match = (sx_head_valid && !sx_claimed_reg) ? (16'd1 << sx_head_tid) : 16'd0;
   // A queue whose head descriptor is still being fetched stays eligible, and
   // its engine waits for the fetch, so that priority and weighted turns hold.
-  wire [15:0] base_ok = ring_ok_reg & q_enable;
+  wire [15:0] base_ok = ring_ok_reg & q_enable & ~held_other;
 
   assign elig_enc = base_ok & ~q_decode & (~q_stream | sx_head_match);
   assign elig_dec = base_ok & q_decode;
