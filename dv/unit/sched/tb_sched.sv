@@ -2212,6 +2212,61 @@ module tb_sched;
       enc_run_cycles = 20;
     end
 
+    // DIRECTION CHANGED UNDER A RUNNING JOB
+    // A live encode queue turned into a decode queue while the encoder still
+    // runs its job must not reach the decoder before that job completes. Queue
+    // 13 keeps the rings it was given before its first use, so that the bound
+    // order checkers still follow it.
+    begin
+      automatic int first_enc = enc_jobs.size();
+      automatic int first_dec = dec_jobs.size();
+      automatic int enc_done_cycle = -1;
+      automatic int dec_take_cycle = -1;
+      automatic int errors_before = errors;
+      automatic int head;
+      automatic int cpl;
+      enc_run_cycles = 600;
+      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
+      axil_read(qreg(13, EZ_QREG_DESC_HEAD), data);
+      head = data;
+      axil_write(qreg(13, EZ_QREG_DESC_TAIL), head);
+      axil_read(qreg(13, EZ_QREG_CPL_TAIL), data);
+      cpl = data;
+      axil_write(qreg(13, EZ_QREG_CPL_HEAD), cpl);
+      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0001);
+      put_desc(13, head, 0, 64, 0);
+      put_desc(13, (head + 1) % 8, 1, 64, 0);
+      axil_write(qreg(13, EZ_QREG_DESC_TAIL), (head + 1) % 8);
+      while (enc_jobs.size() == first_enc) @(posedge clk);
+      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
+      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0002);
+      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0003);
+      axil_write(qreg(13, EZ_QREG_DESC_TAIL), (head + 2) % 8);
+      fork
+        begin
+          while (!enc_done_valid) @(posedge clk);
+          enc_done_cycle = cycle;
+        end
+        begin
+          while (dec_jobs.size() == first_dec) @(posedge clk);
+          dec_take_cycle = cycle;
+        end
+      join
+      wait_cpl_tail(13, (cpl + 2) % 8, 400);
+      if (dec_take_cycle < enc_done_cycle)
+        fail($sformatf("decode job of q13 taken at cycle %0d, encode job done at %0d",
+                       dec_take_cycle, enc_done_cycle));
+      check_cpl(13, cpl, EZ_ST_OK, 0, 0);
+      check_cpl(13, (cpl + 1) % 8, EZ_ST_OK, 1, 1);
+      if (enc_jobs[first_enc][EZ_J_INDEX+:16] != head ||
+          dec_jobs[first_dec][EZ_J_INDEX+:16] != (head + 1) % 8)
+        fail("q13 jobs on the wrong engines after the direction change");
+      if (errors == errors_before)
+        $display("direction changed under a running job: completions in pick order");
+      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
+      enc_run_cycles = 20;
+    end
+
     repeat (50) @(posedge clk);
     if (errors == 0) begin
       $display("TEST PASSED");
