@@ -307,6 +307,10 @@ order the queue's jobs were picked.
 * Disabling a queue (writing CFG bit 0 as 0) stops new picks at once. Jobs
   already picked run to completion. The queue's head-cache entry and any
   refill in flight are dropped.
+* A queue whose direction is changed while it is disabled is not eligible on
+  its new engine until every job picked on the other engine (lookahead or
+  running) has its completion record written. Completions of the queue then
+  stay in pick order.
 * Abort (CFG bit 31) disables the queue and ends its running job and its
   lookahead job with status ABORTED. A job that had not started is completed
   as ABORTED without running. Writes already issued for the running job
@@ -442,6 +446,10 @@ Ordering where requests meet
    * - Completions of the two engines
      - Order between the two engines is free. Completions of one queue are in
        pick order
+   * - Enable with the other direction while the old engine still holds
+       jobs of the queue
+     - The queue is enabled at once but is not eligible on its new engine
+       until the cycle after CPL_TAIL counts the last of those jobs
    * - Clients of both engines on ``m_axi``
      - Order between clients is free (round robin on AR and AW). Within a
        client, bursts are issued and complete in order
