@@ -10,7 +10,8 @@ rows 17 to 26. Rows 27 to 29 come from the review of the lookahead
 replacement and the width of est_bits, and rows 30 to 33 from the review of
 the decode loop's rebuild and of the replacement. Row 34 is a hang that the
 scheduler's unit test found under the coverage build, and row 35 one that a
-seed of ``abort`` found under Verilator. "Not yet" means the covering test or run
+seed of ``abort`` found under Verilator. Row 36 is an ordering fault that the
+whole-scheduler proof's checker found in simulation. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -337,3 +338,15 @@ does not exist in the repository, with the reason.
      - Test ``abort`` seed 3024 under Verilator, and ``end_abort`` for an
        abort that lands after the last MB while the slice drains, on a
        stream-fed and a DRAM-fed job, with the next jobs checked
+   * - 36. A queue is disabled while its encode job runs, set to decode and
+       enabled again. The decode engine picks the queue's next job and
+       completes it first, into the completion slot reserved for the
+       running job, so the host reads the queue's completions out of pick
+       order
+     - Medium
+     - A queue whose direction was changed while disabled is not eligible on
+       its new engine until every job picked on the old engine has its
+       completion written
+     - The scheduler's unit test, whose last phase changes a queue's
+       direction under a running job (``sched_1`` to ``sched_3``,
+       ``sched_order_1``, ``sched_order_2``, ``sched_job_1``, ``sched_job_2``)
