@@ -725,17 +725,33 @@ module ez_dec_resid (
   end
 
   always @(posedge clk) begin
-    eng_kind_reg    <= request_next[F_KIND+:3];
-    eng_ctx_reg     <= request_next[F_CTX+:EZ_CTX_IDX_W];
-    pair_bypass_reg <= request_next[F_BYPASS+:2];
-    pair_ctx0_reg   <= request_next[F_CTX0+:EZ_CTX_IDX_W];
-    pair_ctx1_reg   <= request_next[F_CTX1+:EZ_CTX_IDX_W];
-    slot_a_reg      <= request_next[F_SLOT_A+:6];
-    slot_b0_reg     <= request_next[F_SLOT_B0+:6];
-    slot_b1_reg     <= request_next[F_SLOT_B1+:6];
-    state_a_reg     <= states_next[3*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
-    state_b0_reg    <= states_next[2*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
-    state_b1_reg    <= states_next[EZ_CTX_STATE_W-1:0];
+    if (!aresetn) begin
+      eng_kind_reg    <= EZ_BAD_REGULAR;
+      eng_ctx_reg     <= {EZ_CTX_IDX_W{1'b0}};
+      pair_bypass_reg <= 2'b00;
+      pair_ctx0_reg   <= {EZ_CTX_IDX_W{1'b0}};
+      pair_ctx1_reg   <= {EZ_CTX_IDX_W{1'b0}};
+      slot_a_reg      <= 6'd0;
+      slot_b0_reg     <= 6'd0;
+      slot_b1_reg     <= 6'd0;
+    end else begin
+      eng_kind_reg    <= request_next[F_KIND+:3];
+      eng_ctx_reg     <= request_next[F_CTX+:EZ_CTX_IDX_W];
+      pair_bypass_reg <= request_next[F_BYPASS+:2];
+      pair_ctx0_reg   <= request_next[F_CTX0+:EZ_CTX_IDX_W];
+      pair_ctx1_reg   <= request_next[F_CTX1+:EZ_CTX_IDX_W];
+      slot_a_reg      <= request_next[F_SLOT_A+:6];
+      slot_b0_reg     <= request_next[F_SLOT_B0+:6];
+      slot_b1_reg     <= request_next[F_SLOT_B1+:6];
+    end
+  end
+
+  // Request states need no reset, since the window reads as zero until its
+  // first load.
+  always @(posedge clk) begin
+    state_a_reg  <= states_next[3*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
+    state_b0_reg <= states_next[2*EZ_CTX_STATE_W-1-:EZ_CTX_STATE_W];
+    state_b1_reg <= states_next[EZ_CTX_STATE_W-1:0];
   end
 
   // EMITTER
@@ -855,6 +871,7 @@ module ez_dec_resid (
 
   ez_dec_resid_window u_window (
       .clk         (clk),
+      .aresetn     (aresetn),
       .load        (block_start),
       .load_cat    (cat),
       .load_cbf_ctx(cbf_ctx),

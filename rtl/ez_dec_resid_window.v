@@ -1,6 +1,7 @@
 // Context window of the residual block parser, loaded from the decode bank by residual category.
 module ez_dec_resid_window (
     clk,
+    aresetn,
     load,
     load_cat,
     load_cbf_ctx,
@@ -41,6 +42,7 @@ module ez_dec_resid_window (
   localparam integer CBF_PADDED = 32;
 
   input wire clk;
+  input wire aresetn;
   input wire load;  // a block starts
   input wire [3:0] load_cat;
   input wire [EZ_CTX_IDX_W-1:0] load_cbf_ctx;
@@ -139,6 +141,18 @@ module ez_dec_resid_window (
   wire [EZ_CTX_STATE_W-1:0] cbf_bank =
       cbf_in_group ? cbf_field[cbf_offset[4:0]*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] : {EZ_CTX_STATE_W{1'b0}};
 
+  // WINDOW VALID
+  // The slots hold no state until the first block loads them, and the
+  // engine decodes from the parser's request states even while no request
+  // is valid. The window reads as zero until then, so those states are
+  // never unknown after reset.
+  reg valid_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) valid_reg <= 1'b0;
+    else if (load) valid_reg <= 1'b1;
+  end
+
   // SLOTS
   genvar slot;
   genvar candidate;
@@ -210,7 +224,8 @@ module ez_dec_resid_window (
         else if (write_a && hit_a) state_reg <= state_a;
       end
 
-      assign window[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] = state_reg;
+      assign window[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] =
+          valid_reg ? state_reg : {EZ_CTX_STATE_W{1'b0}};
       assign loaded[slot*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] = load_value;
     end
 
