@@ -76,7 +76,6 @@ module ez_bin_inter (
 
   localparam [1:0] SHAPE_16X16 = 2'd0;  // also 8x8 inside a sub-macroblock
   localparam [1:0] SHAPE_16X8 = 2'd1;  // also 8x4
-  localparam [1:0] SHAPE_8X16 = 2'd2;  // also 4x8
   localparam [1:0] SHAPE_8X8 = 2'd3;  // also 4x4
 
   localparam [8:0] CTX_SUB_P = 9'd21;
@@ -147,45 +146,17 @@ module ez_bin_inter (
   wire last_subpart = (subpart_reg == subpart_count);
 
   // top-left 4x4 block and the 4x4 blocks of the current (sub-)partition
-  reg [3:0] unit_blk;
-  reg [15:0] unit_mask;
+  wire [3:0] unit_blk;
+  wire [15:0] unit_mask;
 
-  always @(*) begin
-    case (mb_shape)
-      SHAPE_16X16: begin
-        unit_blk  = 4'd0;
-        unit_mask = 16'hffff;
-      end
-      SHAPE_16X8: begin
-        unit_blk  = {part_reg[0], 3'd0};
-        unit_mask = part_reg[0] ? 16'hff00 : 16'h00ff;
-      end
-      SHAPE_8X16: begin
-        unit_blk  = {1'b0, part_reg[0], 2'd0};
-        unit_mask = part_reg[0] ? 16'hf0f0 : 16'h0f0f;
-      end
-      default: begin
-        case (cur_shape)
-          SHAPE_16X16: begin
-            unit_blk  = {part_reg, 2'd0};
-            unit_mask = 16'h000f << {part_reg, 2'd0};
-          end
-          SHAPE_16X8: begin
-            unit_blk  = {part_reg, subpart_reg[0], 1'b0};
-            unit_mask = 16'h0003 << {part_reg, subpart_reg[0], 1'b0};
-          end
-          SHAPE_8X16: begin
-            unit_blk  = {part_reg, 1'b0, subpart_reg[0]};
-            unit_mask = 16'h0005 << {part_reg, 1'b0, subpart_reg[0]};
-          end
-          default: begin
-            unit_blk  = {part_reg, subpart_reg};
-            unit_mask = 16'h0001 << {part_reg, subpart_reg};
-          end
-        endcase
-      end
-    endcase
-  end
+  ez_inter_part_blocks u_unit (
+      .mb_shape (mb_shape),
+      .sub_shape(cur_shape),
+      .part     (part_reg),
+      .sub_part (subpart_reg),
+      .first_blk(unit_blk),
+      .blk_mask (unit_mask)
+  );
 
   // SUB_MB_TYPE
   reg  [2:0] sub_len;

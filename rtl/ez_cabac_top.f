@@ -66,6 +66,7 @@ rtl/ez_enc_rec.v
 rtl/ez_fifo.v
 rtl/ez_head_cache.v
 rtl/ez_inter_plan.v
+rtl/ez_inter_part_blocks.v
 rtl/ez_mvd_ctx_inc.v
 rtl/ez_nbr_store.v
 rtl/ez_packer.v

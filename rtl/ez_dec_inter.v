@@ -108,9 +108,7 @@ module ez_dec_inter (
   output wire [MVD_EDGE_W-1:0] right_mvd;
   output wire [MVD_EDGE_W-1:0] bottom_mvd;
 
-  localparam [1:0] SHAPE_16X16 = 2'd0;  // also 8x8 inside a sub-macroblock
   localparam [1:0] SHAPE_16X8 = 2'd1;  // also 8x4
-  localparam [1:0] SHAPE_8X16 = 2'd2;  // also 4x8
 
   localparam integer WINDOW = 32;  // 27 contexts, the rest read only past them
 
@@ -288,45 +286,17 @@ module ez_dec_inter (
   wire [1:0] mvd_part = mvd_unit_reg[3:2];
   wire [1:0] mvd_sub = mvd_unit_reg[1:0];
   wire [1:0] cur_shape = sub_shape[2*mvd_part+:2];
-  reg [3:0] unit_blk;
-  reg [15:0] unit_mask;
+  wire [3:0] unit_blk;
+  wire [15:0] unit_mask;
 
-  always @(*) begin
-    case (mb_shape)
-      SHAPE_16X16: begin
-        unit_blk  = 4'd0;
-        unit_mask = 16'hffff;
-      end
-      SHAPE_16X8: begin
-        unit_blk  = {mvd_part[0], 3'd0};
-        unit_mask = mvd_part[0] ? 16'hff00 : 16'h00ff;
-      end
-      SHAPE_8X16: begin
-        unit_blk  = {1'b0, mvd_part[0], 2'd0};
-        unit_mask = mvd_part[0] ? 16'hf0f0 : 16'h0f0f;
-      end
-      default: begin
-        case (cur_shape)
-          SHAPE_16X16: begin
-            unit_blk  = {mvd_part, 2'd0};
-            unit_mask = 16'h000f << {mvd_part, 2'd0};
-          end
-          SHAPE_16X8: begin
-            unit_blk  = {mvd_part, mvd_sub[0], 1'b0};
-            unit_mask = 16'h0003 << {mvd_part, mvd_sub[0], 1'b0};
-          end
-          SHAPE_8X16: begin
-            unit_blk  = {mvd_part, 1'b0, mvd_sub[0]};
-            unit_mask = 16'h0005 << {mvd_part, 1'b0, mvd_sub[0]};
-          end
-          default: begin
-            unit_blk  = {mvd_part, mvd_sub};
-            unit_mask = 16'h0001 << {mvd_part, mvd_sub};
-          end
-        endcase
-      end
-    endcase
-  end
+  ez_inter_part_blocks u_unit (
+      .mb_shape (mb_shape),
+      .sub_shape(cur_shape),
+      .part     (mvd_part),
+      .sub_part (mvd_sub),
+      .first_blk(unit_blk),
+      .blk_mask (unit_mask)
+  );
 
   // MVD CONTEXT
   reg [EZ_N_MVD_W-1:0] mvd_abs_reg[0:63];  // [list][comp][4x4 block]

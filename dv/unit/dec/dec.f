@@ -7,6 +7,7 @@ rtl/ez_trans_lps_rom.v
 rtl/ez_dec_block.v
 rtl/ez_dec_inter.v
 rtl/ez_inter_plan.v
+rtl/ez_inter_part_blocks.v
 rtl/ez_mvd_ctx_inc.v
 rtl/ez_dec_inter_next.v
 rtl/ez_dec_inter_step.v

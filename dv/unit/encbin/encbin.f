@@ -7,6 +7,7 @@ rtl/ez_bin_ueg.v
 rtl/ez_bin_resid.v
 rtl/ez_bin_inter.v
 rtl/ez_inter_plan.v
+rtl/ez_inter_part_blocks.v
 rtl/ez_mvd_ctx_inc.v
 rtl/ez_bin_type.v
 rtl/ez_bin_edge.v
