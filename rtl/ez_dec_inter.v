@@ -126,10 +126,8 @@ module ez_dec_inter (
   // CONTEXT WINDOW
   // Slots 0 to 2 hold the P sub_mb_type contexts, 3 to 26 the B sub_mb_type,
   // mvd and ref_idx contexts (36 to 59).
-  reg  [EZ_CTX_STATE_W-1:0] window_reg       [0:WINDOW-1];
-  wire [EZ_CTX_STATE_W-1:0] window_load      [0:WINDOW-1];
-  reg                       window_valid_reg;
-  wire [EZ_CTX_STATE_W-1:0] window_read      [0:WINDOW-1];
+  reg  [EZ_CTX_STATE_W-1:0] window_reg [0:WINDOW-1];
+  wire [EZ_CTX_STATE_W-1:0] window_load[0:WINDOW-1];
 
   // Each slot reads one constant context of the bank, with the two writes
   // still pending forwarded, so the load is a group read and not an indexed one.
@@ -141,12 +139,6 @@ module ez_dec_inter (
       assign window_load[load_slot] = (wr_en[1] && wr_addr1 == SLOT_ADDR) ? wr_data1 :
           (wr_en[0] && wr_addr0 == SLOT_ADDR) ? wr_data0 :
           dec_state[SLOT_CTX*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-
-      // The engine decodes from the window states even while no request is
-      // valid, so the slots read as zero until the first load rather than
-      // unknown. The gate sits on the data side of the slot read.
-      assign window_read[load_slot] =
-          window_valid_reg ? window_reg[load_slot] : {EZ_CTX_STATE_W{1'b0}};
     end
   endgenerate
 
@@ -341,9 +333,9 @@ module ez_dec_inter (
     eng_valid = req_active_reg && !(req_mvd_reg && mvd_hold);
   end
 
-  assign local_state_a  = window_read[slot_a_reg];
-  assign local_state_b0 = window_read[slot_b0_reg];
-  assign local_state_b1 = window_read[slot_b1_reg];
+  assign local_state_a  = window_reg[slot_a_reg];
+  assign local_state_b0 = window_reg[slot_b0_reg];
+  assign local_state_b1 = window_reg[slot_b1_reg];
 
   wire fire = eng_valid & eng_ready & ~kill;
   wire paired = fire & pair_done;
@@ -614,15 +606,15 @@ module ez_dec_inter (
   end
 
   // WINDOW LOAD AND UPDATE
-  always @(posedge clk) begin
-    if (!aresetn) window_valid_reg <= 1'b0;
-    else if (state_reg == I_IDLE && start) window_valid_reg <= 1'b1;
-  end
-
-  // The second bin follows the first, so its update is applied last.
+  // The parser selects the unit a cycle before its first request, and the
+  // engine decodes from the window even then. The window therefore follows
+  // the bank in every idle cycle rather than only when an MB starts, so it
+  // never holds unknown states when selected. The gate on the slot reads
+  // that this avoids would sit on the bin loop. The second bin follows the
+  // first, so its update is applied last.
   integer slot;
   always @(posedge clk) begin
-    if (state_reg == I_IDLE && start) begin
+    if (state_reg == I_IDLE) begin
       for (slot = 0; slot < WINDOW; slot = slot + 1) window_reg[slot] <= window_load[slot];
     end else begin
       if (fire && eng_kind == EZ_BAD_REGULAR) window_reg[slot_a_reg] <= new_state_a;
