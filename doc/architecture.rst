@@ -151,10 +151,15 @@ The skip and later prefix contexts sit in a six-entry window
 (``ez_dec_type_window``) and the inter contexts in a 32-entry window. Each
 slot of a window reads one fixed context of the bank when the window is
 loaded, with the two pending writes forwarded, so no request indexes the
-460-entry bank.
+460-entry bank. The arithmetic decoder works on the selected requester's
+states even in cycles when it has no valid request, so the inter window
+follows the bank in every idle cycle and the residual window reads as zero
+until its first load. Those bins are never taken, but an unloaded window
+would carry unknown values into the next request in gate-level simulation.
 
-The inter unit and the binarizer's inter unit (``ez_bin_inter``) share two
-modules. ``ez_inter_plan`` gives the partition shapes, the list use of each
+The inter unit and the binarizer's inter unit (``ez_bin_inter``) share three
+modules. ``ez_inter_part_blocks`` gives the first 4x4 block and the block
+mask of each partition and sub-macroblock partition. ``ez_inter_plan`` gives the partition shapes, the list use of each
 partition and sub-macroblock, ref_idx above 0 in each 8x8 block and the
 ref_idx and mvd elements the MB codes. ``ez_mvd_ctx_inc`` gives the sum of
 absMvdComp of the left and top 4x4 blocks and the ctxIdxInc of the first mvd
