@@ -4,8 +4,9 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 
 # SIMULATOR SHIM
-# Takes the team simulator's arguments, builds once per file list, top and C sources, and runs
-# the build with the seed and plusargs. C sources are compiled as C and linked as objects.
+# Takes the team simulator's arguments, builds once per file list, top, C sources and content of
+# the files they read, and runs the build with the seed and plusargs. C sources are compiled as C
+# and linked as objects.
 if [ "${1:-}" = --sim ]; then
   shift
   args=() sources=() plus=() top="" seed=1
@@ -21,7 +22,30 @@ if [ "${1:-}" = --sim ]; then
     esac
   done
   : "${COV_OUT:=$root/build/cov}"
-  dir=$COV_OUT/sim/${top}_$(echo "${args[*]} ${sources[*]}" | md5sum | cut -c1-8)
+
+  # Inputs of the build: the sources, the -f lists and what they name, and the headers of the
+  # include folders and of the C sources' folders.
+  inputs() {
+    local word expect=""
+    for word in "$@"; do
+      case $expect in
+        list) echo "$word"; inputs $(sed -e 's://.*$::' -e 's:#.*$::' "$word"); expect=""; continue ;;
+        folder) ls "$word"/*.vh "$word"/*.svh "$word"/*.h 2>/dev/null; expect=""; continue ;;
+      esac
+      case $word in
+        -f | -F) expect=list ;;
+        -I) expect=folder ;;
+        -I*) inputs -I "${word#-I}" ;;
+        +incdir+*) inputs -I "${word#+incdir+}" ;;
+        -* | +*) ;;
+        *.c) echo "$word"; inputs -I "$(dirname "$word")" ;;
+        *) [ -f "$word" ] && echo "$word" ;;
+      esac
+    done
+  }
+  key=$( { echo "${args[*]} ${sources[*]}"
+    inputs -I rtl -I dv/model "${args[@]}" "${sources[@]}" | sort -u | xargs -r md5sum; } | md5sum)
+  dir=$COV_OUT/sim/${top}_${key:0:8}
   mkdir -p "$dir/obj" "$COV_OUT/dat"
   exec 9>"$dir.lock"
   flock 9
