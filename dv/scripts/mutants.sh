@@ -13,6 +13,8 @@ mkdir -p "$build"
 run_mutant() {
   local id=$1 file=$2 number=$3 old=$4 new=$5 test=$6
   local dir=$build/$id
+  # The mutant holds one job slot, and its test runs on that slot alone.
+  unset SLOT_DIR
   rm -rf "$dir" && mkdir -p "$dir"
   cp -r rtl dv "$dir"/
   local current
@@ -48,7 +50,7 @@ export build SIM
 results=$(grep '^M' "$table" | awk -F'\t' '$9 == "yes"' |
   while IFS=$'\t' read -r id unit class file number old new test ci reason; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$number" "$old" "$new" "$test"
-  done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _)
+  done | xargs -0 -r -n 6 -P "$jobs" dv/scripts/slot.sh bash -c 'run_mutant "$@"' _)
 echo "$results" | sort
 
 killed=$(grep -c '^KILLED' <<< "$results")

@@ -7,7 +7,8 @@
 #                  NAME  !  COMMAND...   (a script test, passing on exit status 0)
 # Top-level lines: NAME  SEED  [plusargs...]   (tb_top, with the reference model)
 # Environment: BUILD (unit logs in $BUILD/regress), TB_OUT (top-level build and logs, default
-# build/tb), FILELIST (another top-level file list), RANDOM_INIT=0 (start the DUT from X), SIM.
+# build/tb), FILELIST (another top-level file list), RANDOM_INIT=0 (start the DUT from X), SIM,
+# SLOT_DIR and SLOTS (job slots shared with other steps, see slot.sh).
 # Each run keeps the seconds of every line in TB_OUT/durations.txt, and the next run starts the
 # longest lines first.
 set -u
@@ -210,7 +211,7 @@ export SIM build out logs model_c files random_init use_verilator top_failed
 
 mkdir -p "$out"
 rm -f "$out/durations.new"
-results=$(echo "$all" | grep -v '^$' | xargs -r -P "$jobs" -L 1 bash -c 'run_line "$@"' _)
+results=$(echo "$all" | grep -v '^$' | xargs -r -P "$jobs" -L 1 dv/scripts/slot.sh bash -c 'run_line "$@"' _)
 if [ -f "$out/durations.new" ]; then
   cat "$durations" "$out/durations.new" 2>/dev/null |
     awk '{ time[$1 " " $2] = $3 } END { for (key in time) print key, time[key] }' |
@@ -230,7 +231,7 @@ elif [ -n "$top_list" ] && [ -n "$streams" ]; then
   make -s -f dv/model/model.mk build/model/ez_model_cli >$logs/ffmpeg_check.log 2>&1
   rm -rf $out/ffmpeg_logs
   mkdir -p $out/ffmpeg_logs
-  echo "$streams" | xargs -r -P "$jobs" -I '{}' sh -c 'nal=$1
+  echo "$streams" | xargs -r -P "$jobs" -I '{}' dv/scripts/slot.sh sh -c 'nal=$1
     log=$2/$(basename "$nal" .nal).log
     sh dv/scripts/ffmpeg_check.sh "${nal%.nal}.params" "$nal" "$3" >"$log" 2>&1 ||
       echo "ffmpeg rejects $nal" >>"$log"' _ '{}' $out/ffmpeg_logs $out/ffmpeg
