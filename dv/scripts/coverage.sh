@@ -94,8 +94,8 @@ top_pid=$!
 # The regression runner calls this script back as its simulator, so every unit test and script
 # test of dv/tests.list runs with its own seed and plusargs on a Verilator build.
 grep -v run_tests.sh dv/tests.list >$out/unit/tests.list
-SIM="$PWD/dv/scripts/coverage.sh --sim" BUILD=$out/unit JOBS=$jobs dv/scripts/regress.sh \
-  $out/unit/tests.list >$out/logs/unit.log 2>&1 || status=1
+SIM="$PWD/dv/scripts/coverage.sh --sim" BUILD=$out/unit TB_OUT=$out/unit_tb JOBS=$jobs \
+  dv/scripts/regress.sh $out/unit/tests.list >$out/logs/unit.log 2>&1 || status=1
 grep -E '^(PASS|FAIL)|passed,|known' $out/logs/unit.log | sed 's/^/unit: /'
 
 wait $top_pid || status=1
