@@ -9,30 +9,54 @@ MACRO_F := dv/macros/macros.f
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang elab test coverage formal mutants synth clean
-.PHONY: pnr equiv gate-test gate-reset
+.PHONY: model-cli mutants-sim mutants-formal pnr equiv gate-test gate-reset
 
 all: lint elab test
+
+# CHECKS
+# Each check runs through dv/scripts/step.sh, which puts the target's name before every line of
+# its output and keeps its log and exit status in $(BUILD)/steps for the summary of .ci/run. Under
+# make -j the checks run side by side, and the tests, proofs and planted faults of all of them draw
+# on one pool of JOBS job slots, so together they run no more jobs than one check alone.
+STEP = STEP_LOGS=$(BUILD)/steps SLOT_DIR=$(abspath $(BUILD))/slots SLOTS=$(JOBS) dv/scripts/step.sh $@
 
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -Irtl -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
+	@$(STEP) verilator --lint-only -Wall -Irtl -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
 
 lint-slang:
-	slang -q -Irtl -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
+	@$(STEP) slang -q -Irtl -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
 
 elab:
-	$(SYNTH_LINT) --top $(TOP) $(addprefix --ours ,$(shell grep -v '^\s*\#' $(MACRO_F))) \
+	@$(STEP) $(SYNTH_LINT) --top $(TOP) $(addprefix --ours ,$(shell grep -v '^\s*\#' $(MACRO_F))) \
 	  -f $(RTL_F)
 
-test:
-	SIM="$(SIM)" BUILD=$(BUILD) TB_OUT=$(BUILD)/tb JOBS=$(JOBS) dv/scripts/regress.sh dv/tests.list dv/tb/tests.list
+# The model's tool is built once here, before the checks that run it side by side.
+model-cli:
+	@$(MAKE) -s -f dv/model/model.mk build/model/ez_model_cli
 
-coverage:
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/coverage.sh
+test: model-cli
+	@$(STEP) env SIM="$(SIM)" BUILD=$(BUILD) TB_OUT=$(BUILD)/tb JOBS=$(JOBS) \
+	  dv/scripts/regress.sh dv/tests.list dv/tb/tests.list
+
+coverage: model-cli
+	@$(STEP) env BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/coverage.sh
 
 formal:
-	BUILD=$(BUILD) formal/run.sh
+	@$(STEP) env FORMAL_BUILD=$(abspath $(BUILD))/formal JOBS=$(JOBS) formal/run.sh
+
+mutants: mutants-sim mutants-formal
+
+mutants-sim:
+	@$(STEP) env SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutants.sh dv/mutants.tsv
+
+# Each proof of a planted fault runs on its own job slot, with its own result and count.
+FORMAL_MUTANTS := $(basename $(notdir $(wildcard formal/mutants/M*.sby formal/mutants/M*.ys)))
+
+mutants-formal:
+	@$(STEP) sh -c 'printf "%s\n" $(FORMAL_MUTANTS) | xargs -P $(JOBS) -I{} dv/scripts/slot.sh \
+	  env FORMAL_BUILD=$(abspath $(BUILD))/formal_mutants JOBS=1 formal/mutants/run.sh {}'
 
 synth:
 	tools/synth.sh $(BUILD)/synth
@@ -94,10 +118,6 @@ gate-test: $(GATE_NETLIST)
 
 gate-reset: $(GATE_NETLIST)
 	$(GATE_SIM) reset $(GATE_NETLIST) $(BUILD)/gate/reset
-
-mutants:
-	SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutants.sh dv/mutants.tsv
-	formal/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)
