@@ -16,21 +16,23 @@ all: lint elab test
 # CHECKS
 # Each check runs through dv/scripts/step.sh, which puts the target's name before every line of
 # its output and keeps its log and exit status in $(BUILD)/steps for the summary of .ci/run. Under
-# make -j the checks run side by side, and the tests, proofs and planted faults of all of them draw
-# on one pool of JOBS job slots, so together they run no more jobs than one check alone.
-STEP = STEP_LOGS=$(BUILD)/steps SLOT_DIR=$(abspath $(BUILD))/slots SLOTS=$(JOBS) dv/scripts/step.sh $@
+# make -j the checks run side by side, and their lint runs, tests, proofs and planted faults all
+# draw on one pool of JOBS job slots, so together they run no more jobs than one check alone.
+STEP = STEP_LOGS=$(BUILD)/steps SLOT_DIR=$(abspath $(BUILD))/slots SLOTS=$(JOBS) \
+  dv/scripts/step.sh $@
 
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@$(STEP) verilator --lint-only -Wall -Irtl -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
+	@$(STEP) dv/scripts/slot.sh verilator --lint-only -Wall -Irtl -f $(MACRO_F) -f $(RTL_F) \
+	  --top-module $(TOP)
 
 lint-slang:
-	@$(STEP) slang -q -Irtl -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
+	@$(STEP) dv/scripts/slot.sh slang -q -Irtl -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
 
 elab:
-	@$(STEP) $(SYNTH_LINT) --top $(TOP) $(addprefix --ours ,$(shell grep -v '^\s*\#' $(MACRO_F))) \
-	  -f $(RTL_F)
+	@$(STEP) dv/scripts/slot.sh $(SYNTH_LINT) --top $(TOP) \
+	  $(addprefix --ours ,$(shell grep -v '^\s*\#' $(MACRO_F))) -f $(RTL_F)
 
 # The model's tool is built once here, before the checks that run it side by side.
 model-cli:
