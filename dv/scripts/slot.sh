@@ -6,12 +6,17 @@
 [ -n "${SLOT_DIR:-}" ] || exec "$@"
 mkdir -p "$SLOT_DIR"
 
-# Status 250 is flock's own answer that the slot is taken.
+# Waiters queue on one lock, in the order they came, and the waiter at the head takes the first
+# slot to come free. The command keeps its slot's lock open on descriptor 8 until it exits.
+exec 9>"$SLOT_DIR/queue"
+flock 9
 while :; do
-  for slot in $(seq "${SLOTS:-1}" | shuf); do
-    flock -n -E 250 "$SLOT_DIR/$slot" "$@"
-    status=$?
-    [ "$status" = 250 ] || exit "$status"
+  for slot in $(seq "${SLOTS:-1}"); do
+    exec 8>"$SLOT_DIR/$slot"
+    if flock -n 8; then
+      exec 9>&-
+      exec "$@"
+    fi
   done
-  sleep 1
+  sleep 0.2
 done
