@@ -56,7 +56,8 @@ run_one() {
 export -f run_one
 export BUILD_DIR LIMIT
 
-results=$(printf '%s\n' "${proofs[@]}" | xargs -P "$JOBS" -I{} ../dv/scripts/slot.sh bash -c 'run_one {}')
+results=$(printf '%s\n' "${proofs[@]}" |
+  xargs -P "$JOBS" -I{} ../dv/scripts/slot.sh bash -c 'run_one {}')
 printf '%s\n' "$results" | sort -k2
 
 passed=$(printf '%s\n' "$results" | grep -c '^PASS ')

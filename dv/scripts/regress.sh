@@ -211,7 +211,8 @@ export SIM build out logs model_c files random_init use_verilator top_failed
 
 mkdir -p "$out"
 rm -f "$out/durations.new"
-results=$(echo "$all" | grep -v '^$' | xargs -r -P "$jobs" -L 1 dv/scripts/slot.sh bash -c 'run_line "$@"' _)
+results=$(echo "$all" | grep -v '^$' |
+  xargs -r -P "$jobs" -L 1 dv/scripts/slot.sh bash -c 'run_line "$@"' _)
 if [ -f "$out/durations.new" ]; then
   cat "$durations" "$out/durations.new" 2>/dev/null |
     awk '{ time[$1 " " $2] = $3 } END { for (key in time) print key, time[key] }' |
