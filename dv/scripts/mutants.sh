@@ -42,6 +42,8 @@ run_mutant() {
     echo "NOTRUN $id (time-out is no kill)"
   else
     echo "KILLED $id $test"
+    # A killed mutant's logs can run to gigabytes, so each is cut to its first megabyte.
+    find "$dir" -name '*.log' -size +1M -exec truncate -s 1M {} +
   fi
 }
 export -f run_mutant
