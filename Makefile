@@ -21,6 +21,10 @@ all: lint elab test
 STEP = STEP_LOGS=$(BUILD)/steps SLOT_DIR=$(abspath $(BUILD))/slots SLOTS=$(JOBS) \
   dv/scripts/step.sh $@
 
+# The proofs have time limits of minutes on the clock, and the simulators take more than one
+# core per job, so the simulation checks run at a lower priority to leave the proofs their cores.
+SIM_NICE = nice -n 5
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
@@ -39,11 +43,11 @@ model-cli:
 	@$(MAKE) -s -f dv/model/model.mk build/model/ez_model_cli
 
 test: model-cli
-	@$(STEP) env SIM="$(SIM)" BUILD=$(BUILD) TB_OUT=$(BUILD)/tb JOBS=$(JOBS) \
+	@$(STEP) $(SIM_NICE) env SIM="$(SIM)" BUILD=$(BUILD) TB_OUT=$(BUILD)/tb JOBS=$(JOBS) \
 	  dv/scripts/regress.sh dv/tests.list dv/tb/tests.list
 
 coverage: model-cli
-	@$(STEP) env BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/coverage.sh
+	@$(STEP) $(SIM_NICE) env BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/coverage.sh
 
 formal:
 	@$(STEP) env FORMAL_BUILD=$(abspath $(BUILD))/formal JOBS=$(JOBS) formal/run.sh
@@ -51,7 +55,8 @@ formal:
 mutants: mutants-sim mutants-formal
 
 mutants-sim:
-	@$(STEP) env SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutants.sh dv/mutants.tsv
+	@$(STEP) $(SIM_NICE) env SIM="$(SIM)" BUILD=$(BUILD) JOBS=$(JOBS) \
+	  dv/scripts/mutants.sh dv/mutants.tsv
 
 # Each proof of a planted fault runs on its own job slot, with its own result and count.
 FORMAL_MUTANTS := $(basename $(notdir $(wildcard formal/mutants/M*.sby formal/mutants/M*.ys)))
