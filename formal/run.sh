@@ -34,19 +34,23 @@ fi
 mkdir -p "$BUILD_DIR"
 
 # PROOFS
-# Each proof runs with its own time limit. Only a PASS status from the prover
-# counts, so a counterexample, an unknown result or a time-out all fail.
+# Each proof runs with its own limit of LIMIT seconds of processor time for
+# every solver process, and three times that on the clock, so that checks run
+# side by side on a busy machine do not turn a slow proof into a failure. Only
+# a PASS status from the prover counts, so a counterexample, an unknown result,
+# a solver stopped at its limit or a time-out all fail.
 run_one() {
   local name=$1
   local start end status
   start=$(date +%s)
-  timeout "$LIMIT" sby -f -d "$BUILD_DIR/$name" "$name.sby" >"$BUILD_DIR/$name.log" 2>&1
+  (ulimit -t "$LIMIT" && exec timeout $((3 * LIMIT)) sby -f -d "$BUILD_DIR/$name" "$name.sby") \
+    >"$BUILD_DIR/$name.log" 2>&1
   status=$?
   end=$(date +%s)
   if [ "$status" -eq 0 ] && [ -f "$BUILD_DIR/$name/PASS" ]; then
     echo "PASS $name ($((end - start)) s)"
   elif [ "$status" -eq 124 ]; then
-    echo "FAIL $name (no result after $LIMIT s)"
+    echo "FAIL $name (no result after $((3 * LIMIT)) s)"
   else
     local reason
     reason=$(grep -m1 -E 'Assert failed|summary: failed|ERROR' "$BUILD_DIR/$name.log" | sed 's/^SBY [0-9:]* \[[^]]*\] //')

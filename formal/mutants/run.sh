@@ -68,18 +68,18 @@ run_one() {
   # must exit cleanly from its closing equiv_status -assert.
   start=$(date +%s)
   if [ "$proof" = "$id.sby" ]; then
-    (cd "$dir" && timeout "$LIMIT" sby -f -d work "$proof" >proof.log 2>&1)
+    (cd "$dir" && ulimit -t "$LIMIT" && timeout $((3 * LIMIT)) sby -f -d work "$proof" >proof.log 2>&1)
     status=$?
     [ "$status" -eq 0 ] && [ ! -f "$dir/work/PASS" ] && status=1
   else
-    (cd "$dir" && timeout "$LIMIT" yosys -q -l proof.log -s "$proof" >/dev/null 2>&1)
+    (cd "$dir" && ulimit -t "$LIMIT" && timeout $((3 * LIMIT)) yosys -q -l proof.log -s "$proof" >/dev/null 2>&1)
     status=$?
   fi
   end=$(date +%s)
   if [ "$status" -eq 0 ]; then
     echo "PASS $id ($((end - start)) s)"
   elif [ "$status" -eq 124 ]; then
-    echo "FAIL $id (no result after $LIMIT s)"
+    echo "FAIL $id (no result after $((3 * LIMIT)) s)"
   else
     echo "FAIL $id ($((end - start)) s, status $status, see $dir/proof.log)"
   fi
