@@ -83,7 +83,7 @@ list what is not yet built or does not yet meet its target.
 ## Build and test
 
 ```
-make lint elab test formal coverage mutants
+make -k -j -O lint elab test formal coverage mutants
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the shipped build,
@@ -92,11 +92,17 @@ multiply driven nets in synthesis, and `make test` runs every unit and
 top-level test on fixed seeds with assertions on, then decodes every
 RTL-encoded slice in ffmpeg. `make formal` runs the SymbiYosys proofs,
 `make coverage` reruns both test lists under Verilator for line, branch and
-cover-point coverage, and `make mutants` runs the planted-fault table. CI
-runs `.ci/run`, which installs ffmpeg and calls the command above. On 8
-cores lint and elab take about a minute, `make test` about 8 minutes,
-`make formal` 7, `make coverage` about 15 and `make mutants` about 20, so CI
-takes about 40 minutes, past the half hour it aims at.
+cover-point coverage, and `make mutants` runs the planted-fault table.
+
+With `-j` the checks run side by side. Their lint runs, tests, proofs and
+planted faults share one pool of job slots, one per core unless `JOBS` is
+set, so together they start no more jobs than one check alone. Each output
+line starts with its target's name, `-O` keeps a check's output together,
+and `-k` lets every check finish when one fails. Each proof is limited by
+the processor time of its solvers, so a busy machine slows it but does not
+fail it. CI runs `.ci/run`, which installs ffmpeg, calls the command above
+and ends with one line adding up the passed and failed counts of every
+check.
 
 Four targets run outside CI. `make synth` synthesizes the full design for
 the clock less its 10% margin and reports the worst paths and area of each
