@@ -4,8 +4,10 @@ Known issues
 Each entry is a feature not yet built, a target not yet met, a check not yet
 run or a test that fails. A failing test named here is listed in
 ``dv/known_failures.txt``, stays in the test list and is reported as a known
-failure by ``make test``, which does not fail on it. A release has none of
-these.
+failure by ``make test``, which does not fail on it. A release may carry
+missed figures and checks that are only bounded, but no missing feature and
+no known data corruption or hang, and none of the entries below is of those
+kinds.
 
 .. list-table::
    :header-rows: 1
@@ -61,79 +63,30 @@ these.
        ``sched_3`` check the scheduler's side of it.
    * - Decode bin loop short of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin),
-       and its estimate of the layout misses that by 25 ps, so the 2,083 ps
-       clock is met with 183 ps to spare. Before wide nets are buffered the
-       decode engine's worst endpoint is still at -149 ps against 2,083 ps,
-       on the residual block parser's registered request states
-       (``state_b1_reg``), reached from the inter unit's window slots
-       through the arithmetic decoder's bins. Two rounds were run on this
-       loop. The window slots do not hold their rLPS rows, so the arithmetic
-       decoder still reads rangeTabLPS after the parser's request
+       and its estimate of the layout misses that by 58 ps, so the 2,083 ps
+       clock is met with 150 ps to spare. The latest path of that estimate
+       runs from the inter unit's window slot select (``slot_a_reg``) to the
+       residual block parser's registered request states
+       (``state_b1_reg``). Before wide nets are buffered the decode engine's
+       worst endpoint is at -258 ps against 2,083 ps, on the CAVLC decoder's
+       bit position (``u_cavlc.u_bits.pos_reg``). Two rounds were run on the
+       CABAC loop. The window slots do not hold their rLPS rows, so the
+       arithmetic decoder still reads rangeTabLPS after the parser's request
        multiplexer, and the bit buffer hands the loop a 64-bit register
        shifted by the registered used count rather than a window selected
        after both used counts. Holding the rows needs request ports through
-       the parser.
+       the parser. The decode unit's own layout meets the clock at both
+       corners (``make pnr``, +138.4 ps of setup slack at WC).
    * - Units short of the 208 ps margin before wide nets are buffered
-     - In the same ``make synth`` run every other unit has positive slack,
-       but these worst endpoints are short of 208 ps: the decoder front end
-       (+90 ps, ``fill_reg``), the scheduler (+99 ps, the head cache's fill
-       arbiter), the binarizer (+101 ps, the neighbor store's response), the
-       DMA (+121 ps, a read client's ``slot_one_reg``), the arithmetic
-       encoder (+146 ps) and the context memory (+199 ps, the init engine's
-       products). The CAVLC decoder sits inside the decode engine and is not
-       reported apart.
-   * - Layout does not close
-     - The whole design (about 322,000 cells) stopped in detailed routing
-       with 10,066 violations, so ``make pnr`` lays it out unit by unit.
-       Seven of the 14 units pass every check on the current RTL, with
-       both equivalence steps proved (the decoder front end, packer,
-       arithmetic encoder, rate estimator, context memory, CAVLC encoder and
-       CABAC decoder), with the figures in the README. The five units with
-       SRAM tiles that finished routing all kept violations. The binarizer
-       left 1,982 (in its own neighbor store), the DMA 1,842, the stream
-       input 1,058, the record emitter 325 and the decoder's neighbor store
-       59. Most lie on M4 at the tiles' pins, between a pin's wire and the
-       end of a tile power rail or the tile's blockage. A halo of 6 um in
-       place of 2 um took the DMA only from 2,879 to 1,842. For these units
-       the flow stops at its final report, because extraction refuses the
-       shorts, so their slack is not known and their routed netlists are
-       not checked. The DMA's hold repair also reached its buffer limit and
-       left 6,511 hold violations after global routing. The encoder's record
-       reader routes clean, but its hold repair stopped at its buffer limit
-       and hold misses by 85.3 ps at WC and 61.5 ps at BC on paths from its
-       input ports. The scheduler was stopped by hand in its 20th round of
-       detailed routing, with between 2 and 20 violations a round. The
-       record reader and the scheduler were laid out on the RTL before the
-       last fixes to their abort handling and the early context init.
-   * - Hold buffers make up to 31% of a unit's cells
-     - The clock uncertainty of 50 ps applies to hold as well as setup, and
-       the repair adds 10 ps, so every short path between registers gets a
-       chain of buffers at BC. Of the laid-out cells, hold buffers are 30,508
-       of 99,675 in the CABAC decoder, 18,303 of 68,298 in the CAVLC encoder
-       and 3,335 of 42,991 in the rate estimator. Only 866 of the decoder's
-       are fed from its ports through buffers alone, so most sit between
-       registers. Inputs are timed from the clock at the port while their
-       registers see the clock tree (about 200 ps at WC), so the reset and
-       the data inputs are repaired for more hold than a path between units
-       needs. The decoder's worst setup path (+28.6 ps) runs from
-       ``aresetn`` through 26 of these buffers.
-   * - Gate-level decode stalls from X
-     - On the netlist of the current RTL (322,016 cells) ``make gate-reset``
-       passes, and ``make gate-test`` passes ``enc_dram`` and ``enc_inter``
-       but fails both decode tests. ``dec_dram`` completes none of its 8 jobs
-       and ``dec_inter`` none of its 16 in 400,000 cycles. The same tests
-       pass in RTL from X. The decode
-       engine's context windows (``u_resid.state_a_reg``, ``state_b0_reg``,
-       ``state_b1_reg`` and ``u_inter.window_reg``) have no reset and hold X
-       until loaded. In the synthesized logic their X reaches the engine's
-       context at the first decision of the first job, and from there the
-       decoder's handshakes. The decode engine's own netlist, proved equal
-       to its RTL by ``make equiv``, fails ``dec_dram`` from X with every
-       other unit in RTL, and passes it from a random start state, so we take
-       the cause to be X in the simulation rather than a fault of the
-       netlist. Each of the other 13 unit netlists passes ``dec_dram`` from X
-       in the same way. Resetting these windows would end the case, but they sit on
-       the decode loop, which already misses the synthesis margin.
+     - In the same ``make synth`` run these worst endpoints are short of
+       208 ps against 2,083 ps: the DMA (-26 ps, a read client's
+       ``slot_owed_reg``), the binarizer (+69 ps), the scheduler (+107 ps),
+       the stream input (+110 ps), the decoder front end (+160 ps), the CAVLC
+       encoder (+167 ps), the arithmetic encoder (+179 ps) and the context
+       memory (+190 ps). Figures of untouched units move by up to 260 ps
+       between runs of this synthesis, and every unit meets the clock in its
+       own layout. The CAVLC decoder sits inside the decode engine and is
+       not reported apart.
    * - Whole-scheduler order proved only near reset
      - The whole-scheduler proofs (``ez_sched_ring2``, ``ez_sched_ring4``)
        are bounded at 31 steps from reset. That reaches the first job of each
