@@ -681,6 +681,11 @@ sees wrong records and then ends on its cycle watchdog when a job never
 completes. M56 is run with dec_pb_1 because the encoder leaves the inter
 plan's reference and MVD lists open, so encbin cannot see it.
 
+The partition geometry of the binarizer and the decoder then moved into one
+module, ``ez_inter_part_blocks``, which removed the line of M32
+(``ez_dec_inter.v``). M61 was drawn for the decoder's inter unit and its new
+module, and ``dec_pb_1`` kills it.
+
 Layout and gate level
 ---------------------
 
@@ -701,11 +706,22 @@ runs before the target fails.
 
 The same constraints serve the top and every unit. Every port but the clock
 has a minimum and a maximum delay. A unit's ports are nets between units, so
-the far side of each port is given a third of the period (694 ps) for setup
-and 40 ps for hold, and the unit keeps the rest. The two sides of a path
+the far side of each port is given a third of the period (694 ps) for setup,
+and the unit keeps the rest. For hold an input changes no earlier than 32 ps
+(the fastest clock-to-Q at BC) after the clock reaches the unit's own
+earliest register, at each corner, because the neighboring unit's registers
+sit on the same tree. An output is held for 40 ps. Hold has its own clock
+uncertainty of 20 ps, against 50 ps for setup. The two sides of a path
 between units then add up to more than one period, so such a path is timed
 whole only by ``make synth``. The reset is untimed until the clock tree is
-built and timed from then on with the same delays (``syn/post_cts.tcl``).
+built and timed from then on with the same delays (``syn/post_cts.tcl``),
+which also moves the input delays' reference to the earliest register once
+the tree exists. Every unit with SRAM tiles places them by one rule
+(``syn/macro_place.tcl``): columns in pairs with their pin edges facing a
+channel of cells, every pin centred on an M4 track, and a thin M5
+obstruction over each pin edge, so that the router reaches the pins on M4
+without a via whose landing would come within spacing of the tile's own
+power rails.
 
 The equivalence checker gave no answer within an hour on the whole
 synthesized netlist, so ``make equiv`` takes the design apart. Each of the 14
@@ -735,96 +751,95 @@ the netlist of ``make synth``, which is optimized across units.
      - ``ez_axis_in``
      - 4,276
      - 2
-     - 6
+     - 3
      - proved
    * - ``u_cavlc_enc``
      - ``ez_cavlc_enc``
      - 47,799
-     - 23
-     - 130
+     - 15
+     - 63
      - proved
    * - ``u_ctx_mem``
      - ``ez_ctx_mem``
-     - 48,409
-     - 24
-     - 51
+     - 48,474
+     - 20
+     - 33
      - proved
    * - ``u_dec_cabac``
      - ``ez_dec_cabac``
-     - 61,354
-     - 88
-     - 251
+     - 62,199
+     - 58
+     - 118
      - proved
    * - ``u_dec_front``
      - ``ez_dec_front``
      - 1,793
+     - 1
      - 2
-     - 6
      - proved
    * - ``u_dec_nbr``
      - ``ez_nbr_store``
      - 3,280
-     - 2
-     - 7
+     - 1
+     - 4
      - proved
    * - ``u_dec_rec``
      - ``ez_dec_rec``
      - 3,634
      - 1
-     - 6
+     - 4
      - proved
    * - ``u_dma``
      - ``ez_dma``
      - 35,331
      - 14
-     - 39
+     - 19
      - proved
    * - ``u_enc_bae``
      - ``ez_enc_bae``
-     - 19,613
-     - 12
-     - 55
+     - 19,642
+     - 7
+     - 30
      - proved
    * - ``u_enc_bin``
      - ``ez_enc_bin``
      - 21,582
-     - 16
-     - 41
+     - 15
+     - 19
      - proved
    * - ``u_enc_rec``
      - ``ez_enc_rec``
-     - 5,201
+     - 5,247
      - 3
-     - 10
+     - 7
      - proved
    * - ``u_packer``
      - ``ez_packer``
      - 4,653
      - 3
-     - 7
+     - 3
      - proved
    * - ``u_rate_est``
      - ``ez_rate_est``
      - 30,738
-     - 16
-     - 121
+     - 11
+     - 47
      - proved
    * - ``u_sched``
      - ``ez_sched``
-     - 45,332
-     - 27
-     - 55
+     - 45,726
+     - 17
+     - 32
      - proved
    * - Glue
      - ``ez_cabac_top``, units as boxes
      - 203
-     - 2
      - 3
+     - 10
      - proved
 
-These times come from one ``make equiv`` run with ``EQUIV_CORES=1`` (one
-thread for synthesis and one for the checker), which took 17 minutes in all
-on a machine shared with other runs.
+These times come from one ``make equiv`` run with ``EQUIV_CORES=3``, which
+took about 9 minutes in all on a machine shared with other runs.
 
 The synthesized netlist of the whole design also runs in the simulator with
 the ASAP7 cell models and the macro models of ``dv/macros``. Specify blocks
@@ -855,26 +870,21 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 322,016 cells that
-synthesis gives for the current RTL. ``make gate-reset`` passed in 4 seconds.
-Before the first edge 10 of the 14 control outputs were X, and after one
-reset cycle all were known and low. After 32 idle cycles 368 of the 658 data
-output bits were still X. ``make gate-test`` passed ``enc_dram`` (8,647
-cycles, 74 seconds) and ``enc_inter`` (93,497 cycles, 367 seconds), and
-failed both decode tests, ``dec_dram`` with none of its 8 jobs complete and
-``dec_inter`` with none of its 16, after 400,000 cycles each. ffmpeg decoded
-the 18 encoded slices. The whole run took 60 minutes with one test at a
-time. The decode failures come from X in unreset context windows, as the
-known issues describe.
+Both gate-level targets were last run on the netlist of 321,581 cells that
+synthesis gives for the current RTL. ``make gate-reset`` passed. Before the
+first edge 10 of the 14 control outputs were X, and after one reset cycle
+all were known and low. After 32 idle cycles 368 of the 658 data output bits
+were still X. ``make gate-test`` passed all four tests: ``enc_dram`` (8,533
+cycles), ``dec_dram`` (9,977 cycles), ``enc_inter`` (92,170 cycles) and
+``dec_inter`` (173,494 cycles), and ffmpeg decoded the 18 encoded slices.
 
 To find the unit behind a gate-level failure we ran ``dec_dram`` with one
 unit's netlist from ``make equiv`` in place of its RTL and every other unit
 in RTL, from X. Only the decode engine's netlist failed, and it passed from
 a random start state.
 
-``make pnr`` passes for seven of the 14 units, each with both equivalence
-steps proved, and fails for the other seven. The README gives each unit's
-figures from its own ``make pnr PNR_UNIT=<module>`` run, and the known
-issues say which checks fail and why. The earlier run of the whole design reached
-detailed routing, which stopped with 10,066 violations left after five
-rounds and nets unrouted.
+``make pnr`` passes for every one of the 14 units, each with both
+equivalence steps proved. The README gives each unit's figures from its own
+``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
+reached detailed routing, which stopped with 10,066 violations left after
+five rounds and nets unrouted.
