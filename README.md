@@ -65,8 +65,9 @@ list what is not yet built or does not yet meet its target.
 - A transaction-level reference model in C (CABAC and CAVLC, I, P and B),
   a class-based constrained-random testbench with a scoreboard, unit
   testbenches for the hardest units, bound assertion checkers, formal proofs
-  of the common modules, the scheduler's arbiter and engines and the stream
-  port filter, and a table of planted faults.
+  of the common modules, the scheduler's arbiter and engines, the whole
+  scheduler near reset and the stream port filter, and a table of planted
+  faults.
 
 ## Documents
 
