@@ -119,39 +119,45 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
 ## Measured results
 
-This is not a release. Seven of the 14 units pass `make pnr`, and the other
-seven do not close their layout. The decode loop misses the synthesis
-margin and the gate-level decode tests stall from X, as the known issues
-say. The figures below come from the runs named in the last
-column, on the seeds of the test lists, and targets are those of the
-requirements. Throughput is counted at the ports and the slice gap by a
-testbench probe at the coders' bin interfaces, as the interface
-specification's section Performance defines them, with bins from the model.
+This is release 1.0. Every unit passes `make pnr` at both corners with its
+routed netlist proved equal to its RTL, `make equiv` proves every unit and
+the top's glue, both gate-level targets pass from X, and CI passes. The
+missed figures and the checks that are only bounded are listed in the known
+issues. The figures below come from the runs named in the last column, on
+the seeds of the test lists, and targets are those of the requirements.
+Throughput is counted at the ports and the slice gap by a testbench probe at
+the coders' bin interfaces, as the interface specification's section
+Performance defines them, with bins from the model. The layout, synthesis,
+equivalence and gate-level runs were made on the design sources of this
+release.
 
 | Figure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Encode bins per cycle per slice, coefficient-heavy I slices at QP 22 and below, 10% W stall | at least 2.0 | 2.73 lowest on random slices, 2.22 on the libx264 I streams | `make test` (`perf_enc`) |
+| Encode bins per cycle per slice, coefficient-heavy I slices at QP 22 and below, 10% W stall | at least 2.0 | 2.74 lowest on random slices, 2.22 on the libx264 I streams | `make test` (`perf_enc`) |
 | Encode bins per cycle per slice, coefficient-heavy P slices | at least 2.0 | 2.74 lowest on random slices, 2.12 on the libx264 P stream | `make test` (`perf_enc_p`) |
 | Decode bins per cycle per slice, same I streams, 10% m_axis stall | at least 1.4 | 1.59 lowest on random slices, 1.70 on the libx264 I streams | `make test` (`perf_dec`) |
 | Decode bins per cycle per slice, same P streams | at least 1.4 | 1.61 lowest on random slices, 1.63 on the libx264 P stream | `make test` (`perf_dec_p`) |
-| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest (stream-fed, a CABAC slice followed by a CAVLC one), 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC. Under the Verilator build's random stream `gap` saw at most 90, after a CABAC slice that ends in an I_PCM MB | `make test`, `make coverage` (`gap`, `perf_enc`) |
+| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest stream-fed, 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC | `make test` (`gap`, `perf_enc`) |
 | Slice gap, decode | at most 100 cycles | 42 largest on CABAC, 39 on CAVLC | `make test` (`gap`, `perf_dec`) |
-| First input beat to first output beat, reported without a target | | up to 4,551 cycles on encode and 31,447 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
-| Slice estimate against coded slice data | within 2% | 0.42% largest on slices of 1,024 bits or more, I and P at QP 22 and below included, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.06% on a 14-bit slice | `make test` (scoreboard) |
-| Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 8,850 responses checked against the model | `make test` (`rate_query`) |
+| First input beat to first output beat, reported without a target | | up to 4,533 cycles on encode and 31,444 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
+| Slice estimate against coded slice data | within 2% | 0.42% largest on I and P slices at QP 22 and below, 0.72% on any slice of 1,024 bits or more, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.06% (see the known issues) | `make test` (scoreboard) |
+| Slice estimate width, 46 bits | | all 46 bits compared with an independent sum, bits 32 to 40 seen set and clear | `make test` (`rate_wide_1`) |
+| Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 6,261 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
-| AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 16 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
-| Clock, full design, ASAP7 slow corner | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 183 ps to spare, 25 ps short of the 1,875 ps that synthesis builds for. Before wide nets are buffered the decode engine's worst endpoint is at -149 ps and six units are short of the 208 ps margin (see the known issues) | `make synth` |
-| Size, full design | | 322,646 cells, 58,395 registers, 60,752 um2 | `make synth` |
-| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | does not close: 7 of the 14 units pass every check, equivalence of both steps included (decoder front end, packer, arithmetic encoder, rate estimator, context memory, CAVLC encoder and CABAC decoder). 5 units with SRAM tiles keep router violations, the record reader misses hold and the scheduler did not finish routing (see Layout by unit) | `make pnr PNR_UNIT=<module>` |
-| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 333,198 cells in all, in 17 minutes with one thread for each tool. The whole design at once gave no answer within an hour | `make equiv` |
-| Gate-level test and reset from X | pass | on the netlist of the current RTL the reset check passes, `enc_dram` and `enc_inter` pass, and `dec_dram` and `dec_inter` stall from X in unreset context windows of the decode engine (see the known issues) | `make gate-test`, `make gate-reset` |
+| AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
+| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +106.7 ps of setup slack at WC at the least (`ez_sched`) | `make pnr` |
+| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 150 ps to spare, 58 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
+| Size, full design | | 321,581 cells, 58,428 registers, 60,825 um2 | `make synth` |
+| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit) | `make pnr` |
+| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 334,577 cells in all, in about 9 minutes with three threads for each tool | `make equiv` |
+| Gate-level test and reset from X | pass | the reset check and all four tests pass (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`), and ffmpeg decodes the 18 encoded slices | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
-| Test plan cover points reached | all | 244 of 244 | `make coverage` |
-| Formal proofs | | 17 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
-| Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 4 rows left the table because their lines were rewritten away, and 12 were drawn for the rewritten units | `make mutants` |
+| Test plan cover points reached | all | 253 of 253 | `make coverage` |
+| Formal proofs | | 19 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
+| Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 5 rows left the table because their lines were rewritten away, and 13 were drawn for the rewritten units | `make mutants` |
+| CI run time | about half an hour | 33 minutes on 8 cores of a machine shared with layout runs, 352 checks passed | `.ci/run` |
 
-`make test` passes every unit test and every top-level test. Every slice
+`make test` passes every unit test and every top-level test (140 runs). Every slice
 the RTL encodes in the top-level tests, CABAC
 and CAVLC, is wrapped with the testbench's own SPS and PPS and decodes in
 ffmpeg with `-err_detect explode`, except the slices that use 16 reference
@@ -160,39 +166,38 @@ pictures, which the wrapper's frame numbers cannot give.
 ### Layout by unit
 
 Each unit below was laid out on its own by `make pnr PNR_UNIT=<module>` on
-3 cores, from the one `syn/config.mk` and `syn/constraints.sdc`, on a
-machine shared with other runs. Cells are counted after synthesis and after
-layout, where the count takes in the clock tree and every buffer that repair
-added but no fill or tap cell. Slack is the flow's worst at 2,083 ps, and
-runtime is that of the layout. Equivalence is proved in two steps, the RTL
-against the unit's synthesized netlist and that netlist against the routed
-one. The record reader (`ez_enc_rec`) and the scheduler (`ez_sched`) were
-laid out on the RTL before the last fixes to their abort handling and to the
-early context init, and have not been laid out since.
+2 or 3 cores, from the one `syn/config.mk` and `syn/constraints.sdc`, on a
+machine shared with other runs, so runtimes are only a guide. Cells are
+counted after synthesis and after layout, where the count takes in the clock
+tree and every buffer that repair added but no fill or tap cell. Hold
+buffers are those that hold repair inserted, with their share of the laid-out
+cells. Slack is the flow's worst at 2,083 ps. Equivalence is proved in two
+steps, the RTL against the unit's synthesized netlist and that netlist
+against the routed one.
 
-| Unit | Cells, synthesis | Cells, layout | WC setup WNS (ps) | BC hold WNS (ps) | DRC | Unrouted nets | Runtime (s) | Equivalence | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ez_dec_front` | 1,793 | 2,803 | 343.9 | 10.0 | 0 | 0 | 112 | proved | met |
-| `ez_packer` | 4,653 | 7,373 | 400.2 | 9.2 | 0 | 0 | 103 | proved | met |
-| `ez_enc_rec` | 5,201 | 10,521 | 517.8 | -61.5 | 0 | 0 | 97 | not run | hold fails from input ports (-85.3 ps at WC), repair stopped at its buffer limit |
-| `ez_dec_rec` | 3,634 | not reached | not reached | not reached | 325 | not reached | 136 | not reached | violations left, stopped at the final report |
-| `ez_axis_in` | 4,276 | not reached | not reached | not reached | 1,058 | not reached | 89 | not reached | violations left, stopped at the final report |
-| `ez_enc_bae` | 19,642 | 30,097 | 144.5 | 8.9 | 0 | 0 | 499 | proved | met |
-| `ez_nbr_store` | 3,280 | not reached | not reached | not reached | 59 | not reached | 159 | not reached | violations left, stopped at the final report |
-| `ez_rate_est` | 30,738 | 42,991 | 594.3 | 11.3 | 0 | 0 | 601 | proved | met |
-| `ez_enc_bin` | 21,582 | not reached | not reached | not reached | 1,982 | not reached | 239 | not reached | violations left, stopped at the final report |
-| `ez_ctx_mem` | 48,474 | 81,115 | 404.5 | 4.8 | 0 | 0 | 381 | proved | met |
-| `ez_cavlc_enc` | 47,799 | 68,298 | 333.4 | 7.5 | 0 | 0 | 250 | proved | met |
-| `ez_sched` | 45,332 | not reached | not reached | not reached | 2 at the last round | not reached | about 1,430 | not run | stopped by hand in the 20th round of detailed routing |
-| `ez_dec_cabac` | 61,100 | 99,675 | 28.6 | 8.1 | 0 | 0 | 471 | proved | met |
-| `ez_dma` | 35,331 | not reached | not reached | not reached | 1,842 | not reached | 472 | not reached | violations left, stopped at the final report |
+| Unit | Cells, synthesis | Cells, layout | Hold buffers | Cell area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | WC hold WNS (ps) | DRC | Unrouted nets | Runtime (s) | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ez_dec_front` | 1,793 | 2,033 | 0 (0.0%) | 256.9 | 347.1 | 12.8 | 22.3 | 0 | 0 | 80 | proved | met |
+| `ez_packer` | 4,653 | 5,295 | 4 (0.1%) | 684.5 | 402.4 | 13.3 | 25.7 | 0 | 0 | 83 | proved | met |
+| `ez_enc_rec` | 5,247 | 7,306 | 31 (0.4%) | 919.6 | 377.7 | 11.1 | 16.9 | 0 | 0 | 253 | proved | met |
+| `ez_dec_rec` | 3,634 | 4,453 | 0 (0.0%) | 1,685.5 | 469.1 | 14.4 | 21.4 | 0 | 0 | 81 | proved | met |
+| `ez_axis_in` | 4,276 | 5,309 | 6 (0.1%) | 2,345.5 | 377.4 | 18.4 | 53.0 | 0 | 0 | 328 | proved | met |
+| `ez_enc_bae` | 19,642 | 24,259 | 206 (0.8%) | 3,061.5 | 149.6 | 10.8 | 19.8 | 0 | 0 | 416 | proved | met |
+| `ez_nbr_store` | 3,280 | 5,825 | 481 (8.3%) | 4,014.7 | 534.6 | 11.0 | 15.0 | 0 | 0 | 329 | proved | met |
+| `ez_rate_est` | 30,738 | 39,582 | 357 (0.9%) | 4,942.5 | 753.3 | 6.8 | 6.3 | 0 | 0 | 404 | proved | met |
+| `ez_enc_bin` | 21,582 | 25,252 | 537 (2.1%) | 6,667.7 | 345.2 | 14.0 | 29.2 | 0 | 0 | 234 | proved | met |
+| `ez_ctx_mem` | 48,474 | 61,670 | 83 (0.1%) | 7,910.0 | 807.7 | 12.0 | 45.9 | 0 | 0 | 239 | proved | met |
+| `ez_cavlc_enc` | 47,799 | 50,669 | 440 (0.9%) | 7,073.9 | 382.0 | 13.5 | 47.1 | 0 | 0 | 226 | proved | met |
+| `ez_sched` | 45,726 | 51,400 | 433 (0.8%) | 7,834.8 | 106.7 | 11.8 | 31.0 | 0 | 0 | 364 | proved | met |
+| `ez_dec_cabac` | 62,199 | 70,481 | 944 (1.3%) | 8,749.3 | 138.4 | 10.1 | 17.4 | 0 | 0 | 382 | proved | met |
+| `ez_dma` | 35,331 | 42,442 | 2,277 (5.4%) | 11,806.9 | 337.8 | 13.1 | 30.2 | 0 | 0 | 888 | proved | met |
 
-The worst setup path runs from `rbsp_ready` to `rd_ready` in the decoder
-front end, from `hdr_valid` to `hdr_ready` in the packer, from `tap_end` to
-`done_est[44]` in the rate estimator, from `ej_job[128]` to
-`u_pack.total_reg[14]` in the CAVLC encoder and from `aresetn` to
-`job_reg[128]` in the CABAC decoder.
-
-Where the router left violations the flow stops at its final report,
-because extraction refuses the shorts, so slack and unrouted nets are not
-known for those units and their routed netlists are not checked.
+The settings differ by unit in one place only. Three units (the record
+reader, the arithmetic encoder and the context memory) have more port bits
+than the die edge holds at two tracks between pins, so their pins go on
+every track. Every unit with SRAM tiles (the scheduler, the DMA, the stream input, the
+binarizer, the record emitter and the decoder's neighbor store) places them
+by one rule, in columns whose pin edges face a channel of cells, with each
+pin on an M4 track and vias kept off the pins. The minimum input delays are
+timed from the unit's own earliest register, so hold buffers fell from up to
+31% of a unit's cells to at most 8.3%.
