@@ -107,3 +107,19 @@ kinds.
        counts only once the queue's head descriptor is cached, because a
        queue stays eligible while its head is fetched and head-cache fills
        can queue behind other queues' fills.
+   * - Scheduler order checkers drop a queue whose ring size is rewritten
+     - ``ez_sched_order_chk`` and ``ez_sched_job_chk`` stop following a
+       queue once its ring size is written after first use, so a queue that
+       a test sets up again (as the scheduler's unit test does between its
+       phases) is checked only by ``ez_sched_chk`` and the testbench. The
+       direction-change case of design review row 36 was missed by them for
+       this reason and is now run on a queue whose rings are never resized.
+       The job checker also runs only in the scheduler's unit tests, not in
+       the top-level tests.
+   * - Arithmetic decoder bank slots start unknown
+     - The decoder's bank-served slot registers (``ez_dec_bad``) have no
+       reset. Synthesis reports that after power-up their unknown value
+       reaches the parser's reset request contexts for a few cycles, until
+       the first slot load. No output or handshake depends on them before
+       that load, and ``make gate-test`` passes from X, but no proof covers
+       it.
