@@ -500,19 +500,69 @@ cycle together with the tag, and the cost table and the zero-cost lanes
 
 Neighbor store::
 
-  slice_start, slice_first_mb[17:0], slice_width_mbs[9:0]
-  req_valid, req_ready, req_mb_addr[17:0]
+  slice_start, slice_first_mb[17:0], slice_width_mbs[9:0], slice_mbaff
+  req_valid, req_ready, req_mb_addr[17:0], req_field, req_infer
   rsp_valid, rsp_ready, rsp_left_avail, rsp_top_avail,
-  rsp_left[EZ_NBR_W-1:0], rsp_top[EZ_NBR_W-1:0]
+  rsp_left[EZ_NBR_W-1:0], rsp_top[EZ_NBR_W-1:0], rsp_field,
+  rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field
   upd_valid, upd_ready, upd_mb_addr[17:0],
-  upd_right[EZ_NBR_W-1:0], upd_bottom[EZ_NBR_W-1:0]
+  upd_right[EZ_NBR_W-1:0], upd_bottom[EZ_NBR_W-1:0], upd_field
 
 Requests come in MB order within a slice and may run one MB ahead of the
-updates. The response for an MB is given once the updates of its left and
-top neighbors have been taken, so pictures one and two MBs wide need no
+updates. The response for an MB is given once the updates of every MB below
+it in the slice have been taken, so pictures one and two MBs wide need no
 special handling by the user. An update carries the MB's right-column edge
 (the next MB's left neighbor) and bottom-row edge (the top neighbor of the MB
-below).
+below), each in the MB's own frame or field rows. ``slice_first_mb`` is the
+address of the slice's first MB (2 * first_mb_in_slice in MBAFF), and
+``slice_mbaff`` is held with ``slice_start``.
+
+Outside MBAFF ``req_field`` and ``req_infer`` are ignored, the pair outputs
+are zero and each MB has one request. In an MBAFF slice each line buffer
+entry holds the bottom edges of both MBs of the pair above and that pair's
+flag, and the left registers hold the right edges of both MBs of the left
+pair and its flag. The store reads the column's entry at the pair's first
+request and writes it after the bottom MB's update, whose ``upd_field``
+gives the pair's flag (the top MB's is ignored, because a decoder that skips
+the top MB does not know it yet). A request names its MB and the
+interpretation that the requester wants: field when ``req_field`` is set, or
+the pair's inferred flag when ``req_infer`` is set. An MB may have a second
+request with the other interpretation before its update, and that request
+reads no RAM. ``rsp_field`` is the interpretation used.
+``rsp_inferred_field`` is the inferred flag of the current pair (the left
+pair's flag if that pair is in the slice, else the flag of the pair above if
+in the slice, else 0), and ``rsp_left_pair_field`` and ``rsp_top_pair_field``
+are set when that pair is in the slice and is a field pair, which is the
+ctxIdxInc of mb_field_decoding_flag.
+
+The response edges keep the edge format, rebuilt by the neighbor locations
+of ITU-T Rec. H.264 Table 6-4 for the requested interpretation, so that the
+users apply the progressive rules to them.
+
+* MB-level fields of ``rsp_left`` come from the MB holding luma location
+  (-1, 0), and those of ``rsp_top`` from the MB holding (0, -1), as the
+  standard derives mbAddrA and mbAddrB.
+* Each row field of ``rsp_left`` comes from the MB and row that hold the
+  first sample of that row of the current MB: luma 4x4 rows at y 0, 4, 8 and
+  12 (coded_block_flag, absMvdComp, TotalCoeff), 8x8 rows at y 0 and 8
+  (refIdx, and CBP luma bits 1 and 3, with bits 0 and 2 taken from the same
+  MB and row as bits 1 and 3), and chroma 4x4 rows at chroma y 0 and 4.
+  One MB's left rows can come from both MBs of the left pair.
+* ``rsp_top`` is the bottom edge of one MB: the bottom MB of the pair above
+  for a top frame MB and for a bottom field MB, the top MB of the own pair
+  for a bottom frame MB, and for a top field MB the top MB of the pair above
+  when that pair is a field pair, else its bottom MB.
+* The vertical absMvdComp of a neighbor row is doubled (saturating at
+  ``EZ_N_MVD_MAX``) when the current interpretation is frame and the
+  neighbor is a field MB, and halved when the current is field and the
+  neighbor frame. ``EZ_N_REF_GT0_*`` of the response carries ref_idx above 1
+  (from ``EZ_N_REF_GT1_*``) when the current is frame and the neighbor field,
+  else ref_idx above 0. ``EZ_N_REF_GT1_*`` of a response is zero.
+* ``rsp_top_avail`` is 1 for a bottom frame MB, whose top neighbor is in its
+  own pair.
+
+Every user saturates absMvdComp at ``EZ_N_MVD_MAX`` in its updates, so that
+half of a saturated neighbor still counts above 32 in the mvd ctxIdxInc.
 
 Decoder front end to decoder: ``rbsp_valid``, ``rbsp_ready``,
 ``rbsp_data[31:0]`` (first bit in bit 31), ``rbsp_last``, ``rbsp_bits[5:0]``
@@ -557,7 +607,8 @@ of TotalCoeff 0.
 CAVLC decoder (``ez_cavlc_dec``)::
 
   kill, start, slice_type[1:0], first_mb[17:0], pic_size[17:0], chroma,
-  t8x8_mode, direct8x8, nref0[4:0], nref1[4:0], bit_phase[2:0]
+  t8x8_mode, direct8x8, nref0[4:0], nref1[4:0], field_pic, mbaff,
+  bit_phase[2:0]
   rbsp_valid, rbsp_ready, rbsp_data[31:0], rbsp_last, rbsp_bits[5:0]
   req_*, rsp_*, upd_*                        (the neighbor store, see above)
   beat_valid, beat_ready, beat_data[127:0], beat_kind[1:0]
@@ -566,7 +617,8 @@ CAVLC decoder (``ez_cavlc_dec``)::
 The decode engine starts the CAVLC decoder instead of the CABAC parser for a
 job with the entropy bit set, and for that job connects the front end's RBSP
 words and the decode neighbor store to it. The job parameters are held from
-``start`` to the end of the job. ``bit_phase`` is header_bits modulo 8, the
+``start`` to the end of the job. ``first_mb`` is the address of the slice's
+first MB (2 * first_mb_in_slice in MBAFF). ``bit_phase`` is header_bits modulo 8, the
 position of the first slice_data() bit within its byte, which the decoder
 needs to find the pcm alignment bits because the front end hands over CAVLC
 words already aligned to slice_data(). ``start`` is a one-cycle pulse with the RBSP

@@ -562,15 +562,24 @@ within the 512-bit little-endian vector.
    * - 29
      - zero_byte
      - Write a zero_byte before the start code (encode)
+   * - 30
+     - field_pic_flag
+     - The slice belongs to a field picture (top or bottom field)
+   * - 31
+     - mbaff_frame_flag
+     - MbaffFrameFlag: mb_adaptive_frame_field_flag of the SPS with
+       field_pic_flag 0
    * - 41:32
      - pic_width_in_mbs
      - 1 to 512
    * - 81:64
      - pic_size_in_mbs
-     - PicSizeInMbs
+     - PicSizeInMbs of the picture being coded, so a field has half the MB
+       rows of its frame
    * - 113:96
      - first_mb_in_slice
-     -
+     - As in the slice header, so in MB pairs for an MBAFF slice, whose first
+       MB is 2 * first_mb_in_slice
    * - 140:128
      - header_bits
      - Encode: slice header length in bits, 1 to 8,191. Decode: bit offset of
@@ -598,11 +607,21 @@ within the 512-bit little-endian vector.
      - reserved
      - Zero
 
-A descriptor with a field out of range (slice_type 3, chroma_format_idc above
-1, pic_width_in_mbs 0 or above 512, first_mb_in_slice not below
-pic_size_in_mbs, header_bits 0 for an encode job, in_len 0 for a decode job
-or a DRAM-fed encode job) completes with DESC_ERR
-without running.
+A descriptor with a field out of range completes with DESC_ERR without
+running. The cases are:
+
+* slice_type 3, chroma_format_idc above 1, or pic_width_in_mbs 0 or above 512,
+* a first MB (first_mb_in_slice, or 2 * first_mb_in_slice in MBAFF) not
+  below pic_size_in_mbs,
+* header_bits 0 for an encode job, in_len 0 for a decode job or a DRAM-fed
+  encode job,
+* field_pic_flag and mbaff_frame_flag both set,
+* mbaff_frame_flag set with an odd number of MB rows (pic_size_in_mbs not
+  a multiple of 2 * pic_width_in_mbs),
+* direct_8x8_inference_flag 0 with field_pic_flag or mbaff_frame_flag set,
+  because the standard requires it for any stream that is not frames only,
+* num_ref_idx_l0_active_minus1 or num_ref_idx_l1_active_minus1 above 15 with
+  field_pic_flag 0 (field slices allow up to 31).
 
 Completion record
 -----------------
@@ -743,9 +762,9 @@ to the byte boundary. No cabac_zero_words are written. out_bytes counts every
 byte written, zero_byte and start code included. Bytes of the last beat past
 the end are not written.
 
-Records must arrive with consecutive MB addresses starting at
-first_mb_in_slice, and the last one must be below pic_size_in_mbs. A record
-is invalid (ENC_RECORD) if:
+Records must arrive with consecutive MB addresses starting at the slice's
+first MB (first_mb_in_slice, or 2 * first_mb_in_slice in MBAFF), and the last
+one must be below pic_size_in_mbs. A record is invalid (ENC_RECORD) if:
 
 * a tagged beat has the wrong tag for its position,
 * its MB address is out of sequence,
@@ -762,6 +781,14 @@ is invalid (ENC_RECORD) if:
   map or bits at or above the category's coefficient count,
 * a level is zero,
 * mb_qp_delta is outside -26 to 25,
+* a ref_idx that the syntax codes is above the MB's range (see Interlaced
+  coding),
+* mb_field_decoding_flag is set outside an MBAFF slice,
+* in MBAFF, the bottom MB's mb_field_decoding_flag differs from the top
+  MB's, or both MBs of a pair are skipped and the flag is not the inferred
+  one (the error is at the bottom MB in both cases),
+* in MBAFF, the slice's records end after a top MB (the error is at the top
+  MB),
 * a PCM MB appears in a 4:0:0 or 4:2:0 slice with the wrong beat count (this
   is framing, see ENC_SHORT).
 
@@ -780,13 +807,20 @@ is not read. A CAVLC slice ends when no more MB data is present before the
 rbsp_slice_trailing_bits.
 
 Every decoded element must lie in the range that ITU-T Rec. H.264 gives it
-(ref_idx below num_ref_idx_active of its list, mb_qp_delta from -26 to 25,
-levels that fit 16 bits). An mvd component must also fit the record's 16-bit
+(ref_idx within the MB's range of its list, mb_qp_delta from -26 to 25,
+levels that fit 16 bits). In a CAVLC MBAFF slice, slice data that ends after
+a top MB (the RBSP has no more data where a bottom MB must follow) is
+DEC_SYNTAX at the bottom MB. An mvd component must also fit the record's 16-bit
 field, from -32768 to 32767. An element outside its range ends the job with
 DEC_SYNTAX at its MB.
 
 Each decoded MB is emitted as one record, in MB address order, only after all
-of it has been decoded. After the last record the engine emits the trailer
+of it has been decoded. In MBAFF the record of a skipped top MB is held until
+the pair's mb_field_decoding_flag is known (after the bottom MB's
+mb_skip_flag, and its mb_field_decoding_flag when coded) and carries that
+flag. If the job fails in the bottom MB of such a pair, the held top record is
+dropped and err_mb is the top MB's address, so the records output are exactly
+those of the MBs below err_mb, and mb_count counts them. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
 or failed one too. A job completed without running (a descriptor error, a
@@ -850,6 +884,11 @@ have it in ``[127:124]``.
    * - 53:48
      - block_count
      - Number of block beats in the record
+   * - 54
+     - mb_field_decoding_flag
+     - MBAFF only, zero otherwise. The flag in force for the MB's pair, so both
+       records of a pair carry the same value. For a pair whose two MBs are
+       skipped it is the inferred value
    * - 127:124
      - tag
      - 1
@@ -947,6 +986,47 @@ PCM beats carry pcm_sample_luma[0..255] and then pcm_sample_chroma, sample
 
 Stream sink queues send each job's records and trailer as one ``m_axis``
 packet with ``tid`` equal to the queue.
+
+Interlaced coding
+-----------------
+
+Both paths code field pictures (field_pic_flag 1) and MBAFF frames
+(mbaff_frame_flag 1) in CABAC and CAVLC, following ITU-T Rec. H.264. A field
+MB is every MB of a field picture and every MB of an MBAFF frame whose pair
+has mb_field_decoding_flag 1. A field picture uses the neighbor rules of a
+progressive frame over its own MB grid. In an MBAFF frame the MBs of a slice
+come in pairs, top MB ``2p`` and bottom MB ``2p+1``, and a slice holds whole
+pairs. The coding differs from a progressive frame as follows.
+
+* mb_field_decoding_flag is coded (ctxIdx 70 to 72 in CABAC, u(1) in CAVLC)
+  for the top MB when it is not skipped, else for the bottom MB when that is
+  not skipped. When both MBs are skipped the flag is inferred: the left pair's
+  flag if that pair is in the slice, else the flag of the pair above if in the
+  slice, else 0. Its ctxIdxInc counts the left pair and the pair above, each
+  1 when it is in the slice and a field pair.
+* A CABAC MBAFF slice codes end_of_slice_flag after bottom MBs only.
+* Every mb_skip_flag coded before the pair's flag is known (the top MB's, and
+  the bottom MB's after a skipped top) takes its ctxIdxInc with the pair
+  treated as having the inferred flag. Every later element of the pair uses
+  the pair's flag.
+* A field MB codes its significance maps with the field ctxIdxOffsets (277
+  and 338, and 436 and 451 for 8x8 blocks) and the field column of the 8x8
+  significance ctxIdxInc table. Levels arrive in the scan order of the MB,
+  so the field scan is the producer's business.
+* ref_idx_lX is present when num_ref_idx_lX_active_minus1 is above 0 or the
+  MB is a field MB of an MBAFF frame, because the standard infers the flag
+  equal to field_pic_flag outside MBAFF. A field picture with one active
+  reference therefore codes no ref_idx. The MB's range is 0 to
+  num_ref_idx_lX_active_minus1, or 0 to 2 * num_ref_idx_lX_active_minus1 + 1
+  for a field MB of an MBAFF frame, and CAVLC codes te() over that range.
+* In an MBAFF frame the neighbors A and B of an MB, of each 4x4 and 8x8 luma
+  block and of each chroma block are those of the standard's neighbor
+  locations in MBAFF frames (its Table 6-4). The vertical absMvdComp of a
+  neighbor is doubled when the current MB is a frame MB and the neighbor a
+  field MB, and halved in the opposite case. A frame MB takes a field
+  neighbor's refIdxZeroFlag from ref_idx above 1.
+
+The ref_idx fields of the inter beat are 5 bits and hold 0 to 31.
 
 Performance
 -----------

@@ -45,6 +45,8 @@ localparam integer EZ_D_NREF1 = 21;  // 5 bits
 localparam integer EZ_D_NAL_REF_IDC = 26;  // 2 bits
 localparam integer EZ_D_IDR = 28;
 localparam integer EZ_D_ZERO_BYTE = 29;
+localparam integer EZ_D_FIELD_PIC = 30;  // field_pic_flag
+localparam integer EZ_D_MBAFF = 31;  // MbaffFrameFlag
 localparam integer EZ_D_WIDTH = 32;  // 10 bits, pic_width_in_mbs
 localparam integer EZ_D_PIC_SIZE = 64;  // 18 bits, PicSizeInMbs
 localparam integer EZ_D_FIRST_MB = 96;  // 18 bits
@@ -116,6 +118,7 @@ localparam integer EZ_R_QP_DELTA = 32;  // 7 bits signed
 localparam integer EZ_R_CHROMA_PRED = 39;  // 2 bits
 localparam integer EZ_R_PCM_ALIGN = 41;  // 7 bits, first coded bit in the MSB
 localparam integer EZ_R_BLOCKS = 48;  // 6 bits, block beats that follow
+localparam integer EZ_R_FIELD = 54;  // mb_field_decoding_flag of the MB's pair, MBAFF only
 
 // intra beat: 4-bit entries {prev flag, rem[2:0]}, entry i at 4i
 localparam integer EZ_R_IPRED_W = 4;
@@ -193,7 +196,7 @@ localparam integer EZ_T_LEN = 32;  // 6 bits
 localparam integer EZ_T_RUN_BIT = 32;
 
 // NEIGHBOR STATE OF ONE MB EDGE
-localparam integer EZ_NBR_W = 168;
+localparam integer EZ_NBR_W = 188;
 localparam integer EZ_N_SKIP = 0;
 localparam integer EZ_N_INTRA = 1;
 localparam integer EZ_N_PCM = 2;
@@ -211,11 +214,14 @@ localparam integer EZ_N_CBF_CB_AC = 20;  // 2 edge blocks
 localparam integer EZ_N_CBF_CR_AC = 22;  // 2 edge blocks
 localparam integer EZ_N_REF_GT0_L0 = 24;  // 2 edge 8x8 partitions
 localparam integer EZ_N_REF_GT0_L1 = 26;
-localparam integer EZ_N_MVD = 28;  // [block 4][list 2][comp 2] x 6 bits
-localparam integer EZ_N_MVD_W = 6;
-localparam integer EZ_N_TOTAL_COEFF = 124;  // luma 4, cb 2, cr 2, x 5 bits
+localparam integer EZ_N_REF_GT1_L0 = 28;  // 2 edge 8x8 partitions, ref_idx above 1
+localparam integer EZ_N_REF_GT1_L1 = 30;
+localparam integer EZ_N_MVD = 32;  // [block 4][list 2][comp 2] x 7 bits
+localparam integer EZ_N_MVD_W = 7;
+localparam integer EZ_N_MVD_MAX = 127;  // absMvdComp saturates here
+localparam integer EZ_N_TOTAL_COEFF = 144;  // luma 4, cb 2, cr 2, x 5 bits
 localparam integer EZ_N_TC_W = 5;
-localparam integer EZ_N_I16X16 = 164;
+localparam integer EZ_N_I16X16 = 184;
 
 // RATE QUERY PORT
 localparam integer EZ_RATE_LANES = 16;
