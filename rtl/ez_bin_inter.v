@@ -423,17 +423,18 @@ module ez_bin_inter (
 
   // MVD DATA AND ABSOLUTE VALUES
   integer slot;
-  wire [EZ_N_MVD_W-1:0] mvd_saturated = (mvd_magnitude > 16'd63) ? 6'd63 : mvd_magnitude[5:0];
+  wire [EZ_N_MVD_W-1:0] mvd_saturated =
+      ({16'd0, mvd_magnitude} > EZ_N_MVD_MAX) ? EZ_N_MVD_MAX[EZ_N_MVD_W-1:0] : mvd_magnitude[EZ_N_MVD_W-1:0];
   wire mvd_store = (state_reg == ST_MVD) && element_done && unit_coded;
 
   always @(posedge clk) begin
     if (mvd_take) mvd_data_reg <= rb_data;
     for (slot = 0; slot < 16; slot = slot + 1) begin
       if (start) begin
-        mvd_abs_reg[slot] <= 6'd0;
-        mvd_abs_reg[16+slot] <= 6'd0;
-        mvd_abs_reg[32+slot] <= 6'd0;
-        mvd_abs_reg[48+slot] <= 6'd0;
+        mvd_abs_reg[slot] <= {EZ_N_MVD_W{1'b0}};
+        mvd_abs_reg[16+slot] <= {EZ_N_MVD_W{1'b0}};
+        mvd_abs_reg[32+slot] <= {EZ_N_MVD_W{1'b0}};
+        mvd_abs_reg[48+slot] <= {EZ_N_MVD_W{1'b0}};
       end else if (mvd_store && unit_mask[slot]) begin
         mvd_abs_reg[{list_reg, comp_reg, slot[3:0]}] <= mvd_saturated;
       end

@@ -12,6 +12,8 @@ module ez_cavlc_dec (
     direct8x8,
     nref0,
     nref1,
+    field_pic,
+    mbaff,
     bit_phase,
     rbsp_valid,
     rbsp_ready,
@@ -32,6 +34,13 @@ module ez_cavlc_dec (
     upd_mb_addr,
     upd_right,
     upd_bottom,
+    req_field,
+    req_infer,
+    rsp_field,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
+    upd_field,
     beat_valid,
     beat_ready,
     beat_data,
@@ -61,6 +70,8 @@ module ez_cavlc_dec (
   input wire direct8x8;
   input wire [4:0] nref0;
   input wire [4:0] nref1;
+  input wire field_pic;
+  input wire mbaff;
   input wire [2:0] bit_phase;  // RBSP bit position of slice_data() modulo 8
   input wire rbsp_valid;
   output wire rbsp_ready;
@@ -81,6 +92,13 @@ module ez_cavlc_dec (
   output wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
   output wire [EZ_NBR_W-1:0] upd_right;
   output wire [EZ_NBR_W-1:0] upd_bottom;
+  output wire req_field;
+  output wire req_infer;
+  input wire rsp_field;
+  input wire rsp_left_pair_field;
+  input wire rsp_top_pair_field;
+  input wire rsp_inferred_field;
+  output wire upd_field;
   output wire beat_valid;
   input wire beat_ready;
   output wire [EZ_DATA_W-1:0] beat_data;
@@ -942,5 +960,13 @@ module ez_cavlc_dec (
       end
     end
   end
+
+  // MBAFF neighbor requests
+  assign req_field = 1'b0;
+  assign req_infer = 1'b0;
+  assign upd_field = 1'b0;
+  wire unused_pair = &{
+    1'b0, field_pic, mbaff, rsp_field, rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field
+  };
 
 endmodule

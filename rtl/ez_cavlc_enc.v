@@ -24,6 +24,13 @@ module ez_cavlc_enc (
     nbr_upd_mb_addr,
     nbr_upd_right,
     nbr_upd_bottom,
+    nbr_req_field,
+    nbr_req_infer,
+    nbr_rsp_field,
+    nbr_rsp_left_pair_field,
+    nbr_rsp_top_pair_field,
+    nbr_rsp_inferred_field,
+    nbr_upd_field,
     tok_valid,
     tok_ready,
     tok,
@@ -67,6 +74,13 @@ module ez_cavlc_enc (
   output wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
   output wire [EZ_NBR_W-1:0] nbr_upd_right;
   output wire [EZ_NBR_W-1:0] nbr_upd_bottom;
+  output wire nbr_req_field;
+  output wire nbr_req_infer;
+  input wire nbr_rsp_field;
+  input wire nbr_rsp_left_pair_field;
+  input wire nbr_rsp_top_pair_field;
+  input wire nbr_rsp_inferred_field;
+  output wire nbr_upd_field;
   output wire tok_valid;
   input wire tok_ready;
   output wire [EZ_TOK_W-1:0] tok;
@@ -349,5 +363,13 @@ module ez_cavlc_enc (
       .done_bits   (done_bits),
       .done_cycles (done_cycles)
   );
+
+  // MBAFF neighbor requests
+  assign nbr_req_field = 1'b0;
+  assign nbr_req_infer = 1'b0;
+  assign nbr_upd_field = 1'b0;
+  wire unused_pair = &{
+    1'b0, nbr_rsp_field, nbr_rsp_left_pair_field, nbr_rsp_top_pair_field, nbr_rsp_inferred_field
+  };
 
 endmodule

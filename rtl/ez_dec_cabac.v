@@ -38,6 +38,7 @@ module ez_dec_cabac (
     nbr_slice_start,
     nbr_slice_first_mb,
     nbr_slice_width_mbs,
+    nbr_slice_mbaff,
     nbr_req_valid,
     nbr_req_ready,
     nbr_req_mb_addr,
@@ -52,6 +53,13 @@ module ez_dec_cabac (
     nbr_upd_mb_addr,
     nbr_upd_right,
     nbr_upd_bottom,
+    nbr_req_field,
+    nbr_req_infer,
+    nbr_rsp_field,
+    nbr_rsp_left_pair_field,
+    nbr_rsp_top_pair_field,
+    nbr_rsp_inferred_field,
+    nbr_upd_field,
     rec_start,
     rec_stream,
     rec_out_cap,
@@ -113,6 +121,7 @@ module ez_dec_cabac (
   output wire nbr_slice_start;
   output wire [EZ_MB_ADDR_W-1:0] nbr_slice_first_mb;
   output wire [EZ_WIDTH_MBS_W-1:0] nbr_slice_width_mbs;
+  output wire nbr_slice_mbaff;
   output wire nbr_req_valid;
   input wire nbr_req_ready;
   output wire [EZ_MB_ADDR_W-1:0] nbr_req_mb_addr;
@@ -127,6 +136,13 @@ module ez_dec_cabac (
   output wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
   output wire [EZ_NBR_W-1:0] nbr_upd_right;
   output wire [EZ_NBR_W-1:0] nbr_upd_bottom;
+  output wire nbr_req_field;
+  output wire nbr_req_infer;
+  input wire nbr_rsp_field;
+  input wire nbr_rsp_left_pair_field;
+  input wire nbr_rsp_top_pair_field;
+  input wire nbr_rsp_inferred_field;
+  output wire nbr_upd_field;
   output wire rec_start;
   output wire rec_stream;
   output wire [EZ_LEN_W-1:0] rec_out_cap;
@@ -154,64 +170,67 @@ module ez_dec_cabac (
   localparam [2:0] C_TRAILER = 3'd6;
 
   // JOB STATE
-  reg  [               2:0] state_reg;
-  reg  [      EZ_JOB_W-1:0] job_reg;
-  reg  [               7:0] status_reg;
-  reg  [  EZ_MB_ADDR_W-1:0] err_mb_reg;
-  reg                       init_seen_reg;
-  reg                       running_reg;
-  reg                       drop_sent_reg;
-  reg                       drain_sent_reg;
-  reg                       fe_done_reg;
-  reg  [              31:0] bins_reg;
-  reg  [              31:0] cycles_reg;
-  reg  [              31:0] clock_reg;
-  reg                       first_bin_reg;
+  reg [2:0] state_reg;
+  reg [EZ_JOB_W-1:0] job_reg;
+  reg [7:0] status_reg;
+  reg [EZ_MB_ADDR_W-1:0] err_mb_reg;
+  reg init_seen_reg;
+  reg running_reg;
+  reg drop_sent_reg;
+  reg drain_sent_reg;
+  reg fe_done_reg;
+  reg [31:0] bins_reg;
+  reg [31:0] cycles_reg;
+  reg [31:0] clock_reg;
+  reg first_bin_reg;
 
   // FINISHED JOB
   // A job whose trailer was taken waits here for its last record beat while
   // the next job starts.
-  reg                       finished_reg;
-  reg  [               7:0] finished_status_reg;
-  reg  [  EZ_MB_ADDR_W-1:0] finished_err_mb_reg;
-  reg  [              31:0] finished_bins_reg;
-  reg  [              31:0] finished_cycles_reg;
+  reg finished_reg;
+  reg [7:0] finished_status_reg;
+  reg [EZ_MB_ADDR_W-1:0] finished_err_mb_reg;
+  reg [31:0] finished_bins_reg;
+  reg [31:0] finished_cycles_reg;
 
-  wire [               1:0] slice_type = job_reg[EZ_J_DESC+EZ_D_SLICE_TYPE+:2];
-  wire [  EZ_MB_ADDR_W-1:0] first_mb = job_reg[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
-  wire                      job_abort = job_reg[EZ_J_ABORT];
-  wire                      job_cavlc = job_reg[EZ_J_DESC+EZ_D_ENTROPY];
+  wire [1:0] slice_type = job_reg[EZ_J_DESC+EZ_D_SLICE_TYPE+:2];
+  wire field_pic = job_reg[EZ_J_DESC+EZ_D_FIELD_PIC];
+  wire mbaff = job_reg[EZ_J_DESC+EZ_D_MBAFF];
+  wire [EZ_MB_ADDR_W-1:0] first_mb_field = job_reg[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+  wire [  EZ_MB_ADDR_W-1:0] first_mb = mbaff ? {first_mb_field[EZ_MB_ADDR_W-2:0], 1'b0} : first_mb_field;
+  wire job_abort = job_reg[EZ_J_ABORT];
+  wire job_cavlc = job_reg[EZ_J_DESC+EZ_D_ENTROPY];
 
   // ENGINE
-  wire                      parse_eng_valid;
-  wire                      eng_ready;
-  wire [               2:0] parse_eng_kind;
-  wire [  EZ_CTX_IDX_W-1:0] parse_eng_ctx;
-  wire [               5:0] parse_eng_len;
-  wire [               1:0] parse_pair_valid;
-  wire [               1:0] parse_pair_bypass;
-  wire [  EZ_CTX_IDX_W-1:0] parse_pair_ctx0;
-  wire [  EZ_CTX_IDX_W-1:0] parse_pair_ctx1;
-  wire                      pair_done;
-  wire                      pair_bin;
-  wire                      local_a;
+  wire parse_eng_valid;
+  wire eng_ready;
+  wire [2:0] parse_eng_kind;
+  wire [EZ_CTX_IDX_W-1:0] parse_eng_ctx;
+  wire [5:0] parse_eng_len;
+  wire [1:0] parse_pair_valid;
+  wire [1:0] parse_pair_bypass;
+  wire [EZ_CTX_IDX_W-1:0] parse_pair_ctx0;
+  wire [EZ_CTX_IDX_W-1:0] parse_pair_ctx1;
+  wire pair_done;
+  wire pair_bin;
+  wire local_a;
   wire [EZ_CTX_STATE_W-1:0] local_state_a;
-  wire                      local_b;
+  wire local_b;
   wire [EZ_CTX_STATE_W-1:0] local_state_b0;
   wire [EZ_CTX_STATE_W-1:0] local_state_b1;
   wire [EZ_CTX_STATE_W-1:0] new_state_a;
   wire [EZ_CTX_STATE_W-1:0] new_state_b;
-  wire                      eng_bin;
-  wire                      eng_bank_bin;
-  wire [              31:0] eng_raw;
-  wire [               2:0] bit_phase;
-  wire                      trunc;
-  wire                      offset_bad;
-  wire                      in_end;
-  wire                      trunc_bin;
-  wire                      flush = state_reg == C_START;
-  wire                      bad_rbsp_valid;
-  wire                      bad_rbsp_ready;
+  wire eng_bin;
+  wire eng_bank_bin;
+  wire [31:0] eng_raw;
+  wire [2:0] bit_phase;
+  wire trunc;
+  wire offset_bad;
+  wire in_end;
+  wire trunc_bin;
+  wire flush = state_reg == C_START;
+  wire bad_rbsp_valid;
+  wire bad_rbsp_ready;
 
   ez_dec_bad u_bad (
       .clk           (clk),
@@ -275,71 +294,83 @@ module ez_dec_cabac (
   wire [EZ_MB_ADDR_W-1:0] parse_upd_mb_addr;
   wire [    EZ_NBR_W-1:0] parse_upd_right;
   wire [    EZ_NBR_W-1:0] parse_upd_bottom;
+  wire                    parse_req_field;
+  wire                    parse_req_infer;
+  wire                    parse_upd_field;
 
   ez_dec_parse u_parse (
-      .clk           (clk),
-      .aresetn       (aresetn),
-      .kill          (parse_kill),
-      .start         (parse_start),
-      .first_mb      (first_mb),
-      .pic_size      (job_reg[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W]),
-      .chroma        (job_reg[EZ_J_DESC+EZ_D_CHROMA]),
-      .t8x8_mode     (job_reg[EZ_J_DESC+EZ_D_T8X8]),
-      .slice_type    (slice_type),
-      .direct8x8     (job_reg[EZ_J_DESC+EZ_D_DIRECT8X8]),
-      .nref0         (job_reg[EZ_J_DESC+EZ_D_NREF0+:5]),
-      .nref1         (job_reg[EZ_J_DESC+EZ_D_NREF1+:5]),
-      .eng_valid     (parse_eng_valid),
-      .eng_ready     (eng_ready),
-      .eng_kind      (parse_eng_kind),
-      .eng_ctx       (parse_eng_ctx),
-      .eng_len       (parse_eng_len),
-      .pair_valid    (parse_pair_valid),
-      .pair_bypass   (parse_pair_bypass),
-      .pair_ctx0     (parse_pair_ctx0),
-      .pair_ctx1     (parse_pair_ctx1),
-      .pair_done     (pair_done),
-      .pair_bin      (pair_bin),
-      .local_a       (local_a),
-      .local_state_a (local_state_a),
-      .local_b       (local_b),
-      .local_state_b0(local_state_b0),
-      .local_state_b1(local_state_b1),
-      .new_state_a   (new_state_a),
-      .new_state_b   (new_state_b),
-      .dec_state     (dec_state),
-      .wr_en         (dec_wr_en),
-      .wr_addr0      (dec_wr_addr0),
-      .wr_data0      (dec_wr_data0),
-      .wr_addr1      (dec_wr_addr1),
-      .wr_data1      (dec_wr_data1),
-      .eng_bin       (eng_bin),
-      .eng_bank_bin  (eng_bank_bin),
-      .eng_raw       (eng_raw),
-      .bit_phase     (bit_phase),
-      .req_valid     (parse_req_valid),
-      .req_ready     (nbr_req_ready && !job_cavlc),
-      .req_mb_addr   (parse_req_mb_addr),
-      .rsp_valid     (nbr_rsp_valid && !job_cavlc),
-      .rsp_ready     (parse_rsp_ready),
-      .rsp_left_avail(nbr_rsp_left_avail),
-      .rsp_top_avail (nbr_rsp_top_avail),
-      .rsp_left      (nbr_rsp_left),
-      .rsp_top       (nbr_rsp_top),
-      .upd_valid     (parse_upd_valid),
-      .upd_ready     (nbr_upd_ready && !job_cavlc),
-      .upd_mb_addr   (parse_upd_mb_addr),
-      .upd_right     (parse_upd_right),
-      .upd_bottom    (parse_upd_bottom),
-      .beat_valid    (parse_beat_valid),
-      .beat_ready    (rec_ready && !job_cavlc),
-      .beat_data     (parse_beat_data),
-      .beat_kind     (parse_beat_kind),
-      .mb_addr       (parse_mb_addr),
-      .idle          (parse_idle),
-      .slice_end     (parse_slice_end),
-      .syntax_error  (parse_syntax_error),
-      .overrun       (parse_overrun)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .kill               (parse_kill),
+      .start              (parse_start),
+      .first_mb           (first_mb),
+      .pic_size           (job_reg[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W]),
+      .chroma             (job_reg[EZ_J_DESC+EZ_D_CHROMA]),
+      .t8x8_mode          (job_reg[EZ_J_DESC+EZ_D_T8X8]),
+      .slice_type         (slice_type),
+      .direct8x8          (job_reg[EZ_J_DESC+EZ_D_DIRECT8X8]),
+      .nref0              (job_reg[EZ_J_DESC+EZ_D_NREF0+:5]),
+      .nref1              (job_reg[EZ_J_DESC+EZ_D_NREF1+:5]),
+      .field_pic          (field_pic),
+      .mbaff              (mbaff),
+      .eng_valid          (parse_eng_valid),
+      .eng_ready          (eng_ready),
+      .eng_kind           (parse_eng_kind),
+      .eng_ctx            (parse_eng_ctx),
+      .eng_len            (parse_eng_len),
+      .pair_valid         (parse_pair_valid),
+      .pair_bypass        (parse_pair_bypass),
+      .pair_ctx0          (parse_pair_ctx0),
+      .pair_ctx1          (parse_pair_ctx1),
+      .pair_done          (pair_done),
+      .pair_bin           (pair_bin),
+      .local_a            (local_a),
+      .local_state_a      (local_state_a),
+      .local_b            (local_b),
+      .local_state_b0     (local_state_b0),
+      .local_state_b1     (local_state_b1),
+      .new_state_a        (new_state_a),
+      .new_state_b        (new_state_b),
+      .dec_state          (dec_state),
+      .wr_en              (dec_wr_en),
+      .wr_addr0           (dec_wr_addr0),
+      .wr_data0           (dec_wr_data0),
+      .wr_addr1           (dec_wr_addr1),
+      .wr_data1           (dec_wr_data1),
+      .eng_bin            (eng_bin),
+      .eng_bank_bin       (eng_bank_bin),
+      .eng_raw            (eng_raw),
+      .bit_phase          (bit_phase),
+      .req_valid          (parse_req_valid),
+      .req_ready          (nbr_req_ready && !job_cavlc),
+      .req_mb_addr        (parse_req_mb_addr),
+      .rsp_valid          (nbr_rsp_valid && !job_cavlc),
+      .rsp_ready          (parse_rsp_ready),
+      .rsp_left_avail     (nbr_rsp_left_avail),
+      .rsp_top_avail      (nbr_rsp_top_avail),
+      .rsp_left           (nbr_rsp_left),
+      .rsp_top            (nbr_rsp_top),
+      .upd_valid          (parse_upd_valid),
+      .upd_ready          (nbr_upd_ready && !job_cavlc),
+      .upd_mb_addr        (parse_upd_mb_addr),
+      .upd_right          (parse_upd_right),
+      .upd_bottom         (parse_upd_bottom),
+      .req_field          (parse_req_field),
+      .req_infer          (parse_req_infer),
+      .rsp_field          (nbr_rsp_field),
+      .rsp_left_pair_field(nbr_rsp_left_pair_field),
+      .rsp_top_pair_field (nbr_rsp_top_pair_field),
+      .rsp_inferred_field (nbr_rsp_inferred_field),
+      .upd_field          (parse_upd_field),
+      .beat_valid         (parse_beat_valid),
+      .beat_ready         (rec_ready && !job_cavlc),
+      .beat_data          (parse_beat_data),
+      .beat_kind          (parse_beat_kind),
+      .mb_addr            (parse_mb_addr),
+      .idle               (parse_idle),
+      .slice_end          (parse_slice_end),
+      .syntax_error       (parse_syntax_error),
+      .overrun            (parse_overrun)
   );
 
   // CAVLC PARSER
@@ -353,6 +384,9 @@ module ez_dec_cabac (
   wire [EZ_MB_ADDR_W-1:0] cv_upd_mb_addr;
   wire [    EZ_NBR_W-1:0] cv_upd_right;
   wire [    EZ_NBR_W-1:0] cv_upd_bottom;
+  wire                    cv_req_field;
+  wire                    cv_req_infer;
+  wire                    cv_upd_field;
   wire                    cv_rbsp_ready;
   wire                    cv_beat_valid;
   wire [   EZ_DATA_W-1:0] cv_beat_data;
@@ -366,48 +400,57 @@ module ez_dec_cabac (
   reg                     cv_in_end_reg;
 
   ez_cavlc_dec u_cavlc (
-      .clk           (clk),
-      .aresetn       (aresetn),
-      .kill          (parse_kill),
-      .start         (cv_start),
-      .slice_type    (slice_type),
-      .first_mb      (first_mb),
-      .pic_size      (job_reg[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W]),
-      .chroma        (job_reg[EZ_J_DESC+EZ_D_CHROMA]),
-      .t8x8_mode     (job_reg[EZ_J_DESC+EZ_D_T8X8]),
-      .direct8x8     (job_reg[EZ_J_DESC+EZ_D_DIRECT8X8]),
-      .nref0         (job_reg[EZ_J_DESC+EZ_D_NREF0+:5]),
-      .nref1         (job_reg[EZ_J_DESC+EZ_D_NREF1+:5]),
-      .bit_phase     (job_reg[EZ_J_DESC+EZ_D_HDR_BITS+:3]),
-      .rbsp_valid    (rbsp_valid && job_cavlc),
-      .rbsp_ready    (cv_rbsp_ready),
-      .rbsp_data     (rbsp_data),
-      .rbsp_last     (rbsp_last),
-      .rbsp_bits     (rbsp_bits),
-      .req_valid     (cv_req_valid),
-      .req_ready     (nbr_req_ready && job_cavlc),
-      .req_mb_addr   (cv_req_mb_addr),
-      .rsp_valid     (nbr_rsp_valid && job_cavlc),
-      .rsp_ready     (cv_rsp_ready),
-      .rsp_left_avail(nbr_rsp_left_avail),
-      .rsp_top_avail (nbr_rsp_top_avail),
-      .rsp_left      (nbr_rsp_left),
-      .rsp_top       (nbr_rsp_top),
-      .upd_valid     (cv_upd_valid),
-      .upd_ready     (nbr_upd_ready && job_cavlc),
-      .upd_mb_addr   (cv_upd_mb_addr),
-      .upd_right     (cv_upd_right),
-      .upd_bottom    (cv_upd_bottom),
-      .beat_valid    (cv_beat_valid),
-      .beat_ready    (rec_ready && job_cavlc),
-      .beat_data     (cv_beat_data),
-      .beat_kind     (cv_beat_kind),
-      .mb_addr       (cv_mb_addr),
-      .idle          (cv_idle),
-      .slice_end     (cv_slice_end),
-      .syntax_error  (cv_syntax_error),
-      .overrun       (cv_overrun),
-      .trunc         (cv_trunc)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .kill               (parse_kill),
+      .start              (cv_start),
+      .slice_type         (slice_type),
+      .first_mb           (first_mb),
+      .pic_size           (job_reg[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W]),
+      .chroma             (job_reg[EZ_J_DESC+EZ_D_CHROMA]),
+      .t8x8_mode          (job_reg[EZ_J_DESC+EZ_D_T8X8]),
+      .direct8x8          (job_reg[EZ_J_DESC+EZ_D_DIRECT8X8]),
+      .nref0              (job_reg[EZ_J_DESC+EZ_D_NREF0+:5]),
+      .nref1              (job_reg[EZ_J_DESC+EZ_D_NREF1+:5]),
+      .field_pic          (field_pic),
+      .mbaff              (mbaff),
+      .bit_phase          (job_reg[EZ_J_DESC+EZ_D_HDR_BITS+:3]),
+      .rbsp_valid         (rbsp_valid && job_cavlc),
+      .rbsp_ready         (cv_rbsp_ready),
+      .rbsp_data          (rbsp_data),
+      .rbsp_last          (rbsp_last),
+      .rbsp_bits          (rbsp_bits),
+      .req_valid          (cv_req_valid),
+      .req_ready          (nbr_req_ready && job_cavlc),
+      .req_mb_addr        (cv_req_mb_addr),
+      .rsp_valid          (nbr_rsp_valid && job_cavlc),
+      .rsp_ready          (cv_rsp_ready),
+      .rsp_left_avail     (nbr_rsp_left_avail),
+      .rsp_top_avail      (nbr_rsp_top_avail),
+      .rsp_left           (nbr_rsp_left),
+      .rsp_top            (nbr_rsp_top),
+      .upd_valid          (cv_upd_valid),
+      .upd_ready          (nbr_upd_ready && job_cavlc),
+      .upd_mb_addr        (cv_upd_mb_addr),
+      .upd_right          (cv_upd_right),
+      .upd_bottom         (cv_upd_bottom),
+      .req_field          (cv_req_field),
+      .req_infer          (cv_req_infer),
+      .rsp_field          (nbr_rsp_field),
+      .rsp_left_pair_field(nbr_rsp_left_pair_field),
+      .rsp_top_pair_field (nbr_rsp_top_pair_field),
+      .rsp_inferred_field (nbr_rsp_inferred_field),
+      .upd_field          (cv_upd_field),
+      .beat_valid         (cv_beat_valid),
+      .beat_ready         (rec_ready && job_cavlc),
+      .beat_data          (cv_beat_data),
+      .beat_kind          (cv_beat_kind),
+      .mb_addr            (cv_mb_addr),
+      .idle               (cv_idle),
+      .slice_end          (cv_slice_end),
+      .syntax_error       (cv_syntax_error),
+      .overrun            (cv_overrun),
+      .trunc              (cv_trunc)
   );
 
   // The CAVLC parser reads the last RBSP word itself, so a drain after it
@@ -427,6 +470,11 @@ module ez_dec_cabac (
   assign nbr_upd_mb_addr = job_cavlc ? cv_upd_mb_addr : parse_upd_mb_addr;
   assign nbr_upd_right = job_cavlc ? cv_upd_right : parse_upd_right;
   assign nbr_upd_bottom = job_cavlc ? cv_upd_bottom : parse_upd_bottom;
+  assign nbr_slice_mbaff = mbaff;
+
+  assign nbr_req_field = job_cavlc ? cv_req_field : parse_req_field;
+  assign nbr_req_infer = job_cavlc ? cv_req_infer : parse_req_infer;
+  assign nbr_upd_field = job_cavlc ? cv_upd_field : parse_upd_field;
   wire slice_idle = job_cavlc ? cv_idle : parse_idle;
   wire slice_end = job_cavlc ? cv_slice_end : parse_slice_end;
   wire syntax_error = job_cavlc ? cv_syntax_error : parse_syntax_error;

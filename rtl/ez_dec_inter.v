@@ -624,15 +624,16 @@ module ez_dec_inter (
   end
 
   // ABSOLUTE MVD OF EVERY 4X4 BLOCK
-  wire [EZ_N_MVD_W-1:0] end_saturated = (end_abs > 17'd63) ? 6'd63 : end_abs[EZ_N_MVD_W-1:0];
+  wire [EZ_N_MVD_W-1:0] end_saturated =
+      ({15'd0, end_abs} > EZ_N_MVD_MAX) ? EZ_N_MVD_MAX[EZ_N_MVD_W-1:0] : end_abs[EZ_N_MVD_W-1:0];
   integer blk;
   always @(posedge clk) begin
     for (blk = 0; blk < 16; blk = blk + 1) begin
       if (state_reg == I_IDLE && start) begin
-        mvd_abs_reg[blk] <= 6'd0;
-        mvd_abs_reg[16+blk] <= 6'd0;
-        mvd_abs_reg[32+blk] <= 6'd0;
-        mvd_abs_reg[48+blk] <= 6'd0;
+        mvd_abs_reg[blk] <= {EZ_N_MVD_W{1'b0}};
+        mvd_abs_reg[16+blk] <= {EZ_N_MVD_W{1'b0}};
+        mvd_abs_reg[32+blk] <= {EZ_N_MVD_W{1'b0}};
+        mvd_abs_reg[48+blk] <= {EZ_N_MVD_W{1'b0}};
       end else if (end_valid_reg && end_mask_reg[blk]) begin
         mvd_abs_reg[{end_list_reg, end_comp_reg, blk[3:0]}] <= end_saturated;
       end

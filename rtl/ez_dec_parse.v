@@ -12,6 +12,8 @@ module ez_dec_parse (
     direct8x8,
     nref0,
     nref1,
+    field_pic,
+    mbaff,
     eng_valid,
     eng_ready,
     eng_kind,
@@ -54,6 +56,13 @@ module ez_dec_parse (
     upd_mb_addr,
     upd_right,
     upd_bottom,
+    req_field,
+    req_infer,
+    rsp_field,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
+    upd_field,
     beat_valid,
     beat_ready,
     beat_data,
@@ -83,6 +92,8 @@ module ez_dec_parse (
   input wire direct8x8;  // direct_8x8_inference_flag
   input wire [4:0] nref0;  // num_ref_idx_l0_active_minus1
   input wire [4:0] nref1;
+  input wire field_pic;
+  input wire mbaff;
   output reg eng_valid;
   input wire eng_ready;
   output reg [2:0] eng_kind;
@@ -125,6 +136,13 @@ module ez_dec_parse (
   output wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
   output wire [EZ_NBR_W-1:0] upd_right;
   output wire [EZ_NBR_W-1:0] upd_bottom;
+  output wire req_field;
+  output wire req_infer;
+  input wire rsp_field;
+  input wire rsp_left_pair_field;
+  input wire rsp_top_pair_field;
+  input wire rsp_inferred_field;
+  output wire upd_field;
   output reg beat_valid;
   input wire beat_ready;
   output reg [EZ_DATA_W-1:0] beat_data;
@@ -764,5 +782,13 @@ module ez_dec_parse (
       if (!kill && state_reg == P_MB_COMMIT && own_beat_taken) mb_addr_reg <= mb_addr_reg + 18'd1;
     end
   end
+
+  // MBAFF neighbor requests
+  assign req_field = 1'b0;
+  assign req_infer = 1'b0;
+  assign upd_field = 1'b0;
+  wire unused_pair = &{
+    1'b0, field_pic, mbaff, rsp_field, rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field
+  };
 
 endmodule

@@ -16,17 +16,24 @@ module ez_enc_bin (
     cv_nbr_req_valid,
     cv_nbr_req_ready,
     cv_nbr_req_mb_addr,
+    cv_nbr_req_field,
+    cv_nbr_req_infer,
     cv_nbr_rsp_valid,
     cv_nbr_rsp_ready,
     cv_nbr_rsp_left_avail,
     cv_nbr_rsp_top_avail,
     cv_nbr_rsp_left,
     cv_nbr_rsp_top,
+    cv_nbr_rsp_field,
+    cv_nbr_rsp_left_pair_field,
+    cv_nbr_rsp_top_pair_field,
+    cv_nbr_rsp_inferred_field,
     cv_nbr_upd_valid,
     cv_nbr_upd_ready,
     cv_nbr_upd_mb_addr,
     cv_nbr_upd_right,
-    cv_nbr_upd_bottom
+    cv_nbr_upd_bottom,
+    cv_nbr_upd_field
 );
 
   // The shared include defines more names than one unit uses.
@@ -51,20 +58,29 @@ module ez_enc_bin (
   input wire cv_nbr_req_valid;
   output wire cv_nbr_req_ready;
   input wire [EZ_MB_ADDR_W-1:0] cv_nbr_req_mb_addr;
+  input wire cv_nbr_req_field;
+  input wire cv_nbr_req_infer;
   output wire cv_nbr_rsp_valid;
   input wire cv_nbr_rsp_ready;
   output wire cv_nbr_rsp_left_avail;
   output wire cv_nbr_rsp_top_avail;
   output wire [EZ_NBR_W-1:0] cv_nbr_rsp_left;
   output wire [EZ_NBR_W-1:0] cv_nbr_rsp_top;
+  output wire cv_nbr_rsp_field;
+  output wire cv_nbr_rsp_left_pair_field;
+  output wire cv_nbr_rsp_top_pair_field;
+  output wire cv_nbr_rsp_inferred_field;
   input wire cv_nbr_upd_valid;
   output wire cv_nbr_upd_ready;
   input wire [EZ_MB_ADDR_W-1:0] cv_nbr_upd_mb_addr;
   input wire [EZ_NBR_W-1:0] cv_nbr_upd_right;
   input wire [EZ_NBR_W-1:0] cv_nbr_upd_bottom;
+  input wire cv_nbr_upd_field;
 
   // JOB FIELDS
-  wire [EZ_MB_ADDR_W-1:0] first_mb = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+  wire mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+  wire [EZ_MB_ADDR_W-1:0] first_mb_field = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+  wire [EZ_MB_ADDR_W-1:0] first_mb = mbaff ? {first_mb_field[EZ_MB_ADDR_W-2:0], 1'b0} : first_mb_field;
   wire [EZ_WIDTH_MBS_W-1:0] width_mbs = ej_job[EZ_J_DESC+EZ_D_WIDTH+:EZ_WIDTH_MBS_W];
   wire chroma = (ej_job[EZ_J_DESC+EZ_D_CHROMA+:2] == 2'd1);
   wire t8x8_mode = ej_job[EZ_J_DESC+EZ_D_T8X8];
@@ -146,6 +162,16 @@ module ez_enc_bin (
   wire [EZ_MB_ADDR_W-1:0] store_upd_mb_addr;
   wire [EZ_NBR_W-1:0] store_upd_right;
   wire [EZ_NBR_W-1:0] store_upd_bottom;
+  wire store_req_field;
+  wire store_req_infer;
+  wire store_upd_field;
+  wire rsp_field;
+  wire rsp_left_pair_field;
+  wire rsp_top_pair_field;
+  wire rsp_inferred_field;
+  wire req_field;
+  wire req_infer;
+  wire upd_field;
   wire req_valid;
   wire req_ready;
   wire [EZ_MB_ADDR_W-1:0] req_mb_addr;
@@ -162,25 +188,33 @@ module ez_enc_bin (
   wire [EZ_NBR_W-1:0] upd_bottom;
 
   ez_nbr_store u_nbr (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .slice_start    (ej_start),
-      .slice_first_mb (first_mb),
-      .slice_width_mbs(width_mbs),
-      .req_valid      (store_req_valid),
-      .req_ready      (store_req_ready),
-      .req_mb_addr    (store_req_mb_addr),
-      .rsp_valid      (store_rsp_valid),
-      .rsp_ready      (store_rsp_ready),
-      .rsp_left_avail (rsp_left_avail),
-      .rsp_top_avail  (rsp_top_avail),
-      .rsp_left       (rsp_left),
-      .rsp_top        (rsp_top),
-      .upd_valid      (store_upd_valid),
-      .upd_ready      (store_upd_ready),
-      .upd_mb_addr    (store_upd_mb_addr),
-      .upd_right      (store_upd_right),
-      .upd_bottom     (store_upd_bottom)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .slice_start        (ej_start),
+      .slice_first_mb     (first_mb),
+      .slice_width_mbs    (width_mbs),
+      .slice_mbaff        (mbaff),
+      .req_valid          (store_req_valid),
+      .req_ready          (store_req_ready),
+      .req_mb_addr        (store_req_mb_addr),
+      .req_field          (store_req_field),
+      .req_infer          (store_req_infer),
+      .rsp_valid          (store_rsp_valid),
+      .rsp_ready          (store_rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_valid          (store_upd_valid),
+      .upd_ready          (store_upd_ready),
+      .upd_mb_addr        (store_upd_mb_addr),
+      .upd_right          (store_upd_right),
+      .upd_bottom         (store_upd_bottom),
+      .upd_field          (store_upd_field)
   );
 
   assign store_req_valid = cabac_reg ? req_valid : cv_nbr_req_valid;
@@ -190,6 +224,9 @@ module ez_enc_bin (
   assign store_upd_mb_addr = cabac_reg ? upd_mb_addr : cv_nbr_upd_mb_addr;
   assign store_upd_right = cavlc_reg ? cv_nbr_upd_right : upd_right;
   assign store_upd_bottom = cavlc_reg ? cv_nbr_upd_bottom : upd_bottom;
+  assign store_req_field = cabac_reg ? req_field : cv_nbr_req_field;
+  assign store_req_infer = cabac_reg ? req_infer : cv_nbr_req_infer;
+  assign store_upd_field = cavlc_reg ? cv_nbr_upd_field : upd_field;
   assign req_ready = store_req_ready && cabac_reg;
   assign rsp_valid = store_rsp_valid && cabac_reg;
   assign upd_ready = store_upd_ready && cabac_reg;
@@ -199,6 +236,16 @@ module ez_enc_bin (
   assign cv_nbr_rsp_top_avail = rsp_top_avail;
   assign cv_nbr_rsp_left = rsp_left;
   assign cv_nbr_rsp_top = rsp_top;
+  assign cv_nbr_rsp_field = rsp_field;
+  assign cv_nbr_rsp_left_pair_field = rsp_left_pair_field;
+  assign cv_nbr_rsp_top_pair_field = rsp_top_pair_field;
+  assign cv_nbr_rsp_inferred_field = rsp_inferred_field;
+
+  // The CABAC side asks for frame neighbors until its MBAFF sequencing is in.
+  assign req_field = 1'b0;
+  assign req_infer = 1'b0;
+  assign upd_field = 1'b0;
+  wire unused_pair = &{1'b0, rsp_field, rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field};
   assign cv_nbr_upd_ready = store_upd_ready && !cabac_reg;
 
   // SEQUENCER

@@ -51,6 +51,6 @@ module ez_mvd_ctx_inc (
 
   // CTXIDXINC
   wire [EZ_N_MVD_W:0] sum = {1'b0, mvd_a} + {1'b0, mvd_b};
-  assign inc = (sum < 7'd3) ? 2'd0 : (sum > 7'd32) ? 2'd2 : 2'd1;
+  assign inc = (sum < 8'd3) ? 2'd0 : (sum > 8'd32) ? 2'd2 : 2'd1;
 
 endmodule

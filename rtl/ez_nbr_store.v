@@ -46,20 +46,28 @@ module ez_nbr_store (
     slice_start,
     slice_first_mb,
     slice_width_mbs,
+    slice_mbaff,
     req_valid,
     req_ready,
     req_mb_addr,
+    req_field,
+    req_infer,
     rsp_valid,
     rsp_ready,
     rsp_left_avail,
     rsp_top_avail,
     rsp_left,
     rsp_top,
+    rsp_field,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
     upd_valid,
     upd_ready,
     upd_mb_addr,
     upd_right,
-    upd_bottom
+    upd_bottom,
+    upd_field
 );
 
   // The shared include defines more names than one unit uses.
@@ -72,20 +80,28 @@ module ez_nbr_store (
   input wire slice_start;
   input wire [17:0] slice_first_mb;
   input wire [9:0] slice_width_mbs;
+  input wire slice_mbaff;
   input wire req_valid;
   output wire req_ready;
   input wire [17:0] req_mb_addr;
+  input wire req_field;
+  input wire req_infer;
   output wire rsp_valid;
   input wire rsp_ready;
   output wire rsp_left_avail;
   output wire rsp_top_avail;
   output wire [EZ_NBR_W-1:0] rsp_left;
   output wire [EZ_NBR_W-1:0] rsp_top;
+  output wire rsp_field;
+  output wire rsp_left_pair_field;
+  output wire rsp_top_pair_field;
+  output wire rsp_inferred_field;
   input wire upd_valid;
   output wire upd_ready;
   input wire [17:0] upd_mb_addr;
   input wire [EZ_NBR_W-1:0] upd_right;
   input wire [EZ_NBR_W-1:0] upd_bottom;
+  input wire upd_field;
 
   localparam integer LINE_DEPTH = EZ_MAX_WIDTH_MBS;
   localparam integer LINE_A = $clog2(LINE_DEPTH);
@@ -269,5 +285,11 @@ module ez_nbr_store (
   assign rsp_top_avail = rsp_top_avail_reg;
   assign rsp_left = rsp_left_avail_reg ? rsp_left_reg : {EZ_NBR_W{1'b0}};
   assign rsp_top = rsp_top_avail_reg ? rsp_top_reg : {EZ_NBR_W{1'b0}};
+  assign rsp_field = 1'b0;
+  assign rsp_left_pair_field = 1'b0;
+  assign rsp_top_pair_field = 1'b0;
+  assign rsp_inferred_field = 1'b0;
+
+  wire unused_mbaff = &{1'b0, slice_mbaff, req_field, req_infer, upd_field};
 
 endmodule
