@@ -4,7 +4,7 @@
 // The encoder and the decoder fill both edges from the MB's own syntax, the
 // same way. Edge bit k is row k of the right edge (upd_right) or column k of
 // the bottom edge (upd_bottom), in 4x4 blocks for luma and chroma AC and in
-// 8x8 partitions for EZ_N_REF_GT0_*. Bits 165 to 167 are zero. A response
+// 8x8 partitions for EZ_N_REF_GT*. Bits 185 to 187 are zero. A response
 // field is all zero when its neighbor is not available.
 //   EZ_N_SKIP           mb_skip_flag (P_Skip or B_Skip)
 //   EZ_N_INTRA          any intra mb_type, I_PCM included
@@ -31,9 +31,12 @@
 //   EZ_N_REF_GT0_L0     ref_idx_lX above 0 for an edge 8x8 partition that
 //   EZ_N_REF_GT0_L1     uses list X and is neither skipped nor direct
 //                       (B_Direct_8x8 included), 0 for intra
-//   EZ_N_MVD            absMvdComp of the edge 4x4 block, saturated at 63,
-//                       at ((block * 2 + list) * 2 + comp) * 6 with comp 0
-//                       for x. 0 for skip, direct, intra and unused lists
+//   EZ_N_REF_GT1_L0     the same for ref_idx_lX above 1
+//   EZ_N_REF_GT1_L1
+//   EZ_N_MVD            absMvdComp of the edge 4x4 block, saturated at
+//                       EZ_N_MVD_MAX, at ((block * 2 + list) * 2 + comp) * 7
+//                       with comp 0 for x. 0 for skip, direct, intra and
+//                       unused lists
 //   EZ_N_TOTAL_COEFF    CAVLC TotalCoeff of the edge 4x4 blocks, luma at
 //                       0, Cb AC at 20, Cr AC at 30, 5 bits each. I_16x16
 //                       counts its AC block only, a chroma block its AC
@@ -105,11 +108,14 @@ module ez_nbr_store (
 
   localparam integer LINE_DEPTH = EZ_MAX_WIDTH_MBS;
   localparam integer LINE_A = $clog2(LINE_DEPTH);
+  localparam integer ENTRY_W = 2 * EZ_NBR_W + 1;
   localparam integer ADDR_W = EZ_MB_ADDR_W;
   localparam integer COL_W = EZ_WIDTH_MBS_W;
   localparam integer MOD_STEPS = ADDR_W / 2;  // two quotient bits a cycle
   localparam integer STEP_W = $clog2(MOD_STEPS + 1);
   localparam [STEP_W-1:0] STEP_LAST = MOD_STEPS[STEP_W-1:0] - 1'b1;
+  localparam integer ROW_MVD_W = 4 * EZ_N_MVD_W;  // two lists, two components
+  localparam [EZ_N_MVD_W-1:0] MVD_MAX = EZ_N_MVD_MAX[EZ_N_MVD_W-1:0];
 
   function [COL_W-1:0] mod_step;
     input [COL_W-1:0] remainder;
@@ -123,9 +129,97 @@ module ez_nbr_store (
     end
   endfunction
 
+  // LEFT EDGE REMAP
+  // Rebuilds the left edge of one MB from the right edges of the left pair,
+  // following the neighbor locations of ITU-T Rec. H.264, Table 6-4.
+  function [EZ_NBR_W-1:0] remap_left;
+    input [EZ_NBR_W-1:0] upper;
+    input [EZ_NBR_W-1:0] lower;
+    input cur_field;
+    input left_field;
+    input cur_bottom;
+    reg [EZ_NBR_W-1:0] source;
+    integer row;
+    integer r;
+    begin
+      remap_left = (cur_field == left_field && cur_bottom) ? lower : upper;
+
+      // luma 4x4 rows
+      for (r = 0; r < 4; r = r + 1) begin
+        if (cur_field == left_field) begin
+          source = cur_bottom ? lower : upper;
+          row = r;
+        end else if (!cur_field) begin
+          source = upper;
+          row = (cur_bottom ? 2 : 0) + r / 2;
+        end else begin
+          source = (r >= 2) ? lower : upper;
+          row = (r % 2) * 2;
+        end
+        remap_left[EZ_N_CBF_LUMA+r] = source[EZ_N_CBF_LUMA+row];
+        remap_left[EZ_N_MVD+r*ROW_MVD_W+:ROW_MVD_W] = source[EZ_N_MVD+row*ROW_MVD_W+:ROW_MVD_W];
+        remap_left[EZ_N_TOTAL_COEFF+r*EZ_N_TC_W+:EZ_N_TC_W] =
+            source[EZ_N_TOTAL_COEFF+row*EZ_N_TC_W+:EZ_N_TC_W];
+      end
+
+      // 8x8 and chroma rows
+      for (r = 0; r < 2; r = r + 1) begin
+        if (cur_field == left_field) begin
+          source = cur_bottom ? lower : upper;
+          row = r;
+        end else if (!cur_field) begin
+          source = upper;
+          row = cur_bottom ? 1 : 0;
+        end else begin
+          source = (r == 1) ? lower : upper;
+          row = 0;
+        end
+        remap_left[EZ_N_CBP_LUMA+2*r+:2] = source[EZ_N_CBP_LUMA+2*row+:2];
+        remap_left[EZ_N_REF_GT0_L0+r] = source[EZ_N_REF_GT0_L0+row];
+        remap_left[EZ_N_REF_GT0_L1+r] = source[EZ_N_REF_GT0_L1+row];
+        remap_left[EZ_N_REF_GT1_L0+r] = source[EZ_N_REF_GT1_L0+row];
+        remap_left[EZ_N_REF_GT1_L1+r] = source[EZ_N_REF_GT1_L1+row];
+        remap_left[EZ_N_CBF_CB_AC+r] = source[EZ_N_CBF_CB_AC+row];
+        remap_left[EZ_N_CBF_CR_AC+r] = source[EZ_N_CBF_CR_AC+row];
+        remap_left[EZ_N_TOTAL_COEFF+(4+r)*EZ_N_TC_W+:EZ_N_TC_W] =
+            source[EZ_N_TOTAL_COEFF+(4+row)*EZ_N_TC_W+:EZ_N_TC_W];
+        remap_left[EZ_N_TOTAL_COEFF+(6+r)*EZ_N_TC_W+:EZ_N_TC_W] =
+            source[EZ_N_TOTAL_COEFF+(6+row)*EZ_N_TC_W+:EZ_N_TC_W];
+      end
+    end
+  endfunction
+
+  // FIELD AND FRAME SCALING
+  // A frame MB doubles a field neighbor's vertical absMvdComp and takes its
+  // ref_idx above 1 as ref_idx above 0; a field MB halves a frame neighbor's.
+  function [EZ_NBR_W-1:0] rescale;
+    input [EZ_NBR_W-1:0] edge_in;
+    input double;
+    input halve;
+    reg [EZ_N_MVD_W-1:0] value;
+    integer k;
+    begin
+      rescale = edge_in;
+      for (k = 0; k < 8; k = k + 1) begin
+        value = edge_in[EZ_N_MVD+(2*k+1)*EZ_N_MVD_W+:EZ_N_MVD_W];
+        if (double) value = (value > (MVD_MAX >> 1)) ? MVD_MAX : {value[EZ_N_MVD_W-2:0], 1'b0};
+        else if (halve) value = value >> 1;
+        rescale[EZ_N_MVD+(2*k+1)*EZ_N_MVD_W+:EZ_N_MVD_W] = value;
+      end
+      if (double) begin
+        rescale[EZ_N_REF_GT0_L0+:2] = edge_in[EZ_N_REF_GT1_L0+:2];
+        rescale[EZ_N_REF_GT0_L1+:2] = edge_in[EZ_N_REF_GT1_L1+:2];
+      end
+      rescale[EZ_N_REF_GT1_L0+:2] = 2'b00;
+      rescale[EZ_N_REF_GT1_L1+:2] = 2'b00;
+    end
+  endfunction
+
   // SLICE GEOMETRY
   // The first MB's column needs first_mb_in_slice modulo the width, which is
-  // found by long division over nine cycles at slice start.
+  // found by long division over nine cycles at slice start. An MBAFF slice
+  // divides the pair address instead and counts columns in pairs.
+  reg               mbaff_reg;
   reg  [ADDR_W-1:0] first_reg;
   reg  [ COL_W-1:0] width_reg;
   reg  [  ADDR_W:0] first_plus_width_reg;
@@ -134,8 +228,11 @@ module ez_nbr_store (
   reg  [ADDR_W-1:0] dividend_reg;
   reg  [ COL_W-1:0] remainder_reg;
   reg  [ COL_W-1:0] col_reg;  // column of the next request
+  reg  [ COL_W-1:0] upd_col_reg;  // column of the next update
   reg  [ADDR_W-1:0] left_next_reg;  // left neighbor of the next request
   reg  [ADDR_W-1:0] top_next_reg;  // top neighbor of the next request
+  reg  [ADDR_W-2:0] pair_reg;  // pair of the last request
+  reg               pair_seen_reg;
 
   wire [ COL_W-1:0] remainder_half = mod_step(remainder_reg, dividend_reg[ADDR_W-1], width_reg);
   wire [ COL_W-1:0] remainder_step = mod_step(remainder_half, dividend_reg[ADDR_W-2], width_reg);
@@ -144,9 +241,14 @@ module ez_nbr_store (
   wire              rsp_fire = rsp_valid && rsp_ready;
   wire              upd_fire = upd_valid && upd_ready;
   wire              col_last = (col_reg == width_reg - 1'b1);
+  wire              upd_col_last = (upd_col_reg == width_reg - 1'b1);
+  wire              pair_start = !pair_seen_reg || (req_mb_addr[ADDR_W-1:1] != pair_reg);
+  wire              col_step = !mbaff_reg || pair_start;
+  wire              upd_col_step = !mbaff_reg || upd_mb_addr[0];
 
   always @(posedge clk) begin
     if (!aresetn) begin
+      mbaff_reg <= 1'b0;
       first_reg <= {ADDR_W{1'b0}};
       width_reg <= {COL_W{1'b0}};
       first_plus_width_reg <= {(ADDR_W + 1) {1'b0}};
@@ -155,16 +257,22 @@ module ez_nbr_store (
       dividend_reg <= {ADDR_W{1'b0}};
       remainder_reg <= {COL_W{1'b0}};
       col_reg <= {COL_W{1'b0}};
+      upd_col_reg <= {COL_W{1'b0}};
       left_next_reg <= {ADDR_W{1'b0}};
       top_next_reg <= {ADDR_W{1'b0}};
+      pair_reg <= {(ADDR_W - 1) {1'b0}};
+      pair_seen_reg <= 1'b0;
     end else if (slice_start) begin
+      mbaff_reg <= slice_mbaff;
       first_reg <= slice_first_mb;
       width_reg <= slice_width_mbs;
-      first_plus_width_reg <= {1'b0, slice_first_mb} + {{(ADDR_W + 1 - COL_W) {1'b0}}, slice_width_mbs};
+      first_plus_width_reg <= {1'b0, slice_first_mb} +
+          {{(ADDR_W - COL_W) {1'b0}}, slice_mbaff ? {slice_width_mbs, 1'b0} : {1'b0, slice_width_mbs}};
       init_busy_reg <= 1'b1;
       init_step_reg <= {STEP_W{1'b0}};
-      dividend_reg <= slice_first_mb;
+      dividend_reg <= slice_mbaff ? {1'b0, slice_first_mb[ADDR_W-1:1]} : slice_first_mb;
       remainder_reg <= {COL_W{1'b0}};
+      pair_seen_reg <= 1'b0;
     end else if (init_busy_reg) begin
       dividend_reg  <= {dividend_reg[ADDR_W-3:0], 2'b00};
       remainder_reg <= remainder_step;
@@ -174,41 +282,74 @@ module ez_nbr_store (
       if (init_step_reg == STEP_LAST) begin
         init_busy_reg <= 1'b0;
         col_reg <= remainder_step;
+        upd_col_reg <= remainder_step;
       end
-    end else if (req_fire) begin
-      col_reg <= col_last ? {COL_W{1'b0}} : col_reg + 1'b1;
-      left_next_reg <= left_next_reg + 1'b1;
-      top_next_reg <= top_next_reg + 1'b1;
+    end else begin
+      if (req_fire) begin
+        if (col_step) col_reg <= col_last ? {COL_W{1'b0}} : col_reg + 1'b1;
+        left_next_reg <= left_next_reg + 1'b1;
+        top_next_reg <= top_next_reg + 1'b1;
+        pair_reg <= req_mb_addr[ADDR_W-1:1];
+        pair_seen_reg <= 1'b1;
+      end
+      if (upd_fire && upd_col_step)
+        upd_col_reg <= upd_col_last ? {COL_W{1'b0}} : upd_col_reg + 1'b1;
     end
   end
 
   // REQUEST ACCEPT
   // Neighbor addresses come from counters rather than from req_mb_addr, which
-  // keeps the subtraction off the path into the 168-bit response registers.
-  // Requests arrive in MB order from the slice's first MB, as the checker
-  // asserts.
+  // keeps the subtraction off the path into the response registers. Requests
+  // arrive in MB order from the slice's first MB, as the checker asserts.
   wire [ADDR_W-1:0] req_top_addr = top_next_reg;
-  wire              req_left_avail = (col_reg != {COL_W{1'b0}}) && (req_mb_addr > first_reg);
-  wire              req_top_avail = ({1'b0, req_mb_addr} >= first_plus_width_reg);
+  wire req_left_avail = (col_reg != {COL_W{1'b0}}) && (req_mb_addr > first_reg);
+  wire req_top_avail = ({1'b0, req_mb_addr} >= first_plus_width_reg);
+  wire              pair_left_avail = (col_reg != {COL_W{1'b0}}) &&
+      (req_mb_addr[ADDR_W-1:1] > first_reg[ADDR_W-1:1]);
 
   // PENDING RESPONSE
-  reg               pend_reg;
-  reg               read_reg;  // line buffer data arrives this cycle
-  reg               top_override_reg;
-  reg  [ADDR_W-1:0] rsp_addr_reg;
-  reg  [ADDR_W-1:0] rsp_left_addr_reg;
-  reg  [ADDR_W-1:0] rsp_top_addr_reg;
-  reg               rsp_left_avail_reg;
-  reg               rsp_top_avail_reg;
-  reg  [ADDR_W-1:0] upd_next_reg;  // every update below it has been taken
+  reg pend_reg;
+  reg read_reg;  // line buffer data arrives this cycle
+  reg top_override_reg;
+  reg [ADDR_W-1:0] rsp_addr_reg;
+  reg [ADDR_W-1:0] rsp_left_addr_reg;
+  reg [ADDR_W-1:0] rsp_top_addr_reg;
+  reg rsp_left_avail_reg;
+  reg rsp_top_avail_reg;
+  reg [ADDR_W-1:0] upd_next_reg;  // every update below it has been taken
 
   // The neighbor updates are matched at the request cycle against the
   // incoming address and later against the held one.
   wire [ADDR_W-1:0] left_addr = req_fire ? left_next_reg : rsp_left_addr_reg;
   wire [ADDR_W-1:0] top_addr = req_fire ? req_top_addr : rsp_top_addr_reg;
-  wire              tracking = req_fire || pend_reg;
-  wire              left_hit = tracking && upd_fire && (upd_mb_addr == left_addr);
-  wire              top_hit = tracking && upd_fire && (upd_mb_addr == top_addr);
+  wire tracking = !mbaff_reg && (req_fire || pend_reg);
+  wire left_hit = tracking && upd_fire && (upd_mb_addr == left_addr);
+  wire top_hit = tracking && upd_fire && (upd_mb_addr == top_addr);
+
+  // PAIR STATE
+  // In MBAFF the line buffer entry of the column is read at the pair's first
+  // request. Later requests of the pair, the second interpretation of an MB
+  // included, are answered from these registers.
+  reg pair_left_avail_reg;
+  reg pair_top_avail_reg;
+  reg pair_read_reg;  // line buffer entry arrives this cycle
+  reg pair_remapped_reg;  // response registers hold the remap
+  reg req_field_reg;
+  reg req_infer_reg;
+  reg left_field_reg;
+  reg [EZ_NBR_W-1:0] left_upper_reg;  // right edges of the left pair
+  reg [EZ_NBR_W-1:0] left_lower_reg;
+  reg [EZ_NBR_W-1:0] own_bottom_reg;  // bottom edge of the pair's top MB
+  reg [ENTRY_W-1:0] above_reg;  // bottom edges of the pair above
+  reg [EZ_NBR_W-1:0] last_right_reg;
+  wire [ENTRY_W-1:0] line_rd_data;
+  wire [ENTRY_W-1:0] pair_entry = {upd_field, upd_bottom, own_bottom_reg};
+
+  wire above_field = above_reg[ENTRY_W-1];
+  wire pair_inferred = pair_left_avail_reg ? left_field_reg : pair_top_avail_reg && above_field;
+  wire pair_cur_field = req_infer_reg ? pair_inferred : req_field_reg;
+  wire                pair_remap = mbaff_reg && pend_reg && !pair_remapped_reg && !pair_read_reg &&
+      (upd_next_reg == rsp_addr_reg);
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -241,55 +382,136 @@ module ez_nbr_store (
       end else begin
         if (rsp_fire) pend_reg <= 1'b0;
         if (top_hit) top_override_reg <= 1'b1;
+        if (pair_remap) begin
+          rsp_left_avail_reg <= pair_left_avail_reg;
+          rsp_top_avail_reg  <= pair_top_avail_reg || (rsp_addr_reg[0] && !pair_cur_field);
+        end
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      pair_left_avail_reg <= 1'b0;
+      pair_top_avail_reg <= 1'b0;
+      pair_read_reg <= 1'b0;
+      pair_remapped_reg <= 1'b0;
+      req_field_reg <= 1'b0;
+      req_infer_reg <= 1'b0;
+      left_field_reg <= 1'b0;
+    end else if (slice_start) begin
+      pair_read_reg <= 1'b0;
+      pair_remapped_reg <= 1'b0;
+    end else begin
+      pair_read_reg <= req_fire && mbaff_reg && pair_start;
+      if (req_fire) begin
+        pair_remapped_reg <= 1'b0;
+        req_field_reg <= req_field;
+        req_infer_reg <= req_infer;
+        if (pair_start) begin
+          pair_left_avail_reg <= pair_left_avail;
+          pair_top_avail_reg  <= req_top_avail;
+        end
+      end else if (pair_remap) begin
+        pair_remapped_reg <= 1'b1;
+      end
+      if (upd_fire && mbaff_reg && upd_mb_addr[0]) left_field_reg <= upd_field;
+    end
+  end
+
+  // A picture one pair wide has the pair just finished above, so its entry is
+  // taken from the update rather than from the line buffer.
+  always @(posedge clk) begin
+    if (upd_fire && mbaff_reg && !upd_mb_addr[0]) own_bottom_reg <= upd_bottom;
+    if (upd_fire && mbaff_reg && upd_mb_addr[0]) begin
+      left_upper_reg <= last_right_reg;
+      left_lower_reg <= upd_right;
+    end
+
+    if (upd_fire && mbaff_reg && upd_mb_addr[0] && width_reg == 1) above_reg <= pair_entry;
+    else if (pair_read_reg && width_reg != 1) above_reg <= line_rd_data;
+  end
+
   // NEIGHBOR DATA
-  reg  [EZ_NBR_W-1:0] last_right_reg;
-  reg  [EZ_NBR_W-1:0] rsp_left_reg;
-  reg  [EZ_NBR_W-1:0] rsp_top_reg;
-  wire [EZ_NBR_W-1:0] line_rd_data;
+  reg [EZ_NBR_W-1:0] rsp_left_reg;
+  reg [EZ_NBR_W-1:0] rsp_top_reg;
+  reg rsp_field_reg;
+  reg rsp_left_pair_field_reg;
+  reg rsp_top_pair_field_reg;
+  reg rsp_inferred_field_reg;
+
+  // Top neighbor of the pair's MBs
+  wire top_own = rsp_addr_reg[0] && !pair_cur_field;
+  wire [EZ_NBR_W-1:0] top_source = top_own ? own_bottom_reg :
+      (!rsp_addr_reg[0] && pair_cur_field && above_field) ?
+      above_reg[EZ_NBR_W-1:0] : above_reg[2*EZ_NBR_W-1:EZ_NBR_W];
+  wire [EZ_NBR_W-1:0] left_remap = remap_left(
+      left_upper_reg, left_lower_reg, pair_cur_field, left_field_reg, rsp_addr_reg[0]
+  );
+  wire [EZ_NBR_W-1:0] left_scaled = rescale(
+      left_remap, !pair_cur_field && left_field_reg, pair_cur_field && !left_field_reg
+  );
+  wire [EZ_NBR_W-1:0] top_scaled = rescale(
+      top_source,
+      !top_own && !pair_cur_field && above_field,
+      !top_own && pair_cur_field && !above_field
+  );
 
   always @(posedge clk) begin
     if (upd_fire) last_right_reg <= upd_right;
 
-    if (left_hit) rsp_left_reg <= upd_right;
-    else if (req_fire) rsp_left_reg <= last_right_reg;
+    if (pair_remap) rsp_left_reg <= left_scaled;
+    else if (left_hit) rsp_left_reg <= upd_right;
+    else if (req_fire && !mbaff_reg) rsp_left_reg <= last_right_reg;
 
-    if (top_hit) rsp_top_reg <= upd_bottom;
-    else if (read_reg && !top_override_reg) rsp_top_reg <= line_rd_data;
+    if (pair_remap) rsp_top_reg <= top_scaled;
+    else if (top_hit) rsp_top_reg <= upd_bottom;
+    else if (read_reg && !top_override_reg && !mbaff_reg) rsp_top_reg <= line_rd_data[EZ_NBR_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn || slice_start) begin
+      rsp_field_reg <= 1'b0;
+      rsp_left_pair_field_reg <= 1'b0;
+      rsp_top_pair_field_reg <= 1'b0;
+      rsp_inferred_field_reg <= 1'b0;
+    end else if (pair_remap) begin
+      rsp_field_reg <= pair_cur_field;
+      rsp_left_pair_field_reg <= pair_left_avail_reg && left_field_reg;
+      rsp_top_pair_field_reg <= pair_top_avail_reg && above_field;
+      rsp_inferred_field_reg <= pair_inferred;
+    end
   end
 
   // TOP-ROW LINE BUFFER
-  // Entries are indexed by MB address modulo 512. The MBs between the top
-  // neighbor and the current MB are fewer than 512, so none overwrites it.
+  // One entry per column. A progressive slice keeps the MB's bottom edge in
+  // the low half, and an MBAFF slice writes both bottom edges of the pair and
+  // its flag after the bottom MB's update.
   ez_ram_1r1w #(
-      .WIDTH(EZ_NBR_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(LINE_DEPTH)
   ) u_line (
       .clk    (clk),
-      .wr_en  (upd_fire),
-      .wr_addr(upd_mb_addr[LINE_A-1:0]),
-      .wr_data(upd_bottom),
-      .rd_en  (req_fire),
-      .rd_addr(req_top_addr[LINE_A-1:0]),
+      .wr_en  (upd_fire && upd_col_step),
+      .wr_addr(upd_col_reg[LINE_A-1:0]),
+      .wr_data(mbaff_reg ? pair_entry : {{(EZ_NBR_W + 1) {1'b0}}, upd_bottom}),
+      .rd_en  (req_fire && col_step),
+      .rd_addr(col_reg[LINE_A-1:0]),
       .rd_data(line_rd_data)
   );
 
   // RESPONSE
   assign req_ready = !slice_start && !init_busy_reg && !pend_reg;
   assign upd_ready = !slice_start && !init_busy_reg;
-  assign rsp_valid = pend_reg && !read_reg && (upd_next_reg == rsp_addr_reg);
+  assign rsp_valid = mbaff_reg ? pend_reg && pair_remapped_reg :
+      pend_reg && !read_reg && (upd_next_reg == rsp_addr_reg);
   assign rsp_left_avail = rsp_left_avail_reg;
   assign rsp_top_avail = rsp_top_avail_reg;
   assign rsp_left = rsp_left_avail_reg ? rsp_left_reg : {EZ_NBR_W{1'b0}};
   assign rsp_top = rsp_top_avail_reg ? rsp_top_reg : {EZ_NBR_W{1'b0}};
-  assign rsp_field = 1'b0;
-  assign rsp_left_pair_field = 1'b0;
-  assign rsp_top_pair_field = 1'b0;
-  assign rsp_inferred_field = 1'b0;
-
-  wire unused_mbaff = &{1'b0, slice_mbaff, req_field, req_infer, upd_field};
+  assign rsp_field = rsp_field_reg;
+  assign rsp_left_pair_field = rsp_left_pair_field_reg;
+  assign rsp_top_pair_field = rsp_top_pair_field_reg;
+  assign rsp_inferred_field = rsp_inferred_field_reg;
 
 endmodule

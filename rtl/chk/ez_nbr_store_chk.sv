@@ -5,18 +5,26 @@ module ez_nbr_store_chk (
     slice_start,
     slice_first_mb,
     slice_width_mbs,
+    slice_mbaff,
     req_valid,
     req_ready,
     req_mb_addr,
+    req_field,
+    req_infer,
     rsp_valid,
     rsp_ready,
     rsp_left_avail,
     rsp_top_avail,
     rsp_left,
     rsp_top,
+    rsp_field,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
     upd_valid,
     upd_ready,
-    upd_mb_addr
+    upd_mb_addr,
+    upd_field
 );
 
   `include "ez_defs.vh"
@@ -26,18 +34,26 @@ module ez_nbr_store_chk (
   input wire slice_start;
   input wire [17:0] slice_first_mb;
   input wire [9:0] slice_width_mbs;
+  input wire slice_mbaff;
   input wire req_valid;
   input wire req_ready;
   input wire [17:0] req_mb_addr;
+  input wire req_field;
+  input wire req_infer;
   input wire rsp_valid;
   input wire rsp_ready;
   input wire rsp_left_avail;
   input wire rsp_top_avail;
   input wire [EZ_NBR_W-1:0] rsp_left;
   input wire [EZ_NBR_W-1:0] rsp_top;
+  input wire rsp_field;
+  input wire rsp_left_pair_field;
+  input wire rsp_top_pair_field;
+  input wire rsp_inferred_field;
   input wire upd_valid;
   input wire upd_ready;
   input wire [17:0] upd_mb_addr;
+  input wire upd_field;
 
   wire         req_fire = req_valid && req_ready;
   wire         rsp_fire = rsp_valid && rsp_ready;
@@ -50,34 +66,81 @@ module ez_nbr_store_chk (
   logic [17:0] upd_expect;
   logic [17:0] rsp_addr;
   logic        in_slice;
+  logic        mbaff;
+  logic [ 1:0] req_count;  // requests of the last requested MB
+  logic        first_field;  // interpretation of its first response
+  logic        rsp_second;  // the pending response answers a second request
+
+  // A second request names the MB of the last one.
+  wire         repeat_req = mbaff && req_count != 2'd0 && req_mb_addr + 1'b1 == req_expect;
+  wire  [16:0] rsp_pair = rsp_addr[17:1];
+  wire  [16:0] first_pair = first_mb[17:1];
 
   always_ff @(posedge clk) begin
     if (!aresetn) begin
-      in_slice   <= 1'b0;
-      req_expect <= '0;
-      upd_expect <= '0;
-      rsp_addr   <= '0;
-      first_mb   <= '0;
-      width_mbs  <= '0;
+      in_slice    <= 1'b0;
+      req_expect  <= '0;
+      upd_expect  <= '0;
+      rsp_addr    <= '0;
+      first_mb    <= '0;
+      width_mbs   <= '0;
+      mbaff       <= 1'b0;
+      req_count   <= '0;
+      first_field <= 1'b0;
+      rsp_second  <= 1'b0;
     end else if (slice_start) begin
       in_slice   <= 1'b1;
       first_mb   <= slice_first_mb;
       width_mbs  <= slice_width_mbs;
       req_expect <= slice_first_mb;
       upd_expect <= slice_first_mb;
+      mbaff      <= slice_mbaff;
+      req_count  <= '0;
+      rsp_second <= 1'b0;
     end else begin
       if (req_fire) begin
         req_expect <= req_mb_addr + 1'b1;
         rsp_addr   <= req_mb_addr;
+        rsp_second <= repeat_req;
+        req_count  <= repeat_req ? 2'd2 : 2'd1;
       end
+      if (rsp_fire && !rsp_second) first_field <= rsp_field;
       if (upd_fire) upd_expect <= upd_mb_addr + 1'b1;
     end
   end
 
   // USER ORDER
   req_in_order :
-  assert property (@(posedge clk) disable iff (!aresetn) req_fire |-> in_slice && req_mb_addr == req_expect)
+  assert property (@(posedge clk) disable iff (!aresetn) req_fire |-> in_slice && (req_mb_addr == req_expect || repeat_req))
   else $error("neighbor request out of MB order: %0d, expected %0d", req_mb_addr, req_expect);
+
+  req_at_most_two :
+  assert property (@(posedge clk) disable iff (!aresetn) req_fire && repeat_req |-> req_count == 2'd1)
+  else $error("third neighbor request for MB %0d", req_mb_addr);
+
+  req_second_before_update :
+  assert property (@(posedge clk) disable iff (!aresetn) req_fire && repeat_req |-> upd_expect <= req_mb_addr)
+  else $error("second neighbor request after the MB's update");
+
+  rsp_second_other_field :
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && rsp_second |-> rsp_field != first_field)
+  else $error("second neighbor request with the same interpretation");
+
+  mbaff_first_even :
+  assert property (@(posedge clk) disable iff (!aresetn) slice_start && slice_mbaff |-> !slice_first_mb[0])
+  else $error("MBAFF slice starting on a bottom MB");
+
+  req_interpretation_known :
+  assert property (@(posedge clk) disable iff (!aresetn) req_fire && mbaff |-> !$isunknown(
+      {req_field, req_infer}
+  ))
+  else $error("neighbor request interpretation is unknown");
+
+  upd_field_with_bottom :
+  assert property (@(posedge clk) disable iff (!aresetn) upd_fire && mbaff && upd_mb_addr[0] |-> !$isunknown(
+      upd_field
+  ))
+  else $error("pair flag unknown at the bottom MB's update");
 
   upd_in_order :
   assert property (@(posedge clk) disable iff (!aresetn) upd_fire |-> in_slice && upd_mb_addr == upd_expect)
@@ -93,24 +156,53 @@ module ez_nbr_store_chk (
   else $error("neighbor response before the left update was taken");
 
   rsp_left_rule :
-  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid |-> rsp_left_avail == ((rsp_addr % width_mbs) != 0 && rsp_addr > first_mb))
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && !mbaff |-> rsp_left_avail == ((rsp_addr % width_mbs) != 0 && rsp_addr > first_mb))
   else $error("left availability wrong");
 
+  rsp_left_pair_rule :
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && mbaff |-> rsp_left_avail == ((rsp_pair % width_mbs) != 0 && rsp_pair > first_pair))
+  else $error("left pair availability wrong");
+
   rsp_top_rule :
-  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid |-> rsp_top_avail == (rsp_addr >= first_mb + width_mbs))
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && !mbaff |-> rsp_top_avail == (rsp_addr >= first_mb + width_mbs))
   else $error("top availability wrong");
+
+  rsp_top_pair_rule :
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && mbaff |->
+      rsp_top_avail == (rsp_pair >= first_pair + width_mbs || (rsp_addr[0] && !rsp_field)))
+  else $error("top pair availability wrong");
+
+  rsp_pair_flags_zero :
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && !mbaff |->
+      !rsp_field && !rsp_left_pair_field && !rsp_top_pair_field && !rsp_inferred_field)
+  else $error("pair flags set outside MBAFF");
+
+  rsp_pair_flags_avail :
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && mbaff |->
+      (!rsp_left_pair_field || rsp_left_avail) && (!rsp_top_pair_field || rsp_pair >= first_pair + width_mbs))
+  else $error("pair flag of a pair outside the slice");
 
   // A new slice drops the pending response.
   rsp_held :
   assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && !rsp_ready && !slice_start |=>
       slice_start || (rsp_valid && $stable(
-      {rsp_left_avail, rsp_top_avail, rsp_left, rsp_top}
+      {rsp_left_avail, rsp_top_avail, rsp_left, rsp_top, rsp_field, rsp_left_pair_field,
+       rsp_top_pair_field, rsp_inferred_field}
   )))
   else $error("neighbor response changed before it was taken");
 
   rsp_data_known :
   assert property (@(posedge clk) disable iff (!aresetn) rsp_valid |-> !$isunknown(
-      {rsp_left_avail, rsp_top_avail, rsp_left, rsp_top}
+      {
+        rsp_left_avail,
+        rsp_top_avail,
+        rsp_left,
+        rsp_top,
+        rsp_field,
+        rsp_left_pair_field,
+        rsp_top_pair_field,
+        rsp_inferred_field
+      }
   ))
   else $error("neighbor response carries unknown bits");
 
@@ -128,21 +220,29 @@ module ez_nbr_store_chk (
 endmodule
 
 bind ez_nbr_store ez_nbr_store_chk u_nbr_store_chk (
-    .clk            (clk),
-    .aresetn        (aresetn),
-    .slice_start    (slice_start),
-    .slice_first_mb (slice_first_mb),
-    .slice_width_mbs(slice_width_mbs),
-    .req_valid      (req_valid),
-    .req_ready      (req_ready),
-    .req_mb_addr    (req_mb_addr),
-    .rsp_valid      (rsp_valid),
-    .rsp_ready      (rsp_ready),
-    .rsp_left_avail (rsp_left_avail),
-    .rsp_top_avail  (rsp_top_avail),
-    .rsp_left       (rsp_left),
-    .rsp_top        (rsp_top),
-    .upd_valid      (upd_valid),
-    .upd_ready      (upd_ready),
-    .upd_mb_addr    (upd_mb_addr)
+    .clk                (clk),
+    .aresetn            (aresetn),
+    .slice_start        (slice_start),
+    .slice_first_mb     (slice_first_mb),
+    .slice_width_mbs    (slice_width_mbs),
+    .slice_mbaff        (slice_mbaff),
+    .req_valid          (req_valid),
+    .req_ready          (req_ready),
+    .req_mb_addr        (req_mb_addr),
+    .req_field          (req_field),
+    .req_infer          (req_infer),
+    .rsp_valid          (rsp_valid),
+    .rsp_ready          (rsp_ready),
+    .rsp_left_avail     (rsp_left_avail),
+    .rsp_top_avail      (rsp_top_avail),
+    .rsp_left           (rsp_left),
+    .rsp_top            (rsp_top),
+    .rsp_field          (rsp_field),
+    .rsp_left_pair_field(rsp_left_pair_field),
+    .rsp_top_pair_field (rsp_top_pair_field),
+    .rsp_inferred_field (rsp_inferred_field),
+    .upd_valid          (upd_valid),
+    .upd_ready          (upd_ready),
+    .upd_mb_addr        (upd_mb_addr),
+    .upd_field          (upd_field)
 );

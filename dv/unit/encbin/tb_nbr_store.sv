@@ -4,6 +4,7 @@ module tb_nbr_store;
   `include "ez_defs.vh"
 
   localparam integer SLICES = 60;
+  localparam integer MBAFF_SLICES = 40;
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -28,27 +29,43 @@ module tb_nbr_store;
   logic [        17:0] upd_mb_addr = '0;
   logic [EZ_NBR_W-1:0] upd_right = '0;
   logic [EZ_NBR_W-1:0] upd_bottom = '0;
+  logic                slice_mbaff = 1'b0;
+  logic                req_field = 1'b0;
+  logic                req_infer = 1'b0;
+  logic                rsp_field;
+  logic                rsp_left_pair_field;
+  logic                rsp_top_pair_field;
+  logic                rsp_inferred_field;
+  logic                upd_field = 1'b0;
 
   ez_nbr_store u_dut (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .slice_start    (slice_start),
-      .slice_first_mb (slice_first_mb),
-      .slice_width_mbs(slice_width_mbs),
-      .req_valid      (req_valid),
-      .req_ready      (req_ready),
-      .req_mb_addr    (req_mb_addr),
-      .rsp_valid      (rsp_valid),
-      .rsp_ready      (rsp_ready),
-      .rsp_left_avail (rsp_left_avail),
-      .rsp_top_avail  (rsp_top_avail),
-      .rsp_left       (rsp_left),
-      .rsp_top        (rsp_top),
-      .upd_valid      (upd_valid),
-      .upd_ready      (upd_ready),
-      .upd_mb_addr    (upd_mb_addr),
-      .upd_right      (upd_right),
-      .upd_bottom     (upd_bottom)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .slice_start        (slice_start),
+      .slice_first_mb     (slice_first_mb),
+      .slice_width_mbs    (slice_width_mbs),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_mb_addr        (req_mb_addr),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_mb_addr        (upd_mb_addr),
+      .upd_right          (upd_right),
+      .upd_bottom         (upd_bottom),
+      .slice_mbaff        (slice_mbaff),
+      .req_field          (req_field),
+      .req_infer          (req_infer),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_field          (upd_field)
   );
 
   function automatic logic [EZ_NBR_W-1:0] edge_word(int mb, int side);
@@ -68,6 +85,10 @@ module tb_nbr_store;
   logic                seen_top_avail;
   logic [EZ_NBR_W-1:0] seen_left;
   logic [EZ_NBR_W-1:0] seen_top;
+  logic                seen_field;
+  logic                seen_left_pair_field;
+  logic                seen_top_pair_field;
+  logic                seen_inferred;
 
   always @(negedge clk) begin
     req_take <= req_valid && req_ready;
@@ -77,6 +98,10 @@ module tb_nbr_store;
     seen_top_avail <= rsp_top_avail;
     seen_left <= rsp_left;
     seen_top <= rsp_top;
+    seen_field <= rsp_field;
+    seen_left_pair_field <= rsp_left_pair_field;
+    seen_top_pair_field <= rsp_top_pair_field;
+    seen_inferred <= rsp_inferred_field;
   end
 
   // USER SIDE
@@ -86,6 +111,7 @@ module tb_nbr_store;
   int rsp_done;
   int mbs_checked = 0;
   int stall_max;
+  int mbaff_checked = 0;
 
   task automatic idle(int max);
     repeat ($urandom_range(max, 0)) @(posedge clk);
@@ -136,6 +162,173 @@ module tb_nbr_store;
     end
   endtask
 
+
+  // MBAFF REFERENCE
+  // Neighbor locations of ITU-T Rec. H.264, Table 6-4, for luma or chroma
+  // location (-1, yN): whether the left pair's bottom MB holds it, and yM.
+  function automatic void table_left(input bit cur_frame, input bit cur_top, input bit left_frame,
+                                     input int y, input int max_h, output bit lower,
+                                     output int y_m);
+    if (cur_frame && left_frame) begin
+      lower = !cur_top;
+      y_m   = y;
+    end else if (cur_frame) begin
+      lower = y % 2;
+      y_m   = cur_top ? y >> 1 : (y + max_h) >> 1;
+    end else if (!left_frame) begin
+      lower = !cur_top;
+      y_m   = y;
+    end else begin
+      lower = (y >= max_h / 2);
+      y_m   = (y << 1) + (cur_top ? 0 : 1) - (lower ? max_h : 0);
+    end
+  endfunction
+
+  function automatic logic [EZ_NBR_W-1:0] scaled(logic [EZ_NBR_W-1:0] word, bit cur_field,
+                                                 bit nbr_field);
+    int v;
+    for (int k = 0; k < 8; k++) begin
+      v = word[EZ_N_MVD+(2*k+1)*EZ_N_MVD_W+:EZ_N_MVD_W];
+      if (!cur_field && nbr_field) v = (2 * v > EZ_N_MVD_MAX) ? EZ_N_MVD_MAX : 2 * v;
+      else if (cur_field && !nbr_field) v = v / 2;
+      word[EZ_N_MVD+(2*k+1)*EZ_N_MVD_W+:EZ_N_MVD_W] = v;
+    end
+    if (!cur_field && nbr_field) begin
+      word[EZ_N_REF_GT0_L0+:2] = word[EZ_N_REF_GT1_L0+:2];
+      word[EZ_N_REF_GT0_L1+:2] = word[EZ_N_REF_GT1_L1+:2];
+    end
+    word[EZ_N_REF_GT1_L0+:2] = '0;
+    word[EZ_N_REF_GT1_L1+:2] = '0;
+    return word;
+  endfunction
+
+  function automatic logic [EZ_NBR_W-1:0] left_want(int pair, bit cur_field, bit left_field,
+                                                    bit cur_bottom);
+    logic [EZ_NBR_W-1:0] word;
+    logic [EZ_NBR_W-1:0] src;
+    bit lower;
+    int y_m;
+    int q;
+    table_left(!cur_field, !cur_bottom, !left_field, 0, 16, lower, y_m);
+    word = edge_word(2 * pair + lower, 0);
+    for (int r = 0; r < 4; r++) begin
+      table_left(!cur_field, !cur_bottom, !left_field, 4 * r, 16, lower, y_m);
+      src = edge_word(2 * pair + lower, 0);
+      q = y_m / 4;
+      word[EZ_N_CBF_LUMA+r] = src[EZ_N_CBF_LUMA+q];
+      word[EZ_N_MVD+28*r+:28] = src[EZ_N_MVD+28*q+:28];
+      word[EZ_N_TOTAL_COEFF+5*r+:5] = src[EZ_N_TOTAL_COEFF+5*q+:5];
+    end
+    for (int r = 0; r < 2; r++) begin
+      table_left(!cur_field, !cur_bottom, !left_field, 8 * r, 16, lower, y_m);
+      src = edge_word(2 * pair + lower, 0);
+      q = y_m / 8;
+      word[EZ_N_CBP_LUMA+2*r+:2] = src[EZ_N_CBP_LUMA+2*q+:2];
+      word[EZ_N_REF_GT0_L0+r] = src[EZ_N_REF_GT0_L0+q];
+      word[EZ_N_REF_GT0_L1+r] = src[EZ_N_REF_GT0_L1+q];
+      word[EZ_N_REF_GT1_L0+r] = src[EZ_N_REF_GT1_L0+q];
+      word[EZ_N_REF_GT1_L1+r] = src[EZ_N_REF_GT1_L1+q];
+      table_left(!cur_field, !cur_bottom, !left_field, 4 * r, 8, lower, y_m);
+      src = edge_word(2 * pair + lower, 0);
+      q = y_m / 4;
+      word[EZ_N_CBF_CB_AC+r] = src[EZ_N_CBF_CB_AC+q];
+      word[EZ_N_CBF_CR_AC+r] = src[EZ_N_CBF_CR_AC+q];
+      word[EZ_N_TOTAL_COEFF+20+5*r+:5] = src[EZ_N_TOTAL_COEFF+20+5*q+:5];
+      word[EZ_N_TOTAL_COEFF+30+5*r+:5] = src[EZ_N_TOTAL_COEFF+30+5*q+:5];
+    end
+    return scaled(word, cur_field, left_field);
+  endfunction
+
+  // One MBAFF slice, each MB requested once or twice and updated while the
+  // next MB's first request is already waiting.
+  bit pair_field  [int];
+  int upd_pending;
+
+  task automatic mbaff_update(int n, bit field);
+    idle(stall_max);
+    upd_valid   <= 1'b1;
+    upd_mb_addr <= n;
+    upd_right   <= edge_word(n, 0);
+    upd_bottom  <= edge_word(n, 1);
+    // The top MB's flag is ignored, so it is sent inverted.
+    upd_field   <= (n % 2) ? field : !field;
+    do @(posedge clk); while (!upd_take);
+    upd_valid <= 1'b0;
+    upd_pending = 0;
+  endtask
+
+  task automatic mbaff_check(input int n, input bit infer, input bit field, output bit used);
+    int pair = n / 2;
+    int col = pair % width;
+    bit bottom = n % 2;
+    bit left_avail = (col != 0) && (pair - 1 >= first);
+    bit top_avail = (pair - width >= first);
+    bit left_f = left_avail && pair_field[pair-1];
+    bit top_f = top_avail && pair_field[pair-width];
+    bit inferred = left_avail ? left_f : top_f;
+    bit cur = infer ? inferred : field;
+    bit want_top_avail = top_avail || (bottom && !cur);
+    logic [EZ_NBR_W-1:0] want_left;
+    logic [EZ_NBR_W-1:0] want_top;
+
+    idle(stall_max);
+    req_valid   <= 1'b1;
+    req_mb_addr <= n;
+    req_infer   <= infer;
+    req_field   <= infer ? $urandom_range(1, 0) : field;
+    do @(posedge clk); while (!req_take);
+    req_valid <= 1'b0;
+    idle(stall_max);
+    rsp_ready <= 1'b1;
+    do @(posedge clk); while (!rsp_take);
+    rsp_ready <= 1'b0;
+
+    want_left = left_avail ? left_want(pair - 1, cur, left_f, bottom) : '0;
+    if (bottom && !cur) want_top = scaled(edge_word(n - 1, 1), 1'b0, 1'b0);
+    else if (!top_avail) want_top = '0;
+    else if (cur && !bottom && top_f)
+      want_top = scaled(edge_word(2 * (pair - width), 1), cur, 1'b1);
+    else want_top = scaled(edge_word(2 * (pair - width) + 1, 1), cur, top_f);
+    if (seen_left_avail !== left_avail || seen_top_avail !== want_top_avail ||
+        seen_left !== want_left || seen_top !== want_top || seen_field !== cur ||
+        seen_left_pair_field !== left_f || seen_top_pair_field !== top_f ||
+        seen_inferred !== inferred) begin
+      errors++;
+      $error(
+          "MBAFF MB %0d width %0d first pair %0d %s%0d: avail %b%b want %b%b, field %b%b%b%b want %b%b%b%b, data match %b%b",
+          n, width, first, infer ? "infer " : "field ", field, seen_left_avail, seen_top_avail,
+          left_avail, want_top_avail, seen_field, seen_left_pair_field, seen_top_pair_field,
+          seen_inferred, cur, left_f, top_f, inferred, seen_left === want_left,
+          seen_top === want_top);
+    end
+    used = cur;
+    mbaff_checked++;
+  endtask
+
+  task automatic mbaff_slice(int pairs);
+    for (int p = first; p < first + pairs; p++) begin
+      bit field = $urandom_range(1, 0);
+      for (int n = 2 * p; n < 2 * p + 2; n++) begin
+        bit first_infer = $urandom_range(1, 0);
+        bit used;
+        mbaff_check(n, first_infer, field, used);
+        // A requester asks again when the inferred flag was wrong, and at
+        // random with the other flag to reach the second request's path.
+        if (used != field) mbaff_check(n, 1'b0, field, used);
+        else if ($urandom_range(2, 0) == 0) mbaff_check(n, 1'b0, !used, used);
+        pair_field[p] = field;
+        while (upd_pending) @(posedge clk);
+        upd_pending = 1;
+        fork
+          automatic int mb = n;
+          automatic bit mb_field = field;
+          mbaff_update(mb, mb_field);
+        join_none
+      end
+    end
+    while (upd_pending) @(posedge clk);
+  endtask
+
   initial begin
     static int widths[8] = '{1, 2, 3, 5, 11, 120, 511, 512};
     repeat (4) @(posedge clk);
@@ -175,7 +368,26 @@ module tb_nbr_store;
       join
       idle(5);
     end
+
+    // MBAFF SLICES
+    // first counts pairs here, and the widths include one and two pairs.
+    for (int s = 0; s < MBAFF_SLICES; s++) begin
+      width = widths[$urandom_range(6, 0)];
+      first = $urandom_range(2 * width, 0);
+      stall_max = (s % 3 == 0) ? 0 : 3;
+      pair_field.delete();
+      slice_start <= 1'b1;
+      slice_mbaff <= 1'b1;
+      slice_first_mb <= 2 * first;
+      slice_width_mbs <= width[9:0];
+      @(posedge clk);
+      slice_start <= 1'b0;
+      mbaff_slice((width > 100) ? $urandom_range(width + 10, 1) : $urandom_range(30, 1));
+      idle(5);
+    end
+
     $display("METRIC nbr_store_mbs %0d", mbs_checked);
+    $display("METRIC nbr_store_mbaff_requests %0d", mbaff_checked);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
