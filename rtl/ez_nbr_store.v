@@ -457,16 +457,20 @@ module ez_nbr_store (
       !top_own && pair_cur_field && !above_field
   );
 
+  // The forwarding hits arrive last, so they take the final mux level. They
+  // never fire in an MBAFF slice.
+  wire left_load = left_hit || (mbaff_reg ? pair_remap : req_fire);
+  wire top_load = top_hit || (mbaff_reg ? pair_remap : read_reg && !top_override_reg);
+  wire [EZ_NBR_W-1:0] left_load_data = left_hit ? upd_right :
+      mbaff_reg ? left_scaled : last_right_reg;
+  wire [EZ_NBR_W-1:0] top_load_data = top_hit ? upd_bottom :
+      mbaff_reg ? top_scaled : line_rd_data[EZ_NBR_W-1:0];
+
   always @(posedge clk) begin
     if (upd_fire) last_right_reg <= upd_right;
 
-    if (pair_remap) rsp_left_reg <= left_scaled;
-    else if (left_hit) rsp_left_reg <= upd_right;
-    else if (req_fire && !mbaff_reg) rsp_left_reg <= last_right_reg;
-
-    if (pair_remap) rsp_top_reg <= top_scaled;
-    else if (top_hit) rsp_top_reg <= upd_bottom;
-    else if (read_reg && !top_override_reg && !mbaff_reg) rsp_top_reg <= line_rd_data[EZ_NBR_W-1:0];
+    if (left_load) rsp_left_reg <= left_load_data;
+    if (top_load) rsp_top_reg <= top_load_data;
   end
 
   always @(posedge clk) begin
