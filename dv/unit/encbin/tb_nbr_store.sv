@@ -305,9 +305,9 @@ module tb_nbr_store;
     mbaff_checked++;
   endtask
 
-  task automatic mbaff_slice(int pairs);
+  task automatic mbaff_slice(int pairs, bit alternate);
     for (int p = first; p < first + pairs; p++) begin
-      bit field = $urandom_range(1, 0);
+      bit field = alternate ? (p / width) % 2 : $urandom_range(1, 0);
       for (int n = 2 * p; n < 2 * p + 2; n++) begin
         bit first_infer = $urandom_range(1, 0);
         bit used;
@@ -370,10 +370,12 @@ module tb_nbr_store;
     end
 
     // MBAFF SLICES
-    // first counts pairs here, and the widths include one and two pairs.
-    for (int s = 0; s < MBAFF_SLICES; s++) begin
-      width = widths[$urandom_range(6, 0)];
-      first = $urandom_range(2 * width, 0);
+    // first counts pairs here. The last slice is a picture 8,192 pixels wide
+    // whose pair rows alternate between field and frame.
+    for (int s = 0; s <= MBAFF_SLICES; s++) begin
+      bit alternate = (s == MBAFF_SLICES);
+      width = alternate ? 512 : widths[$urandom_range(7, 0)];
+      first = alternate ? 0 : $urandom_range(2 * width, 0);
       stall_max = (s % 3 == 0) ? 0 : 3;
       pair_field.delete();
       slice_start <= 1'b1;
@@ -382,7 +384,8 @@ module tb_nbr_store;
       slice_width_mbs <= width[9:0];
       @(posedge clk);
       slice_start <= 1'b0;
-      mbaff_slice((width > 100) ? $urandom_range(width + 10, 1) : $urandom_range(30, 1));
+      if (alternate) mbaff_slice(4 * width, 1'b1);
+      else mbaff_slice((width > 100) ? $urandom_range(width + 10, 1) : $urandom_range(30, 1), 1'b0);
       idle(5);
     end
 
