@@ -190,8 +190,9 @@ module ez_nbr_store (
   endfunction
 
   // FIELD AND FRAME SCALING
-  // A frame MB doubles a field neighbor's vertical absMvdComp and takes its
-  // ref_idx above 1 as ref_idx above 0; a field MB halves a frame neighbor's.
+  // A frame MB doubles the vertical absMvdComp of a field neighbor and takes
+  // its ref_idx above 1 as ref_idx above 0. A field MB halves the vertical
+  // absMvdComp of a frame neighbor.
   function [EZ_NBR_W-1:0] rescale;
     input [EZ_NBR_W-1:0] edge_in;
     input double;
