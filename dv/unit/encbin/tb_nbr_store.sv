@@ -373,7 +373,7 @@ module tb_nbr_store;
     // first counts pairs here. The last slice is a picture 8,192 pixels wide
     // whose pair rows alternate between field and frame.
     for (int s = 0; s <= MBAFF_SLICES; s++) begin
-      bit alternate = (s == MBAFF_SLICES);
+      automatic bit alternate = (s == MBAFF_SLICES);
       width = alternate ? 512 : widths[$urandom_range(7, 0)];
       first = alternate ? 0 : $urandom_range(2 * width, 0);
       stall_max = (s % 3 == 0) ? 0 : 3;
