@@ -70,6 +70,8 @@ module ez_nbr_store_chk (
   logic [ 1:0] req_count;  // requests of the last requested MB
   logic        first_field;  // interpretation of its first response
   logic        rsp_second;  // the pending response answers a second request
+  logic        rsp_infer;  // interpretation asked by the pending request
+  logic        rsp_want_field;
 
   // A second request names the MB of the last one.
   wire         repeat_req = mbaff && req_count != 2'd0 && req_mb_addr + 1'b1 == req_expect;
@@ -78,16 +80,18 @@ module ez_nbr_store_chk (
 
   always_ff @(posedge clk) begin
     if (!aresetn) begin
-      in_slice    <= 1'b0;
-      req_expect  <= '0;
-      upd_expect  <= '0;
-      rsp_addr    <= '0;
-      first_mb    <= '0;
-      width_mbs   <= '0;
-      mbaff       <= 1'b0;
-      req_count   <= '0;
-      first_field <= 1'b0;
-      rsp_second  <= 1'b0;
+      in_slice       <= 1'b0;
+      req_expect     <= '0;
+      upd_expect     <= '0;
+      rsp_addr       <= '0;
+      first_mb       <= '0;
+      width_mbs      <= '0;
+      mbaff          <= 1'b0;
+      req_count      <= '0;
+      first_field    <= 1'b0;
+      rsp_second     <= 1'b0;
+      rsp_infer      <= 1'b0;
+      rsp_want_field <= 1'b0;
     end else if (slice_start) begin
       in_slice   <= 1'b1;
       first_mb   <= slice_first_mb;
@@ -100,9 +104,11 @@ module ez_nbr_store_chk (
     end else begin
       if (req_fire) begin
         req_expect <= req_mb_addr + 1'b1;
-        rsp_addr   <= req_mb_addr;
+        rsp_addr <= req_mb_addr;
         rsp_second <= repeat_req;
-        req_count  <= repeat_req ? 2'd2 : 2'd1;
+        rsp_infer <= req_infer;
+        rsp_want_field <= req_field;
+        req_count <= repeat_req ? 2'd2 : 2'd1;
       end
       if (rsp_fire && !rsp_second) first_field <= rsp_field;
       if (upd_fire) upd_expect <= upd_mb_addr + 1'b1;
@@ -125,6 +131,11 @@ module ez_nbr_store_chk (
   rsp_second_other_field :
   assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && rsp_second |-> rsp_field != first_field)
   else $error("second neighbor request with the same interpretation");
+
+  rsp_interpretation :
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && mbaff |->
+      rsp_field == (rsp_infer ? rsp_inferred_field : rsp_want_field))
+  else $error("neighbor response for another interpretation than the one asked");
 
   mbaff_first_even :
   assert property (@(posedge clk) disable iff (!aresetn) slice_start && slice_mbaff |-> !slice_first_mb[0])
