@@ -70,8 +70,9 @@ Units
      - Binarization and context selection of every syntax element, bin
        bundles
    * - ez_nbr_store
-     - Left neighbor registers and 512-MB top-row line buffer, one instance
-       per path
+     - Left pair registers and a top-row line buffer of 512 columns, each
+       entry holding two MB bottom edges and a pair flag, one instance per
+       path
    * - ez_ctx_mem
      - Encode, snapshot and decode banks of 460 contexts, init engine at 16
        contexts per cycle
