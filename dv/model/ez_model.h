@@ -57,12 +57,14 @@ extern "C" {
 #define EZ_P_ZERO_BYTE 11
 #define EZ_P_WIDTH 12           /* pic_width_in_mbs */
 #define EZ_P_PIC_SIZE 13        /* PicSizeInMbs */
-#define EZ_P_FIRST_MB 14        /* first_mb_in_slice */
+#define EZ_P_FIRST_MB 14        /* first_mb_in_slice, in MB pairs in MBAFF */
 #define EZ_P_HDR_BITS 15        /* header length (encode), slice_data() offset (decode) */
 #define EZ_P_OUT_CAP 16         /* bytes, read as unsigned; default 0xFFFFFFFF */
 #define EZ_P_STREAM 17          /* decode to m_axis: out_cap is not checked */
 #define EZ_P_QUEUE 18           /* copied into the decode trailer */
 #define EZ_P_INDEX 19           /* copied into the decode trailer */
+#define EZ_P_FIELD_PIC 20       /* field_pic_flag, descriptor bit 30 */
+#define EZ_P_MBAFF 21           /* MbaffFrameFlag, descriptor bit 31 */
 
 /* SLICE HEADER PARAMETERS (not in the descriptor) */
 #define EZ_P_FRAME_NUM 32       /* u(4) */
@@ -70,6 +72,7 @@ extern "C" {
 #define EZ_P_POC_LSB 34         /* u(8) */
 #define EZ_P_DIRECT_SPATIAL 35  /* direct_spatial_mv_pred_flag, B slices; default 1 */
 #define EZ_P_DEBLOCK_IDC 36     /* disable_deblocking_filter_idc; default 1 */
+#define EZ_P_BOTTOM_FIELD 37    /* bottom_field_flag of a field slice */
 
 /*
  * GENERATOR KNOBS
@@ -95,6 +98,8 @@ extern "C" {
 #define EZ_G_PCM_EP_PCT 81      /* PCM samples drawn from 0 to 3, to provoke emulation prevention; default 0 */
 #define EZ_G_STEER 82           /* 1: CABAC levels of 15 and above get the suffix bits and sign that lengthen
                                    outstanding-bit runs (use with EZ_G_LEVEL_LIMIT_PCT); default 0 */
+#define EZ_G_FIELD_PCT 83       /* MBAFF pairs with mb_field_decoding_flag 1; default 50 */
+#define EZ_G_PAIR_ALT 84        /* 1: the flag of the pair in row r, column c is (r + c) % 2; default 0 */
 
 /* RESULTS (read only, from the last gen, encode, check or decode) */
 #define EZ_RES_STATUS 96

@@ -117,6 +117,7 @@ void ez_model_init(void)
     m.k.intra_pct = 15;
     m.k.mvd_max = 64;
     m.k.mvd_limit_pct = 2;
+    m.k.field_pct = 50;
     m.ready = 1;
 }
 
@@ -148,6 +149,9 @@ static int *param_slot(int id)
     case EZ_P_POC_LSB: return &m.s.poc_lsb;
     case EZ_P_DIRECT_SPATIAL: return &m.s.direct_spatial;
     case EZ_P_DEBLOCK_IDC: return &m.s.deblock_idc;
+    case EZ_P_FIELD_PIC: return &m.s.field_pic;
+    case EZ_P_MBAFF: return &m.s.mbaff;
+    case EZ_P_BOTTOM_FIELD: return &m.s.bottom_field;
     case EZ_G_MB_COUNT: return &m.k.mb_count;
     case EZ_G_PCM_PCT: return &m.k.pcm_pct;
     case EZ_G_I16_PCT: return &m.k.i16_pct;
@@ -167,6 +171,8 @@ static int *param_slot(int id)
     case EZ_G_HEAVY: return &m.k.heavy;
     case EZ_G_PCM_EP_PCT: return &m.k.pcm_ep_pct;
     case EZ_G_STEER: return &m.k.steer;
+    case EZ_G_FIELD_PCT: return &m.k.field_pct;
+    case EZ_G_PAIR_ALT: return &m.k.pair_alt;
     default:
         if (id >= EZ_RES_STATUS && id <= EZ_RES_EST_BITS_HI)
             return &m.res[id - EZ_RES_STATUS];
@@ -225,6 +231,8 @@ int ez_model_set_desc(const uint32_t *desc)
     m.s.nal_ref_idc = (int)desc_field(desc, 26, 2);
     m.s.idr = (int)desc_field(desc, 28, 1);
     m.s.zero_byte = (int)desc_field(desc, 29, 1);
+    m.s.field_pic = (int)desc_field(desc, 30, 1);
+    m.s.mbaff = (int)desc_field(desc, 31, 1);
     m.s.width = (int)desc_field(desc, 32, 10);
     m.s.pic_size = (int)desc_field(desc, 64, 18);
     m.s.first_mb = (int)desc_field(desc, 96, 18);
@@ -249,6 +257,8 @@ void ez_model_get_desc(uint32_t *desc)
     desc_put(desc, 26, 2, (uint32_t)m.s.nal_ref_idc);
     desc_put(desc, 28, 1, (uint32_t)m.s.idr);
     desc_put(desc, 29, 1, (uint32_t)m.s.zero_byte);
+    desc_put(desc, 30, 1, (uint32_t)m.s.field_pic);
+    desc_put(desc, 31, 1, (uint32_t)m.s.mbaff);
     desc_put(desc, 32, 10, (uint32_t)m.s.width);
     desc_put(desc, 64, 18, (uint32_t)m.s.pic_size);
     desc_put(desc, 96, 18, (uint32_t)m.s.first_mb);
@@ -260,7 +270,12 @@ int ez_model_desc_check(int decode, int in_len, int stream)
 {
     const ez_slice *s = &m.s;
     ensure_init();
-    if (s->slice_type > 2 || s->chroma > 1 || s->width == 0 || s->width > 512 || s->first_mb >= s->pic_size)
+    if (s->slice_type > 2 || s->chroma > 1 || s->width == 0 || s->width > 512 || ez_first_addr(s) >= s->pic_size)
+        return EZ_ST_DESC_ERR;
+    if ((s->field_pic && s->mbaff) || (s->mbaff && s->pic_size % (2 * s->width)) ||
+        (!s->direct8x8 && (s->field_pic || s->mbaff)))
+        return EZ_ST_DESC_ERR;
+    if (!s->field_pic && (s->nref[0] > 15 || s->nref[1] > 15))
         return EZ_ST_DESC_ERR;
     if (!decode && s->hdr_bits == 0)
         return EZ_ST_DESC_ERR;
@@ -300,6 +315,9 @@ static const struct {
     {"pic_order_cnt_lsb", EZ_P_POC_LSB},
     {"direct_spatial_mv_pred_flag", EZ_P_DIRECT_SPATIAL},
     {"disable_deblocking_filter_idc", EZ_P_DEBLOCK_IDC},
+    {"field_pic_flag", EZ_P_FIELD_PIC},
+    {"mbaff_frame_flag", EZ_P_MBAFF},
+    {"bottom_field_flag", EZ_P_BOTTOM_FIELD},
     {"gen_mb_count", EZ_G_MB_COUNT},
     {"gen_pcm_pct", EZ_G_PCM_PCT},
     {"gen_i16_pct", EZ_G_I16_PCT},
@@ -319,6 +337,8 @@ static const struct {
     {"gen_heavy", EZ_G_HEAVY},
     {"gen_pcm_ep_pct", EZ_G_PCM_EP_PCT},
     {"gen_steer", EZ_G_STEER},
+    {"gen_field_pct", EZ_G_FIELD_PCT},
+    {"gen_pair_alt", EZ_G_PAIR_ALT},
 };
 
 int ez_model_param_id(const char *name)
@@ -867,7 +887,7 @@ int ez_model_encode(void)
     if (status == EZ_ST_OK && n > m.s.out_cap) {
         /* the whole slice is coded and the bytes past out_cap are dropped */
         status = EZ_ST_ENC_OVERFLOW;
-        err_mb = m.s.first_mb + (count > 0 ? count - 1 : 0);
+        err_mb = ez_first_addr(&m.s) + (count > 0 ? count - 1 : 0);
     }
     set_results(status, count, err_mb, (int)n, &res);
     m.res[EZ_RES_EP_BYTES - EZ_RES_STATUS] = (int)(n - (m.s.zero_byte ? 5 : 4) - w.bits / 8);
@@ -917,7 +937,7 @@ int ez_model_decode(void)
     memset(&r, 0, sizeof r);
     status = ez_model_desc_check(1, m.nal.len, 0);
     if (status == EZ_ST_OK) {
-        err_mb = m.s.first_mb;
+        err_mb = ez_first_addr(&m.s);
         status = decode_front(m.nal.data, m.nal.len, &rbsp, &rbsp_len);
     }
     if (status == EZ_ST_OK) {

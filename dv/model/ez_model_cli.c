@@ -13,7 +13,7 @@ static void usage(void)
             "  gen --seed N [--params F] [--random] [--set NAME=VALUE]... [--rec F] [--nal F] [--stream F]\n"
             "      [--save-params F]\n"
             "      random records of one slice, its slice NAL unit, and the slice wrapped for a decoder\n"
-            "  roundtrip --seeds N [--first S] [--set NAME=VALUE]...\n"
+            "  roundtrip --seeds N [--first S] [--interlaced K] [--set NAME=VALUE]...\n"
             "      encode and decode random slices of random shapes and compare records and contexts\n"
             "  decode FILE.264 [--out DIR] [--quiet]\n"
             "      decode every CABAC slice of a stream into records, parsing SPS, PPS and slice headers\n"
@@ -94,6 +94,44 @@ static void random_slice(uint32_t seed, int allow_inter)
     ez_model_set(EZ_G_PCM_ALIGN_RANDOM, PICK(2));
     ez_model_set(EZ_G_SKIP_PCT, PICK(60));
     ez_model_set(EZ_G_INTRA_PCT, PICK(40));
+#undef PICK
+}
+
+/* Turn the slice into a field slice (kind 1), an MBAFF slice (kind 2) or either (kind 3) */
+static void interlace_slice(uint32_t seed, int kind)
+{
+    uint32_t r = mix(seed * 2246822519U + 977);
+    int width = ez_model_get(EZ_P_WIDTH), rows, pic_size, mbaff;
+
+#define PICK(n) ((int)((r = mix(r + 0x9e3779b9U)) % (uint32_t)(n)))
+    mbaff = kind == 3 ? PICK(2) : kind == 2;
+    rows = 1 + PICK(4);
+    if (PICK(6) == 0)
+        width = 1 + PICK(3);
+    pic_size = width * rows * (mbaff ? 2 : 1);
+    ez_model_set(EZ_P_WIDTH, width);
+    ez_model_set(EZ_P_PIC_SIZE, pic_size);
+    ez_model_set(EZ_P_FIELD_PIC, !mbaff);
+    ez_model_set(EZ_P_MBAFF, mbaff);
+    ez_model_set(EZ_P_BOTTOM_FIELD, mbaff ? 0 : PICK(2));
+    ez_model_set(EZ_P_DIRECT8X8, 1);
+    if (mbaff) {
+        int pairs = pic_size / 2;
+        ez_model_set(EZ_P_FIRST_MB, PICK(3) == 0 ? PICK(pairs) : 0);
+        ez_model_set(EZ_G_MB_COUNT, PICK(3) ? 0 : 2 * (1 + PICK(pairs)));
+    } else {
+        ez_model_set(EZ_P_FIRST_MB, PICK(3) == 0 ? PICK(pic_size) : 0);
+        ez_model_set(EZ_G_MB_COUNT, PICK(3) ? 0 : 1 + PICK(pic_size));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF0, PICK(31));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF1, PICK(31));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF0, 0);
+    }
+    ez_model_set(EZ_G_FIELD_PCT, PICK(5) * 25);
+    ez_model_set(EZ_G_PAIR_ALT, PICK(5) == 0);
+    ez_model_set(EZ_G_SKIP_PCT, PICK(3) ? PICK(60) : 70);
 #undef PICK
 }
 
@@ -355,6 +393,9 @@ static int cmd_gen(int argc, char **argv)
             }
         } else if (!strcmp(argv[i], "--random")) {
             random_slice((uint32_t)seed, 1);
+            decoder_shape();
+        } else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc) {
+            interlace_slice((uint32_t)seed, atoi(argv[++i]));
             decoder_shape();
         } else if (!strcmp(argv[i], "--set") && i + 1 < argc) {
             if (set_option(argv[++i]))
@@ -1007,13 +1048,15 @@ static int cmd_errcheck(void)
 /* Decode cut and corrupted slices: the decoder must end, and its records must be valid records. */
 static int cmd_fuzz(int argc, char **argv)
 {
-    int seeds = 500, failed = 0;
+    int seeds = 500, failed = 0, interlaced = 0;
     int by_status[256];
 
     memset(by_status, 0, sizeof by_status);
     for (int i = 0; i < argc; i++) {
         if (!strcmp(argv[i], "--seeds") && i + 1 < argc)
             seeds = atoi(argv[++i]);
+        else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc)
+            interlaced = atoi(argv[++i]);
         else
             usage();
     }
@@ -1025,6 +1068,8 @@ static int cmd_fuzz(int argc, char **argv)
 
         ez_model_init();
         random_slice((uint32_t)seed, 1);
+        if (interlaced)
+            interlace_slice((uint32_t)seed, interlaced);
         ez_model_set(EZ_P_ENTROPY, seed & 1);
         ez_model_gen_slice(seed);
         ez_model_write_header();
@@ -1148,7 +1193,7 @@ static int roundtrip_one(uint32_t seed, int verbose)
 
 static int cmd_roundtrip(int argc, char **argv)
 {
-    int seeds = 100, first = 1, failed = 0, inter = 1, verbose = 0;
+    int seeds = 100, first = 1, failed = 0, inter = 1, verbose = 0, interlaced = 0;
     char *sets[32];
     int nsets = 0;
     long mbs = 0, bins = 0;
@@ -1162,6 +1207,8 @@ static int cmd_roundtrip(int argc, char **argv)
             inter = 0;
         else if (!strcmp(argv[i], "--verbose"))
             verbose = 1;
+        else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc)
+            interlaced = atoi(argv[++i]);
         else if (!strcmp(argv[i], "--set") && i + 1 < argc && nsets < 32)
             sets[nsets++] = argv[++i];
         else
@@ -1170,6 +1217,8 @@ static int cmd_roundtrip(int argc, char **argv)
     for (int s = first; s < first + seeds; s++) {
         ez_model_init();
         random_slice((uint32_t)s, inter);
+        if (interlaced)
+            interlace_slice((uint32_t)s, interlaced);
         for (int j = 0; j < nsets; j++)
             if (set_option(sets[j]))
                 return 2;

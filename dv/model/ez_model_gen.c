@@ -31,25 +31,36 @@ typedef struct {
     const ez_slice *s;
     int addr;
     int8_t (*modes)[16]; /* Intra4x4PredMode by luma4x4BlkIdx, -1 when the MB is not I_NxN */
+    ez_nbr_map map;      /* MBAFF neighbors */
 } gen_ctx;
 
 static int mb_avail(gen_ctx *g, int addr)
 {
-    return addr >= g->s->first_mb && addr < g->addr;
+    return addr >= ez_first_addr(g->s) && addr < g->addr;
 }
 
+/* In MBAFF the samples next to an MB come from the neighboring pairs, or from the top MB of a frame pair. */
 static int left_avail(gen_ctx *g)
 {
+    if (g->s->mbaff)
+        return ((g->addr / 2) % g->s->width) && mb_avail(g, g->addr - 2 - (g->addr & 1));
     return (g->addr % g->s->width) && mb_avail(g, g->addr - 1);
 }
 
 static int top_avail(gen_ctx *g)
 {
+    if (g->s->mbaff)
+        return ((g->addr & 1) && !g->map.cur_field) || mb_avail(g, 2 * (g->addr / 2 - g->s->width));
     return mb_avail(g, g->addr - g->s->width);
 }
 
 static int topleft_avail(gen_ctx *g)
 {
+    if (g->s->mbaff) {
+        if ((g->addr & 1) && !g->map.cur_field)
+            return left_avail(g);
+        return ((g->addr / 2) % g->s->width) && mb_avail(g, 2 * (g->addr / 2 - g->s->width - 1));
+    }
     return (g->addr % g->s->width) && mb_avail(g, g->addr - g->s->width - 1);
 }
 
@@ -103,10 +114,27 @@ static int pick_16x16_mode(rng *r, int a, int b, int d, int chroma_order)
     return list[below(r, n)];
 }
 
-/* mode of the 4x4 block at (bx, by) in 4x4 units, looking into the neighbor MBs */
-static int nbr_mode(gen_ctx *g, int bx, int by, int *avail)
+/* mode of the 4x4 block at (bx, by) in 4x4 units, looking into the neighbor MBs. In MBAFF an 8x8
+   block's neighbor is found as an 8x8 block. */
+static int nbr_mode(gen_ctx *g, int bx, int by, int *avail, int t8x8)
 {
     int addr = g->addr;
+
+    if (g->s->mbaff && (bx < 0 || by < 0)) {
+        int xw, yw, idx, m;
+        ez_nbr *n = ez_nbr_locate(&g->map, bx < 0 ? -1 : 4 * bx, by < 0 ? -1 : 4 * by, 16, 16, &xw, &yw);
+        if (!n) {
+            *avail = 0;
+            return 2;
+        }
+        *avail = 1;
+        if (t8x8)
+            idx = 4 * ((yw / 8) * 2 + xw / 8) + (bx < 0 ? 1 : 2);
+        else
+            idx = 8 * (yw / 8) + 4 * (xw / 8) + 2 * ((yw / 4) & 1) + ((xw / 4) & 1);
+        m = g->modes[n - g->map.nbr][idx];
+        return m < 0 ? 2 : m;
+    }
     if (bx < 0) {
         if (!left_avail(g)) {
             *avail = 0;
@@ -145,8 +173,8 @@ static void gen_nxn_modes(rng *r, gen_ctx *g, ez_mb *mb, int any)
             by = 2 * (i / 8) + ((i / 2) & 1);
         }
         block_avail(g, 4 * bx, 4 * by, &a, &b, &d);
-        ma = nbr_mode(g, bx - 1, by, &avail_a);
-        mbm = nbr_mode(g, bx, by - 1, &avail_b);
+        ma = nbr_mode(g, bx - 1, by, &avail_a, mb->t8x8);
+        mbm = nbr_mode(g, bx, by - 1, &avail_b, mb->t8x8);
         pred = (!avail_a || !avail_b) ? 2 : (ma < mbm ? ma : mbm);
         if (any) {
             mb->prev_flag[i] = below(r, 2);
@@ -282,8 +310,12 @@ static void gen_inter(rng *r, const ez_slice *s, const ez_gen_knobs *k, ez_mb *m
         for (int i = 0; i < parts; i++) {
             int pred = info.p8x8 ? ez_sub_pred(s->slice_type, mb->sub_type[i]) : info.pred[i];
             int direct = info.p8x8 && s->slice_type == EZ_SLICE_B && mb->sub_type[i] == 0;
-            if ((pred & flag) && !direct && !info.ref0 && s->nref[list] > 0)
-                mb->ref[list][i] = below(r, s->nref[list] + 1);
+            int range = ez_ref_range(s, mb->field, list);
+            if ((pred & flag) && !direct && !info.ref0 && range > 0) {
+                mb->ref[list][i] = below(r, range + 1);
+                if (s->mbaff && chance(r, 20))
+                    mb->ref[list][i] = range;
+            }
         }
     }
     mb->mvd_count = ez_mvd_pairs(s, mb);
@@ -300,32 +332,69 @@ static void gen_inter(rng *r, const ez_slice *s, const ez_gen_knobs *k, ez_mb *m
     mb->t8x8 = ez_t8x8_allowed(s, mb, &info) && chance(r, k->t8x8_pct);
 }
 
+/* The pair's flag when both its MBs are skipped */
+static int gen_inferred(const ez_slice *s, const ez_mb *mbs, int first, int addr)
+{
+    int pair = addr / 2, left = 2 * (pair - 1), above = 2 * (pair - s->width);
+
+    if (pair % s->width && left >= first)
+        return mbs[left - first].field;
+    if (above >= first)
+        return mbs[above - first].field;
+    return 0;
+}
+
 int ez_gen_slice_mbs(const ez_slice *s, const ez_gen_knobs *k, uint32_t seed, ez_mb **out)
 {
     rng r;
     gen_ctx g;
-    int count = k->mb_count > 0 ? k->mb_count : s->pic_size - s->first_mb;
+    int first = ez_first_addr(s);
+    int count = k->mb_count > 0 ? k->mb_count : s->pic_size - first;
     ez_mb *mbs;
 
-    if (count > s->pic_size - s->first_mb)
-        count = s->pic_size - s->first_mb;
+    if (count > s->pic_size - first)
+        count = s->pic_size - first;
     if (count < 0)
         count = 0;
+    if (s->mbaff)
+        count = (count + 1) & ~1;
     mbs = (ez_mb*)calloc((size_t)(count > 0 ? count : 1), sizeof *mbs);
     r.state = 0x45a4301ull * 0x100000001ull ^ seed;
     next(&r);
     g.s = s;
     g.modes = (int8_t (*)[16])malloc((size_t)(s->pic_size + 1) * sizeof *g.modes);
     memset(g.modes, -1, (size_t)(s->pic_size + 1) * sizeof *g.modes);
+    memset(&g.map, 0, sizeof g.map);
+    g.map.s = s;
+    g.map.nbr = (ez_nbr *)calloc((size_t)s->pic_size + 1, sizeof *g.map.nbr);
 
     for (int i = 0; i < count; i++) {
         ez_mb *mb = &mbs[i];
         ez_mbinfo info;
 
-        g.addr = s->first_mb + i;
+        g.addr = first + i;
         mb->addr = g.addr;
+
+        /* pair flag, the inferred one for a pair of two skipped MBs */
+        if (s->mbaff) {
+            int row = g.addr / 2 / s->width, col = g.addr / 2 % s->width;
+            if (!(g.addr & 1))
+                mb->field = k->pair_alt ? (row + col) % 2 : chance(&r, k->field_pct);
+            else
+                mb->field = mbs[i - 1].field;
+            g.map.cur = g.addr;
+            g.map.cur_field = mb->field;
+            g.map.nbr[g.addr].avail = 1;
+            g.map.nbr[g.addr].field = (uint8_t)mb->field;
+        }
         if (s->slice_type != EZ_SLICE_I && chance(&r, k->skip_pct)) {
             mb->skip = 1;
+            if (s->mbaff && (g.addr & 1) && mbs[i - 1].skip) {
+                mb->field = gen_inferred(s, mbs, first, g.addr);
+                mbs[i - 1].field = mb->field;
+                g.map.nbr[g.addr].field = (uint8_t)mb->field;
+                g.map.nbr[g.addr - 1].field = (uint8_t)mb->field;
+            }
             continue;
         }
         if (s->slice_type == EZ_SLICE_I || chance(&r, k->intra_pct))
@@ -343,6 +412,7 @@ int ez_gen_slice_mbs(const ez_slice *s, const ez_gen_knobs *k, uint32_t seed, ez
             gen_blocks(&r, s, k, mb);
     }
     free(g.modes);
+    free(g.map.nbr);
     *out = mbs;
     return count;
 }

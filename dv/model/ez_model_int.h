@@ -42,6 +42,7 @@ typedef struct {
     int addr;
     int mb_type;
     int skip;
+    int field; /* mb_field_decoding_flag of the pair, MBAFF only */
     int t8x8;
     int cbp;
     int qp_delta;
@@ -83,6 +84,9 @@ typedef struct {
     int poc_lsb;
     int direct_spatial;
     int deblock_idc;
+    int field_pic;
+    int mbaff;
+    int bottom_field;
 } ez_slice;
 
 /* What the syntax of an MB implies, from its mb_type and sub_mb_types. */
@@ -120,12 +124,33 @@ typedef struct {
     uint8_t cbf_luma[16]; /* by luma4x4BlkIdx */
     uint8_t cbf_cdc[2];
     uint8_t cbf_cac[2][4];
+    uint8_t field;          /* field MB */
     uint8_t ref_gt0[2][4];  /* by 8x8 block */
+    uint8_t ref_gt1[2][4];
     uint16_t mvd_abs[2][16][2]; /* by 4x4 block in raster order */
     int8_t ipred[16]; /* Intra4x4PredMode by luma4x4BlkIdx, -1 when not I_NxN */
     uint8_t tc_luma[16]; /* CAVLC TotalCoeff by luma4x4BlkIdx */
     uint8_t tc_chroma[2][4];
 } ez_nbr;
+
+/* NEIGHBORS, shared by both entropy modes, both directions and the generator */
+typedef struct {
+    const ez_slice *s;
+    ez_nbr *nbr;   /* by MB address */
+    int cur;       /* current MB address */
+    int cur_field; /* field interpretation of the current MB */
+} ez_nbr_map;
+
+int ez_first_addr(const ez_slice *s);
+int ez_ref_range(const ez_slice *s, int field, int list);
+ez_nbr *ez_nbr_at(const ez_nbr_map *m, int addr);
+ez_nbr *ez_nbr_locate(const ez_nbr_map *m, int xn, int yn, int max_w, int max_h, int *xw, int *yw);
+ez_nbr *ez_nbr_mb(const ez_nbr_map *m, int top);
+ez_nbr *ez_nbr_pair(const ez_nbr_map *m, int top);
+int ez_nbr_inferred_field(const ez_nbr_map *m);
+int ez_nbr_field_inc(const ez_nbr_map *m);
+int ez_nbr_ref_gt(const ez_nbr_map *m, const ez_nbr *n, int list, int part);
+int ez_nbr_mvd(const ez_nbr_map *m, const ez_nbr *n, int list, int blk, int comp);
 
 /* Bit writer */
 typedef struct {
@@ -170,6 +195,7 @@ extern const int8_t ez_cabac_mn[EZ_MODEL_CTX_COUNT][4][2];
 extern const uint8_t ez_range_lps[64][4];
 extern const uint8_t ez_trans_lps[64];
 extern const uint8_t ez_sig8x8_inc[63];
+extern const uint8_t ez_sig8x8_field_inc[63];
 extern const uint8_t ez_last8x8_inc[63];
 
 /* BIT WRITER AND READER */
@@ -277,6 +303,8 @@ typedef struct {
     int heavy;
     int pcm_ep_pct;
     int steer;
+    int field_pct;
+    int pair_alt;
 } ez_gen_knobs;
 
 int ez_gen_slice_mbs(const ez_slice *s, const ez_gen_knobs *k, uint32_t seed, ez_mb **mbs);

@@ -59,6 +59,7 @@ void ez_rec_pack(const ez_slice *s, const ez_mb *mb, ez_beats *out)
 
     memset(beat, 0, sizeof beat);
     set_bits(beat, 0, 18, (uint32_t)mb->addr);
+    set_bits(beat, 54, 1, (uint32_t)(s->mbaff && mb->field));
     set_bits(beat, 124, 4, 1);
     if (mb->skip) {
         set_bits(beat, 24, 1, 1);
@@ -144,6 +145,19 @@ static int popcount64(uint64_t v)
     return n;
 }
 
+/* mb_field_decoding_flag of a pair whose MBs are both skipped, from the flags of the slice's pairs so far */
+static int inferred_field(const ez_slice *s, const ez_mb *mbs, int k)
+{
+    int first = ez_first_addr(s), pair = (first + k) / 2;
+    int left = 2 * (pair - 1) - first, above = 2 * (pair - s->width) - first;
+
+    if (pair % s->width && left >= 0)
+        return mbs[left].field;
+    if (above >= 0)
+        return mbs[above].field;
+    return 0;
+}
+
 int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *count, int *err_mb, int *starts)
 {
     int pos = 0, k = 0, cap = 64, status = EZ_ST_OK;
@@ -151,7 +165,7 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
 
     while (pos < in->count) {
         const uint32_t *h = in->beat[pos];
-        int expected = s->first_mb + k;
+        int expected = ez_first_addr(s) + k;
         ez_mb *mb;
         ez_mbinfo info;
         int qp_raw, block_count, cats[EZ_MAX_BLOCKS], idxs[EZ_MAX_BLOCKS], n_exp, next;
@@ -173,7 +187,23 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
         }
         mb->addr = expected;
         mb->skip = (int)get_bits(h, 24, 1);
+        mb->field = (int)get_bits(h, 54, 1);
         pos++;
+
+        /* the pair's flag */
+        if (mb->field && !s->mbaff) {
+            status = EZ_ST_ENC_RECORD;
+            break;
+        }
+        if (s->mbaff && (expected & 1)) {
+            const ez_mb *top = &mbs[k - 1];
+            if (mb->field != top->field ||
+                (mb->skip && top->skip && mb->field != inferred_field(s, mbs, k - 1))) {
+                status = EZ_ST_ENC_RECORD;
+                break;
+            }
+        }
+
         if (mb->skip) {
             if (s->slice_type == EZ_SLICE_I || get_bits(h, 25, 1)) {
                 status = EZ_ST_ENC_RECORD;
@@ -260,9 +290,10 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
                     int pred = info.p8x8 ? ez_sub_pred(s->slice_type, mb->sub_type[i] % 13) : info.pred[i];
                     int direct = info.p8x8 && s->slice_type == EZ_SLICE_B && mb->sub_type[i] == 0;
                     int v = (int)get_bits(b, (list ? 36 : 16) + 5 * i, 5);
-                    if (!(pred & flag) || direct || info.ref0 || s->nref[list] == 0)
+                    int range = ez_ref_range(s, mb->field, list);
+                    if (!(pred & flag) || direct || info.ref0 || range == 0)
                         continue;
-                    if (v > s->nref[list])
+                    if (v > range)
                         bad = 1;
                     mb->ref[list][i] = v;
                 }
@@ -385,7 +416,14 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
 
     if (status == EZ_ST_OK && k == 0) {
         status = EZ_ST_ENC_SHORT;
-        *err_mb = s->first_mb;
+        *err_mb = ez_first_addr(s);
+    }
+
+    /* an MBAFF slice holds whole pairs */
+    if (status == EZ_ST_OK && s->mbaff && (k & 1)) {
+        status = EZ_ST_ENC_RECORD;
+        k--;
+        *err_mb = ez_first_addr(s) + k;
     }
     if (status == EZ_ST_OK)
         *err_mb = 0;

@@ -3,6 +3,161 @@
 
 #include "ez_model_int.h"
 
+/* SLICE GEOMETRY */
+
+int ez_first_addr(const ez_slice *s)
+{
+    return s->mbaff ? 2 * s->first_mb : s->first_mb;
+}
+
+/* Largest ref_idx of an MB, or 0 when ref_idx is not coded. */
+int ez_ref_range(const ez_slice *s, int field, int list)
+{
+    if (s->mbaff && field)
+        return 2 * s->nref[list] + 1;
+    return s->nref[list];
+}
+
+ez_nbr *ez_nbr_at(const ez_nbr_map *m, int addr)
+{
+    if (addr < ez_first_addr(m->s) || addr < 0 || addr >= m->cur)
+        return NULL;
+    return m->nbr[addr].avail ? &m->nbr[addr] : NULL;
+}
+
+/* NEIGHBORING LOCATIONS (ITU-T Rec. H.264, 6.4.12) */
+
+/*
+ * MB holding location (xn, yn) relative to the current MB, for the A (xn < 0) and B (yn < 0)
+ * neighbors. In an MBAFF frame the MB and yw follow Table 6-4.
+ */
+ez_nbr *ez_nbr_locate(const ez_nbr_map *m, int xn, int yn, int max_w, int max_h, int *xw, int *yw)
+{
+    const ez_slice *s = m->s;
+    int cur = m->cur, addr, ym = yn;
+    ez_nbr *n;
+
+    if (xn >= 0 && xn < max_w && yn >= 0 && yn < max_h) {
+        *xw = xn;
+        *yw = yn;
+        return &m->nbr[cur];
+    }
+    if (xn >= max_w || yn >= max_h || (xn < 0 && yn < 0))
+        return NULL;
+
+    if (!s->mbaff) {
+        if (xn < 0) {
+            if (cur % s->width == 0)
+                return NULL;
+            addr = cur - 1;
+        } else {
+            addr = cur - s->width;
+        }
+    } else {
+        int pair = cur / 2, bottom = cur & 1;
+
+        if (xn < 0) {
+            int a = 2 * (pair - 1), a_field;
+            if (pair % s->width == 0 || !ez_nbr_at(m, a))
+                return NULL;
+            a_field = m->nbr[a].field;
+            if (!m->cur_field) {
+                if (!a_field) {
+                    addr = a + bottom;
+                } else {
+                    addr = a + (yn & 1);
+                    ym = (yn + bottom * max_h) >> 1;
+                }
+            } else if (!a_field) {
+                int row = 2 * yn + bottom;
+                addr = a + (row >= max_h);
+                ym = row >= max_h ? row - max_h : row;
+            } else {
+                addr = a + bottom;
+            }
+        } else {
+            int b = 2 * (pair - s->width);
+            if (!m->cur_field && bottom) {
+                addr = cur - 1;
+            } else {
+                if (b < 0 || !ez_nbr_at(m, b))
+                    return NULL;
+                if (m->cur_field && !bottom && !m->nbr[b].field) {
+                    addr = b + 1;
+                    ym = 2 * yn;
+                } else if (m->cur_field && !bottom) {
+                    addr = b;
+                } else {
+                    addr = b + 1;
+                }
+            }
+        }
+    }
+    n = ez_nbr_at(m, addr);
+    if (!n)
+        return NULL;
+    *xw = (xn + max_w) % max_w;
+    *yw = (ym + max_h) % max_h;
+    return n;
+}
+
+/* mbAddrA (top 0) or mbAddrB (top 1) of the current MB */
+ez_nbr *ez_nbr_mb(const ez_nbr_map *m, int top)
+{
+    int xw, yw;
+    return ez_nbr_locate(m, top ? 0 : -1, top ? -1 : 0, 16, 16, &xw, &yw);
+}
+
+/* MBAFF: top MB of the left (top 0) or upper (top 1) pair, when that pair is in the slice */
+ez_nbr *ez_nbr_pair(const ez_nbr_map *m, int top)
+{
+    int pair = m->cur / 2;
+
+    if (top)
+        return ez_nbr_at(m, 2 * (pair - m->s->width));
+    return pair % m->s->width ? ez_nbr_at(m, 2 * (pair - 1)) : NULL;
+}
+
+/* mb_field_decoding_flag of a pair that codes none */
+int ez_nbr_inferred_field(const ez_nbr_map *m)
+{
+    ez_nbr *a = ez_nbr_pair(m, 0), *b = ez_nbr_pair(m, 1);
+
+    if (a)
+        return a->field;
+    return b ? b->field : 0;
+}
+
+/* ctxIdxInc of mb_field_decoding_flag */
+int ez_nbr_field_inc(const ez_nbr_map *m)
+{
+    ez_nbr *a = ez_nbr_pair(m, 0), *b = ez_nbr_pair(m, 1);
+    return (a && a->field) + (b && b->field);
+}
+
+/* condTermFlag of ref_idx for 8x8 partition part of neighbor n. A frame MB of an MBAFF frame takes a
+   field neighbor's reference as nonzero only above 1. */
+int ez_nbr_ref_gt(const ez_nbr_map *m, const ez_nbr *n, int list, int part)
+{
+    if (m->s->mbaff && !m->cur_field && n->field)
+        return n->ref_gt1[list][part];
+    return n->ref_gt0[list][part];
+}
+
+/* absMvdComp of 4x4 block blk (raster order) of neighbor n, scaled between field and frame MBs */
+int ez_nbr_mvd(const ez_nbr_map *m, const ez_nbr *n, int list, int blk, int comp)
+{
+    int v = n->mvd_abs[list][blk][comp];
+
+    if (comp == 1 && m->s->mbaff) {
+        if (!m->cur_field && n->field)
+            v *= 2;
+        else if (m->cur_field && !n->field)
+            v /= 2;
+    }
+    return v;
+}
+
 /* MB TYPE SEMANTICS */
 
 static const char *const b_mb_bins[24] = {
@@ -230,6 +385,7 @@ typedef struct {
     ez_cabac *c;
     ez_nbr *nbr;
     int cur;
+    ez_nbr_map map;
     ez_mb *mb;
     ez_mbinfo info;
     int mvd_next;
@@ -253,7 +409,7 @@ static void mark_reset(void)
 
 static void mark_bin(coder *x, int kind)
 {
-    int k = x->cur - x->s->first_mb;
+    int k = x->cur - ez_first_addr(x->s);
 
     if (x->c->decode || k < 0)
         return;
@@ -286,41 +442,33 @@ int ez_syntax_mark(int kind, int k)
 
 static ez_nbr *mb_at(coder *x, int addr)
 {
-    if (addr < x->s->first_mb || addr < 0 || addr >= x->cur)
-        return NULL;
-    return x->nbr[addr].avail ? &x->nbr[addr] : NULL;
+    return ez_nbr_at(&x->map, addr);
 }
 
 static ez_nbr *mb_left(coder *x)
 {
-    return (x->cur % x->s->width) ? mb_at(x, x->cur - 1) : NULL;
+    return ez_nbr_mb(&x->map, 0);
 }
 
 static ez_nbr *mb_top(coder *x)
 {
-    return mb_at(x, x->cur - x->s->width);
+    return ez_nbr_mb(&x->map, 1);
 }
 
 static ez_nbr *mb_dir(coder *x, int top)
 {
-    return top ? mb_top(x) : mb_left(x);
+    return ez_nbr_mb(&x->map, top);
 }
 
 /* 4x4 block neighbor in 4x4 units: returns the MB and the raster position */
 static ez_nbr *blk_nbr(coder *x, int bx, int by, int top, int *nx, int *ny)
 {
-    if (top)
-        by--;
-    else
-        bx--;
-    if (bx >= 0 && by >= 0) {
-        *nx = bx;
-        *ny = by;
-        return &x->nbr[x->cur];
-    }
-    *nx = (bx + 4) & 3;
-    *ny = (by + 4) & 3;
-    return mb_dir(x, top);
+    int xw, yw;
+    ez_nbr *n = ez_nbr_locate(&x->map, 4 * bx - !top, 4 * by - top, 16, 16, &xw, &yw);
+
+    *nx = xw / 4;
+    *ny = yw / 4;
+    return n;
 }
 
 static int blk4_index(int bx, int by)
@@ -501,12 +649,12 @@ static int code_mb_type(coder *x, int value)
 static int code_ref(coder *x, int list, int bx, int by, int value)
 {
     int nx, ny, k = 0, ctx;
-    int max = x->s->nref[list];
+    int max = ez_ref_range(x->s, x->map.cur_field, list);
     int inc = 0;
 
     for (int top = 0; top < 2; top++) {
         ez_nbr *n = blk_nbr(x, bx, by, top, &nx, &ny);
-        if (n && n->ref_gt0[list][(ny / 2) * 2 + nx / 2])
+        if (n && ez_nbr_ref_gt(&x->map, n, list, (ny / 2) * 2 + nx / 2))
             inc += top ? 2 : 1;
     }
     ctx = 54 + inc;
@@ -529,7 +677,7 @@ static int code_mvd(coder *x, int list, int comp, int bx, int by, int value)
     for (int top = 0; top < 2; top++) {
         ez_nbr *n = blk_nbr(x, bx, by, top, &nx, &ny);
         if (n)
-            sum += n->mvd_abs[list][ny * 4 + nx][comp];
+            sum += ez_nbr_mvd(&x->map, n, list, ny * 4 + nx, comp);
     }
     inc = sum < 3 ? 0 : sum > 32 ? 2 : 1;
     while (k < 9) {
@@ -611,8 +759,10 @@ static void set_ref(coder *x, int list, int bx, int by, int w, int h, int ref)
 {
     ez_nbr *n = &x->nbr[x->cur];
     for (int j = by; j < by + h; j += 2)
-        for (int i = bx; i < bx + w; i += 2)
+        for (int i = bx; i < bx + w; i += 2) {
             n->ref_gt0[list][(j / 2) * 2 + i / 2] = ref > 0;
+            n->ref_gt1[list][(j / 2) * 2 + i / 2] = ref > 1;
+        }
 }
 
 static void code_inter_pred(coder *x)
@@ -628,7 +778,7 @@ static void code_inter_pred(coder *x)
             if (!(info->pred[p] & flag))
                 continue;
             part_geometry(info->shape, p, &bx, &by, &w, &h);
-            if (s->nref[list] > 0)
+            if (ez_ref_range(s, x->map.cur_field, list) > 0)
                 mb->ref[list][p] = code_ref(x, list, bx, by, mb->ref[list][p]);
             else
                 mb->ref[list][p] = 0;
@@ -666,7 +816,7 @@ static void code_sub_pred(coder *x)
                 continue;
             if (!(ez_sub_pred(s->slice_type, mb->sub_type[i]) & flag))
                 continue;
-            if (s->nref[list] > 0 && !x->info.ref0)
+            if (ez_ref_range(s, x->map.cur_field, list) > 0 && !x->info.ref0)
                 mb->ref[list][i] = code_ref(x, list, bx, by, mb->ref[list][i]);
             else
                 mb->ref[list][i] = 0;
@@ -746,16 +896,17 @@ static int code_cbp(coder *x, int value)
     int luma = 0, chroma = 0;
 
     for (int b8 = 0; b8 < 4; b8++) {
-        int ca, cb;
-        if (b8 & 1)
-            ca = !((luma >> (b8 - 1)) & 1);
-        else
-            ca = a && !a->pcm && !(!a->skip && ((a->cbp_luma >> (b8 + 1)) & 1));
-        if (b8 & 2)
-            cb = !((luma >> (b8 - 2)) & 1);
-        else
-            cb = t && !t->pcm && !(!t->skip && ((t->cbp_luma >> (b8 + 2)) & 1));
-        luma |= bin(x, 73 + ca + 2 * cb, (value >> b8) & 1) << b8;
+        int cond[2];
+        for (int top = 0; top < 2; top++) {
+            int xw, yw, nb;
+            ez_nbr *n = ez_nbr_locate(&x->map, (b8 & 1) * 8 - !top, (b8 >> 1) * 8 - top, 16, 16, &xw, &yw);
+            nb = (yw / 8) * 2 + xw / 8;
+            if (n == &x->nbr[x->cur])
+                cond[top] = !((luma >> nb) & 1);
+            else
+                cond[top] = n && !n->pcm && !(!n->skip && ((n->cbp_luma >> nb) & 1));
+        }
+        luma |= bin(x, 73 + cond[0] + 2 * cond[1], (value >> b8) & 1) << b8;
     }
     if (x->s->chroma) {
         int v = (value >> 4) & 3;
@@ -810,23 +961,13 @@ static int cbf_cond(coder *x, int cat, int idx, int top)
         }
     } else if (cat == EZ_CAT_CHROMA_AC) {
         int c = idx >> 2, b = idx & 3;
-        int bx = b & 1, by = b >> 1, nb;
-        if (top)
-            by--;
-        else
-            bx--;
-        if (bx >= 0 && by >= 0) {
-            n = &x->nbr[x->cur];
-        } else {
-            n = mb_dir(x, top);
-            bx &= 1;
-            by &= 1;
-        }
+        int xw, yw, nb;
+        n = ez_nbr_locate(&x->map, (b & 1) * 4 - !top, (b >> 1) * 4 - top, 8, 8, &xw, &yw);
         if (!n)
             return x->info.intra;
         if (n->pcm)
             return 1;
-        nb = by * 2 + bx;
+        nb = (yw / 4) * 2 + xw / 4;
         avail = !n->skip && n->cbp_chroma == 2;
         value = n->cbf_cac[c][nb];
     } else {
@@ -869,6 +1010,7 @@ static int code_block(coder *x, int cat, int idx, ez_block *blk)
     int size = ez_cat_size(cat);
     int dec = x->c->decode;
     int last = 0, eq1 = 0, gt1 = 0, j;
+    int field = x->map.cur_field;
     uint64_t sig;
     int16_t *lev;
 
@@ -893,13 +1035,16 @@ static int code_block(coder *x, int cat, int idx, ez_block *blk)
         int i;
         for (i = 0; i < size - 1; i++) {
             int sctx, lctx;
-            if (cat == EZ_CAT_LUMA_8X8) {
+            if (cat == EZ_CAT_LUMA_8X8 && field) {
+                sctx = 436 + ez_sig8x8_field_inc[i];
+                lctx = 451 + ez_last8x8_inc[i];
+            } else if (cat == EZ_CAT_LUMA_8X8) {
                 sctx = 402 + ez_sig8x8_inc[i];
                 lctx = 417 + ez_last8x8_inc[i];
             } else {
                 int inc = cat == EZ_CAT_CHROMA_DC ? (i < 2 ? i : 2) : i;
-                sctx = 105 + sig_off[cat] + inc;
-                lctx = 166 + sig_off[cat] + inc;
+                sctx = (field ? 277 : 105) + sig_off[cat] + inc;
+                lctx = (field ? 338 : 166) + sig_off[cat] + inc;
             }
             if (bin(x, sctx, (int)((sig >> i) & 1))) {
                 if (dec)
@@ -1082,86 +1227,173 @@ static void code_mb(coder *x)
 
 /* SLICE DATA */
 
+/* MBAFF pair state. A skipped top MB's record is held by the decoder until the pair is decoded. */
+typedef struct {
+    int n;           /* MB of the slice being coded */
+    int k;           /* MBs handed to the hook */
+    int inferred;    /* inferred mb_field_decoding_flag of the pair */
+    int flag;        /* the pair's flag once known */
+    int known;
+    int top_skipped;
+    int held;
+    ez_mb held_mb;
+    ez_cabac held_c;
+} pair_state;
+
+static int code_field_flag(coder *x, int value)
+{
+    return bin(x, 70 + ez_nbr_field_inc(&x->map), value);
+}
+
 static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int complete,
                       ez_slice_result *res, ez_mb_hook hook, void *user)
 {
     coder x;
     ez_nbr *nbr = (ez_nbr*)calloc((size_t)s->pic_size + 1, sizeof *nbr);
-    volatile int k = 0;
-    ez_mb dec_mb;
+    pair_state *ps = (pair_state *)calloc(1, sizeof *ps);
+    ez_mb *dec_mb = (ez_mb *)calloc(1, sizeof *dec_mb);
 
     memset(&x, 0, sizeof x);
     x.s = s;
     x.c = c;
     x.nbr = nbr;
+    x.map.s = s;
+    x.map.nbr = nbr;
     res->status = EZ_ST_OK;
     res->mb_count = 0;
     res->err_mb = 0;
 
     if (setjmp(c->fail)) {
         res->status = c->fail_status;
-        res->err_mb = s->first_mb + k;
-        res->mb_count = k;
+        res->err_mb = ez_first_addr(s) + ps->k;
+        res->mb_count = ps->k;
         free(nbr);
+        free(ps);
+        free(dec_mb);
         return res->status;
     }
     if (c->decode)
         ez_cabac_start_dec(c, c->rbsp, c->rbsp_bits, c->pos);
 
     for (;;) {
-        int end;
+        int end = 0, bottom;
         ez_mb *mb;
+        ez_nbr *cur;
 
-        x.cur = s->first_mb + k;
+        x.cur = ez_first_addr(s) + ps->n;
+        x.map.cur = x.cur;
+        bottom = s->mbaff && (x.cur & 1);
         if (c->decode) {
             if (x.cur >= s->pic_size) {
                 res->status = EZ_ST_DEC_OVERRUN;
                 res->err_mb = x.cur;
                 break;
             }
-            memset(&dec_mb, 0, sizeof dec_mb);
-            dec_mb.addr = x.cur;
-            mb = &dec_mb;
+            memset(dec_mb, 0, sizeof *dec_mb);
+            dec_mb->addr = x.cur;
+            mb = dec_mb;
         } else {
-            if (k >= count)
+            if (ps->n >= count)
                 break;
-            mb = &mbs[k];
+            mb = &mbs[ps->n];
         }
         x.mb = mb;
         x.mvd_next = 0;
-        memset(&nbr[x.cur], 0, sizeof nbr[x.cur]);
-        nbr[x.cur].avail = 1;
-        memset(nbr[x.cur].ipred, -1, sizeof nbr[x.cur].ipred);
+        cur = &nbr[x.cur];
+        memset(cur, 0, sizeof *cur);
+        cur->avail = 1;
+        memset(cur->ipred, -1, sizeof cur->ipred);
         c->mb_bins = 0;
 
+        /* the pair's flag, or the inferred one until it is coded */
+        if (s->mbaff) {
+            if (!bottom) {
+                ps->inferred = ez_nbr_inferred_field(&x.map);
+                ps->known = 0;
+                ps->top_skipped = 0;
+            }
+            x.map.cur_field = ps->known ? ps->flag : ps->inferred;
+        } else {
+            x.map.cur_field = s->field_pic;
+        }
+        cur->field = (uint8_t)x.map.cur_field;
+
         if (s->slice_type != EZ_SLICE_I) {
-            ez_nbr *a = x.cur % s->width ? mb_at(&x, x.cur - 1) : NULL;
-            ez_nbr *b = mb_at(&x, x.cur - s->width);
+            ez_nbr *a = mb_left(&x);
+            ez_nbr *b = mb_top(&x);
             int inc = (a && !a->skip) + (b && !b->skip);
             mb->skip = ez_cabac_bin(c, (s->slice_type == EZ_SLICE_P ? 11 : 24) + inc, mb->skip);
         }
         if (mb->skip) {
-            nbr[x.cur].skip = 1;
-            nbr[x.cur].b_direct16 = s->slice_type == EZ_SLICE_B;
+            cur->skip = 1;
+            cur->b_direct16 = s->slice_type == EZ_SLICE_B;
             mb->mb_type = 0;
+            if (bottom && ps->top_skipped) {
+                ps->flag = ps->inferred;
+                ps->known = 1;
+            }
         } else {
+            if (s->mbaff && (!bottom || ps->top_skipped)) {
+                ps->flag = code_field_flag(&x, mb->field);
+                ps->known = 1;
+                x.map.cur_field = ps->flag;
+                cur->field = (uint8_t)ps->flag;
+            }
             code_mb(&x);
         }
-        end = ez_cabac_terminate(c, c->decode ? 0 : complete && k == count - 1);
+        if (s->mbaff) {
+            if (bottom) {
+                cur->field = (uint8_t)ps->flag;
+                nbr[x.cur - 1].field = (uint8_t)ps->flag;
+                ps->held_mb.field = ps->flag;
+            }
+            mb->field = ps->known ? ps->flag : 0;
+        } else {
+            mb->field = 0;
+        }
+        if (!s->mbaff || bottom)
+            end = ez_cabac_terminate(c, c->decode ? 0 : complete && ps->n == count - 1);
+
+        /* a skipped top MB waits for its pair's flag */
+        if (c->decode && s->mbaff && !bottom && mb->skip) {
+            ps->top_skipped = 1;
+            ps->held = 1;
+            ps->held_mb = *mb;
+            ps->held_c = *c;
+            ps->n++;
+            continue;
+        }
+        if (s->mbaff && !bottom)
+            ps->top_skipped = mb->skip;
+        if (hook && ps->held) {
+            int st = hook(user, ps->k, &ps->held_c, &ps->held_mb);
+            ps->held = 0;
+            if (st) {
+                res->status = st;
+                res->err_mb = x.cur - 1;
+                break;
+            }
+            ps->k++;
+            res->mb_count = ps->k;
+        }
+        ps->held = 0;
         if (hook) {
-            int st = hook(user, k, c, mb);
+            int st = hook(user, ps->k, c, mb);
             if (st) {
                 res->status = st;
                 res->err_mb = x.cur;
                 break;
             }
         }
-        k++;
-        res->mb_count = k;
+        ps->n++;
+        ps->k = ps->n;
+        res->mb_count = ps->k;
         if (end)
             break;
     }
     free(nbr);
+    free(ps);
+    free(dec_mb);
     return res->status;
 }
 
