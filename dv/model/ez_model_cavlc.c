@@ -16,6 +16,7 @@ typedef struct {
     int fail_status;
     ez_nbr *nbr;
     int cur;
+    ez_nbr_map map;
     ez_mb *mb;
     ez_mbinfo info;
     int mvd_next;
@@ -106,20 +107,6 @@ static int code_vlc(cav *x, const char *const *codes, int n, int v)
 
 /* NEIGHBORS */
 
-static ez_nbr *mb_at(cav *x, int addr)
-{
-    if (addr < x->s->first_mb || addr < 0 || addr >= x->cur)
-        return NULL;
-    return x->nbr[addr].avail ? &x->nbr[addr] : NULL;
-}
-
-static ez_nbr *mb_dir(cav *x, int top)
-{
-    if (top)
-        return mb_at(x, x->cur - x->s->width);
-    return (x->cur % x->s->width) ? mb_at(x, x->cur - 1) : NULL;
-}
-
 static int luma_count(ez_nbr *n, int idx)
 {
     if (n->pcm)
@@ -147,35 +134,18 @@ static int block_nc(cav *x, int idx, int chroma)
 
     for (int top = 0; top < 2; top++) {
         ez_nbr *nb;
+        int xw = 0, yw = 0;
         if (chroma) {
-            int c = idx >> 2, b = idx & 3, bx = b & 1, by = b >> 1;
-            if (top)
-                by--;
-            else
-                bx--;
-            if (bx >= 0 && by >= 0) {
-                nb = &x->nbr[x->cur];
-            } else {
-                nb = mb_dir(x, top);
-                bx &= 1;
-                by &= 1;
-            }
+            int c = idx >> 2, b = idx & 3;
+            nb = ez_nbr_locate(&x->map, (b & 1) * 4 - !top, (b >> 1) * 4 - top, 8, 8, &xw, &yw);
             avail[top] = nb != NULL;
             note_neighbor(x, nb);
-            n[top] = nb ? (nb->pcm ? 16 : nb->tc_chroma[c][by * 2 + bx]) : 0;
+            n[top] = nb ? (nb->pcm ? 16 : nb->tc_chroma[c][(yw / 4) * 2 + xw / 4]) : 0;
         } else {
             int bx = 2 * ((idx / 4) & 1) + (idx & 1), by = 2 * (idx / 8) + ((idx / 2) & 1);
-            if (top)
-                by--;
-            else
-                bx--;
-            if (bx >= 0 && by >= 0) {
-                nb = &x->nbr[x->cur];
-            } else {
-                nb = mb_dir(x, top);
-                bx &= 3;
-                by &= 3;
-            }
+            nb = ez_nbr_locate(&x->map, 4 * bx - !top, 4 * by - top, 16, 16, &xw, &yw);
+            bx = xw / 4;
+            by = yw / 4;
             avail[top] = nb != NULL;
             note_neighbor(x, nb);
             n[top] = nb ? luma_count(nb, 8 * (by / 2) + 4 * (bx / 2) + 2 * (by & 1) + (bx & 1)) : 0;
@@ -448,8 +418,9 @@ static void code_part_mvd(cav *x)
 
 static int code_ref(cav *x, int list, int v)
 {
-    int r = code_te(x, v, x->s->nref[list]);
-    if (r > x->s->nref[list])
+    int range = ez_ref_range(x->s, x->map.cur_field, list);
+    int r = code_te(x, v, range);
+    if (r > range)
         fail(x, EZ_ST_DEC_SYNTAX);
     return r;
 }
@@ -474,7 +445,7 @@ static void code_inter(cav *x)
         for (int p = 0; p < parts; p++) {
             int pred = info->p8x8 ? ez_sub_pred(s->slice_type, mb->sub_type[p]) : info->pred[p];
             int direct = info->p8x8 && b_slice && mb->sub_type[p] == 0;
-            if ((pred & flag) && !direct && !info->ref0 && s->nref[list] > 0)
+            if ((pred & flag) && !direct && !info->ref0 && ez_ref_range(s, x->map.cur_field, list) > 0)
                 mb->ref[list][p] = code_ref(x, list, mb->ref[list][p]);
             else
                 mb->ref[list][p] = 0;
@@ -573,12 +544,44 @@ static void code_mb(cav *x)
 
 /* SLICE DATA */
 
-static void start_mb(cav *x, int addr)
+/* MBAFF pair state. A skipped top MB's record is held by the decoder until the pair is decoded. */
+typedef struct {
+    int inferred;
+    int flag;
+    int known;
+    int top_skipped;
+    int held;
+    ez_mb held_mb;
+} pair_state;
+
+static void start_mb(cav *x, pair_state *ps, int addr)
 {
     x->cur = addr;
+    x->map.cur = addr;
     memset(&x->nbr[addr], 0, sizeof x->nbr[addr]);
     x->nbr[addr].avail = 1;
     x->mvd_next = 0;
+    if (x->s->mbaff) {
+        if (!(addr & 1)) {
+            ps->inferred = ez_nbr_inferred_field(&x->map);
+            ps->known = 0;
+            ps->top_skipped = 0;
+        }
+        x->map.cur_field = ps->known ? ps->flag : ps->inferred;
+    } else {
+        x->map.cur_field = x->s->field_pic;
+    }
+    x->nbr[addr].field = (uint8_t)x->map.cur_field;
+}
+
+static void set_pair_flag(cav *x, pair_state *ps, int flag)
+{
+    ps->flag = flag;
+    ps->known = 1;
+    x->map.cur_field = flag;
+    x->nbr[x->cur].field = (uint8_t)flag;
+    if (x->cur & 1)
+        x->nbr[x->cur - 1].field = (uint8_t)flag;
 }
 
 int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, int complete, ez_bitw *out,
@@ -586,20 +589,29 @@ int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, i
 {
     cav *x = (cav *)calloc(1, sizeof *x);
     ez_mb *mb = (ez_mb *)malloc(sizeof *mb);
-    int run = 0;
+    pair_state *ps = (pair_state *)calloc(1, sizeof *ps);
+    int run = 0, first = ez_first_addr(s);
     size_t start = out->bits;
 
     memset(ez_cavlc_counts, 0, sizeof ez_cavlc_counts);
     x->s = s;
     x->out = out;
     x->nbr = (ez_nbr *)calloc((size_t)s->pic_size + 1, sizeof *x->nbr);
+    x->map.s = s;
+    x->map.nbr = x->nbr;
     memset(res, 0, sizeof *res);
     if (hook)
         hook(user, -1, NULL, NULL);
     for (int k = 0; k < count; k++) {
+        int bottom = s->mbaff && ((first + k) & 1);
         *mb = mbs[k];
-        start_mb(x, s->first_mb + k);
+        start_mb(x, ps, first + k);
         x->mb = mb;
+        if (s->mbaff) {
+            set_pair_flag(x, ps, mb->field);
+            if (!bottom)
+                ps->top_skipped = mb->skip && s->slice_type != EZ_SLICE_I;
+        }
         if (mb->skip && s->slice_type != EZ_SLICE_I) {
             x->nbr[x->cur].skip = 1;
             run++;
@@ -607,6 +619,8 @@ int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, i
             if (s->slice_type != EZ_SLICE_I)
                 code_ue(x, (uint32_t)run);
             run = 0;
+            if (s->mbaff && (!bottom || ps->top_skipped))
+                code_u(x, 1, (uint32_t)mb->field);
             code_mb(x);
         }
         res->mb_count = k + 1;
@@ -624,8 +638,36 @@ int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, i
     res->est = 256 * (uint64_t)res->data_bits;
     free(x->nbr);
     free(mb);
+    free(ps);
     free(x);
     return EZ_ST_OK;
+}
+
+/* Hand a record to the hook, the held top MB of the pair first. Returns the hook's status. */
+static int emit(cav *x, pair_state *ps, ez_mb *mb, ez_mb_hook hook, void *user, volatile int *k, int *err_mb)
+{
+    int st;
+
+    if (ps->held) {
+        ps->held = 0;
+        ps->held_mb.field = mb->field;
+        if (hook && (st = hook(user, *k, NULL, &ps->held_mb)) != 0) {
+            *err_mb = ps->held_mb.addr;
+            return st;
+        }
+        (*k)++;
+    }
+    if (x->s->mbaff && !(mb->addr & 1) && mb->skip) {
+        ps->held = 1;
+        ps->held_mb = *mb;
+        return 0;
+    }
+    if (hook && (st = hook(user, *k, NULL, mb)) != 0) {
+        *err_mb = mb->addr;
+        return st;
+    }
+    (*k)++;
+    return 0;
 }
 
 int ez_cavlc_decode_slice_data(const ez_slice *s, const uint8_t *rbsp, size_t rbsp_bits, size_t pos,
@@ -633,9 +675,11 @@ int ez_cavlc_decode_slice_data(const ez_slice *s, const uint8_t *rbsp, size_t rb
 {
     cav *x = (cav *)calloc(1, sizeof *x);
     ez_mb *mb = (ez_mb *)malloc(sizeof *mb);
-    volatile int addr = s->first_mb;
+    pair_state *ps = (pair_state *)calloc(1, sizeof *ps);
+    volatile int addr = ez_first_addr(s);
     volatile int k = 0;
     size_t stop = rbsp_bits;
+    int err_mb = 0;
 
     while (stop > 0 && !ez_bit_at(rbsp, stop - 1))
         stop--;
@@ -646,16 +690,19 @@ int ez_cavlc_decode_slice_data(const ez_slice *s, const uint8_t *rbsp, size_t rb
     x->stop = stop > 0 ? stop - 1 : 0;
     x->pos = pos;
     x->nbr = (ez_nbr *)calloc((size_t)s->pic_size + 1, sizeof *x->nbr);
+    x->map.s = s;
+    x->map.nbr = x->nbr;
     memset(res, 0, sizeof *res);
     if (hook)
         hook(user, -1, NULL, NULL);
 
     if (setjmp(x->fail)) {
         res->status = x->fail_status;
-        res->err_mb = addr;
+        res->err_mb = ez_first_addr(s) + k;
         res->mb_count = k;
     } else {
         for (;;) {
+            int bottom;
             if (s->slice_type != EZ_SLICE_I) {
                 uint32_t run;
                 x->cur = addr;
@@ -663,50 +710,68 @@ int ez_cavlc_decode_slice_data(const ez_slice *s, const uint8_t *rbsp, size_t rb
                 for (uint32_t i = 0; i < run; i++) {
                     if (addr >= s->pic_size) {
                         res->status = EZ_ST_DEC_OVERRUN;
+                        err_mb = addr;
                         break;
                     }
-                    start_mb(x, addr);
+                    start_mb(x, ps, addr);
                     x->nbr[addr].skip = 1;
                     memset(mb, 0, sizeof *mb);
                     mb->addr = addr;
                     mb->skip = 1;
-                    if (hook && (res->status = hook(user, k, NULL, mb)) != 0)
+                    if (s->mbaff && (addr & 1)) {
+                        if (ps->top_skipped)
+                            set_pair_flag(x, ps, ps->inferred);
+                        mb->field = ps->flag;
+                    } else if (s->mbaff) {
+                        ps->top_skipped = 1;
+                    }
+                    if ((res->status = emit(x, ps, mb, hook, user, &k, &err_mb)) != 0)
                         break;
                     addr++;
-                    k++;
                 }
-                if (res->status) {
-                    res->err_mb = addr;
-                    res->mb_count = k;
+                if (res->status)
+                    break;
+                if (run > 0 && x->pos >= x->stop) {
+                    /* the slice cannot end inside a pair */
+                    if (ps->held)
+                        fail(x, EZ_ST_DEC_SYNTAX);
                     break;
                 }
-                if (run > 0 && x->pos >= x->stop)
-                    break;
             }
             if (addr >= s->pic_size) {
                 res->status = EZ_ST_DEC_OVERRUN;
-                res->err_mb = addr;
+                err_mb = addr;
                 break;
             }
-            start_mb(x, addr);
+            bottom = s->mbaff && (addr & 1);
+            start_mb(x, ps, addr);
             memset(mb, 0, sizeof *mb);
             mb->addr = addr;
             x->mb = mb;
+            if (s->mbaff && (!bottom || ps->top_skipped))
+                set_pair_flag(x, ps, (int)code_u(x, 1, 0));
+            if (s->mbaff && !bottom)
+                ps->top_skipped = 0;
             code_mb(x);
-            if (hook && (res->status = hook(user, k, NULL, mb)) != 0) {
-                res->err_mb = addr;
+            mb->field = s->mbaff ? ps->flag : 0;
+            if (bottom)
+                x->nbr[addr - 1].field = (uint8_t)ps->flag;
+            if ((res->status = emit(x, ps, mb, hook, user, &k, &err_mb)) != 0)
+                break;
+            addr++;
+            if (x->pos >= x->stop) {
+                if (s->mbaff && (addr & 1))
+                    fail(x, EZ_ST_DEC_SYNTAX);
                 break;
             }
-            addr++;
-            k++;
-            if (x->pos >= x->stop)
-                break;
         }
+        res->err_mb = err_mb;
         res->mb_count = k;
     }
     res->data_bits = x->pos - pos + 1;
     free(x->nbr);
     free(mb);
+    free(ps);
     free(x);
     return res->status;
 }

@@ -1104,7 +1104,15 @@ static int cmd_fuzz(int argc, char **argv)
             ez_model_buf_beat(EZ_BUF_DEC, k, beat);
             ez_model_buf_push_beat(EZ_BUF_REC, beat);
         }
-        if (records > 0 && ez_model_check_records() != EZ_ST_OK) {
+        /* a failed MBAFF decode can stop after a top MB, which the encoder refuses as a cut pair */
+        if (records > 0 && ez_model_get(EZ_P_MBAFF) && (records & 1) && st != EZ_ST_OK) {
+            int first = 2 * ez_model_get(EZ_P_FIRST_MB);
+            if (ez_model_check_records() != EZ_ST_ENC_RECORD || ez_model_get(EZ_RES_ERR_MB) != first + records - 1 ||
+                ez_model_get(EZ_RES_MB_COUNT) != records - 1) {
+                printf("fuzz: seed %d: decoded records do not end in a cut pair\n", seed);
+                failed++;
+            }
+        } else if (records > 0 && ez_model_check_records() != EZ_ST_OK) {
             printf("fuzz: seed %d: decoded records fail the check, status 0x%02x at MB %d\n", seed,
                    ez_model_get(EZ_RES_STATUS), ez_model_get(EZ_RES_ERR_MB));
             failed++;
