@@ -205,7 +205,8 @@ static void save_state(void)
                               EZ_P_ZERO_BYTE, EZ_P_WIDTH, EZ_P_PIC_SIZE, EZ_P_FIRST_MB, EZ_P_HDR_BITS,
                               EZ_P_OUT_CAP, EZ_P_STREAM, EZ_P_FRAME_NUM, EZ_P_IDR_PIC_ID, EZ_P_POC_LSB,
                               EZ_P_DIRECT_SPATIAL, EZ_P_DEBLOCK_IDC, EZ_G_MB_COUNT, EZ_G_PCM_ALIGN_RANDOM,
-                              EZ_G_ANY_MODES, EZ_G_SKIP_PCT, EZ_G_INTRA_PCT};
+                              EZ_G_ANY_MODES, EZ_G_SKIP_PCT, EZ_G_INTRA_PCT, EZ_P_FIELD_PIC, EZ_P_MBAFF,
+                              EZ_P_BOTTOM_FIELD};
     n_saved = (int)(sizeof ids / sizeof ids[0]);
     for (int i = 0; i < n_saved; i++) {
         ids_saved[i] = ids[i];
@@ -223,6 +224,8 @@ static void restore_state(void)
 static int filler_slice(out_buf *o, int first, int count, uint32_t seed)
 {
     ez_model_set(EZ_P_SLICE_TYPE, EZ_SLICE_I);
+    ez_model_set(EZ_P_NREF0, 0);
+    ez_model_set(EZ_P_NREF1, 0);
     ez_model_set(EZ_P_FIRST_MB, first);
     ez_model_set(EZ_G_MB_COUNT, count);
     ez_model_set(EZ_P_ZERO_BYTE, 1);
@@ -230,21 +233,38 @@ static int filler_slice(out_buf *o, int first, int count, uint32_t seed)
     ez_model_set(EZ_P_OUT_CAP, -1);
     ez_model_gen_slice((int)seed);
     ez_model_write_header();
-    if (ez_model_encode() != EZ_ST_OK)
+    if (ez_model_encode() != EZ_ST_OK) {
+        fprintf(stderr, "wrap: filler slice at MB %d fails with status 0x%02x at MB %d\n", first,
+                ez_model_get(EZ_RES_STATUS), ez_model_get(EZ_RES_ERR_MB));
         return -1;
+    }
     out_model_buf(o, EZ_BUF_NAL);
     return 0;
 }
 
+/* The filler slices of a field's own picture: before (part 0) or after (part 1) the MBs first to end - 1 */
+static int filler_part(out_buf *o, int part, int first, int end, int pic_size, uint32_t *seed)
+{
+    int pair = ez_model_get(EZ_P_MBAFF) ? 2 : 1;
+
+    if (part == 0)
+        return first > 0 ? filler_slice(o, 0, first, (*seed)++) : 0;
+    return end < pic_size ? filler_slice(o, end / pair, pic_size - end, (*seed)++) : 0;
+}
+
 /* Build a stream around one slice NAL unit: parameter sets, the reference pictures its frame_num
-   implies, and I slices for the rest of its picture. The parameters must be the slice's own. */
+   implies, and I slices for the rest of its picture. The parameters must be the slice's own. A field
+   slice gets the other field of its frame, and its reference pictures are MBAFF frames. */
 static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
 {
-    int first, count, pic_size, frame_num, idr, status;
+    int first, count, pic_size, frame_num, idr, status, field_pic, bottom, poc;
     uint32_t seed = 7;
 
     save_state();
-    first = ez_model_get(EZ_P_FIRST_MB);
+    field_pic = ez_model_get(EZ_P_FIELD_PIC);
+    bottom = ez_model_get(EZ_P_BOTTOM_FIELD);
+    poc = ez_model_get(EZ_P_POC_LSB);
+    first = ez_model_get(EZ_P_FIRST_MB) * (ez_model_get(EZ_P_MBAFF) ? 2 : 1);
     pic_size = ez_model_get(EZ_P_PIC_SIZE);
     frame_num = ez_model_get(EZ_P_FRAME_NUM);
     idr = ez_model_get(EZ_P_IDR);
@@ -272,19 +292,39 @@ static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
             ez_model_set(EZ_P_NAL_REF_IDC, 3);
             ez_model_set(EZ_P_FRAME_NUM, f);
             ez_model_set(EZ_P_POC_LSB, 2 * f);
-            if (filler_slice(o, 0, pic_size, seed++))
+            if (field_pic) {
+                ez_model_set(EZ_P_FIELD_PIC, 0);
+                ez_model_set(EZ_P_MBAFF, 1);
+                ez_model_set(EZ_P_PIC_SIZE, 2 * pic_size);
+            }
+            if (filler_slice(o, 0, field_pic ? 2 * pic_size : pic_size, seed++))
                 return -1;
         }
         restore_state();
     }
 
-    if (first > 0 && filler_slice(o, 0, first, seed++))
+    /* the top field ahead of a bottom field slice */
+    if (field_pic && bottom) {
+        ez_model_set(EZ_P_BOTTOM_FIELD, 0);
+        ez_model_set(EZ_P_POC_LSB, poc - 1);
+        if (filler_slice(o, 0, pic_size, seed++))
+            return -1;
+        restore_state();
+    }
+    if (filler_part(o, 0, first, first + count, pic_size, &seed))
         return -1;
     restore_state();
     out_append(o, nal, nal_len);
-    if (first + count < pic_size && filler_slice(o, first + count, pic_size - first - count, seed++))
+    if (filler_part(o, 1, first, first + count, pic_size, &seed))
         return -1;
     restore_state();
+    if (field_pic && !bottom) {
+        ez_model_set(EZ_P_BOTTOM_FIELD, 1);
+        ez_model_set(EZ_P_POC_LSB, poc + 1);
+        if (filler_slice(o, 0, pic_size, seed++))
+            return -1;
+        restore_state();
+    }
     return 0;
 }
 
@@ -329,7 +369,16 @@ static void decoder_shape(void)
 
     if (type == EZ_SLICE_B && 1 + ez_model_get(EZ_P_NREF1) > refs)
         refs = 1 + ez_model_get(EZ_P_NREF1);
-    if (type == EZ_SLICE_I && (ez_model_get(EZ_P_FIRST_MB) & 1)) {
+
+    /* a field slice refers to fields, two to a reference frame, and the second field of a frame can
+       also refer to the first */
+    if (ez_model_get(EZ_P_FIELD_PIC)) {
+        int frames = (refs + 1) / 2 > 16 ? 16 : (refs + 1) / 2;
+        int bottom = ez_model_get(EZ_P_BOTTOM_FIELD);
+        ez_model_set(EZ_P_IDR, 0);
+        ez_model_set(EZ_P_FRAME_NUM, frames);
+        ez_model_set(EZ_P_POC_LSB, 2 * frames + bottom);
+    } else if (type == EZ_SLICE_I && (ez_model_get(EZ_P_FIRST_MB) & 1)) {
         ez_model_set(EZ_P_IDR, 1);
         ez_model_set(EZ_P_FRAME_NUM, 0);
         ez_model_set(EZ_P_POC_LSB, 0);

@@ -7,7 +7,12 @@
 
 void ez_write_sps(const ez_slice *s, ez_bitw *w)
 {
+    int interlaced = s->field_pic || s->mbaff;
     int height = (s->pic_size + s->width - 1) / s->width;
+
+    /* an interlaced SPS gives the height in MB pairs, and a field has half the rows of a frame */
+    if (s->mbaff)
+        height /= 2;
 
     ez_bw_put(w, 100, 8);
     ez_bw_put(w, 0, 8);
@@ -25,7 +30,9 @@ void ez_write_sps(const ez_slice *s, ez_bitw *w)
     ez_bw_put(w, 0, 1);
     ez_bw_ue(w, (uint32_t)(s->width - 1));
     ez_bw_ue(w, (uint32_t)(height - 1));
-    ez_bw_put(w, 1, 1);
+    ez_bw_put(w, !interlaced, 1);
+    if (interlaced)
+        ez_bw_put(w, 1, 1);
     ez_bw_put(w, (uint32_t)s->direct8x8, 1);
     ez_bw_put(w, 0, 1);
     ez_bw_put(w, 0, 1);
@@ -63,6 +70,11 @@ void ez_write_slice_header(const ez_slice *s, ez_bitw *w)
     ez_bw_ue(w, (uint32_t)s->slice_type);
     ez_bw_ue(w, 0);
     ez_bw_put(w, (uint32_t)s->frame_num & 15, 4);
+    if (s->field_pic || s->mbaff) {
+        ez_bw_put(w, (uint32_t)s->field_pic, 1);
+        if (s->field_pic)
+            ez_bw_put(w, (uint32_t)s->bottom_field, 1);
+    }
     if (s->idr)
         ez_bw_ue(w, (uint32_t)s->idr_pic_id);
     ez_bw_put(w, (uint32_t)s->poc_lsb & 255, 8);
