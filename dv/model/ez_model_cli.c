@@ -528,6 +528,7 @@ typedef struct {
     int width;
     int height;
     int frame_mbs_only;
+    int mbaff;
     int direct8x8;
 } sps_t;
 
@@ -589,7 +590,7 @@ static void parse_sps(reader *r)
     sp.height = (int)rd_ue(r) + 1;
     sp.frame_mbs_only = (int)rd_u(r, 1);
     if (!sp.frame_mbs_only)
-        rd_u(r, 1);
+        sp.mbaff = (int)rd_u(r, 1);
     sp.direct8x8 = (int)rd_u(r, 1);
     sp.valid = !r->err;
     sps_tab[id] = sp;
@@ -633,7 +634,7 @@ static void parse_pps(reader *r)
 /* Parse a slice header and set the model parameters for its slice data. Returns 0, or -1 when unsupported. */
 static int parse_slice_header(reader *r, int nal_type, int nal_ref_idc)
 {
-    int first, type, pps_id, nref[2], idc = 0, qp;
+    int first, type, pps_id, nref[2], idc = 0, qp, field_pic = 0, bottom = 0;
     pps_t *pp;
     sps_t *sp;
 
@@ -642,26 +643,31 @@ static int parse_slice_header(reader *r, int nal_type, int nal_ref_idc)
     pps_id = (int)rd_ue(r) & 255;
     pp = &pps_tab[pps_id];
     sp = &sps_tab[pp->sps];
-    if (!pp->valid || !sp->valid || !sp->frame_mbs_only || type > 2)
+    if (!pp->valid || !sp->valid || type > 2)
         return -1;
     rd_u(r, sp->log2_frame_num);
+    if (!sp->frame_mbs_only) {
+        field_pic = (int)rd_u(r, 1);
+        if (field_pic)
+            bottom = (int)rd_u(r, 1);
+    }
     if (nal_type == 5)
         rd_ue(r);
     if (sp->poc_type == 0) {
         rd_u(r, sp->log2_poc_lsb);
-        if (pp->bottom_present)
+        if (pp->bottom_present && !field_pic)
             rd_se(r);
     } else if (sp->poc_type == 1 && !sp->delta_always_zero) {
         rd_se(r);
-        if (pp->bottom_present)
+        if (pp->bottom_present && !field_pic)
             rd_se(r);
     }
     if (pp->redundant_present)
         rd_ue(r);
     if (type == EZ_SLICE_B)
         rd_u(r, 1);
-    nref[0] = pp->nref[0];
-    nref[1] = pp->nref[1];
+    nref[0] = field_pic ? 2 * pp->nref[0] + 1 : pp->nref[0];
+    nref[1] = field_pic ? 2 * pp->nref[1] + 1 : pp->nref[1];
     if (type != EZ_SLICE_I && rd_u(r, 1)) {
         nref[0] = (int)rd_ue(r);
         if (type == EZ_SLICE_B)
@@ -733,7 +739,10 @@ static int parse_slice_header(reader *r, int nal_type, int nal_ref_idc)
     ez_model_set(EZ_P_NAL_REF_IDC, nal_ref_idc);
     ez_model_set(EZ_P_IDR, nal_type == 5);
     ez_model_set(EZ_P_WIDTH, sp->width);
-    ez_model_set(EZ_P_PIC_SIZE, sp->width * sp->height);
+    ez_model_set(EZ_P_PIC_SIZE, sp->width * sp->height * (sp->frame_mbs_only ? 1 : 2) / (field_pic ? 2 : 1));
+    ez_model_set(EZ_P_FIELD_PIC, field_pic);
+    ez_model_set(EZ_P_MBAFF, sp->mbaff && !field_pic);
+    ez_model_set(EZ_P_BOTTOM_FIELD, bottom);
     ez_model_set(EZ_P_FIRST_MB, first);
     ez_model_set(EZ_P_HDR_BITS, (int)r->pos);
     ez_model_set(EZ_P_STREAM, 1);
