@@ -969,6 +969,239 @@ static void patch_header(int k, int lo, int width, uint32_t value)
     ez_model_buf_set_beat(EZ_BUF_REC, i, beat);
 }
 
+/* INTERLACED ERROR CASES */
+
+static void check_result(const char *what, int got, int want, int err_mb, int mb_count, int *cases, int *failed)
+{
+    (*cases)++;
+    if (got != want || (want != EZ_ST_OK && want != EZ_ST_DESC_ERR && (ez_model_get(EZ_RES_ERR_MB) != err_mb ||
+                                                                       ez_model_get(EZ_RES_MB_COUNT) != mb_count))) {
+        printf("errcheck: %s: status 0x%02x err_mb %d mb_count %d, 0x%02x %d %d expected\n", what, got,
+               ez_model_get(EZ_RES_ERR_MB), ez_model_get(EZ_RES_MB_COUNT), want, err_mb, mb_count);
+        (*failed)++;
+    }
+}
+
+/* an MBAFF P slice of 3 x 4 MBs from pair 1, every MB inter */
+static void mbaff_slice(int entropy, uint32_t seed, int field_pct, int skip_pct)
+{
+    ez_model_init();
+    ez_model_set(EZ_P_ENTROPY, entropy);
+    ez_model_set(EZ_P_SLICE_TYPE, EZ_SLICE_P);
+    ez_model_set(EZ_P_MBAFF, 1);
+    ez_model_set(EZ_P_WIDTH, 3);
+    ez_model_set(EZ_P_PIC_SIZE, 12);
+    ez_model_set(EZ_P_FIRST_MB, 1);
+    ez_model_set(EZ_P_NREF0, 1);
+    ez_model_set(EZ_G_FIELD_PCT, field_pct);
+    ez_model_set(EZ_G_SKIP_PCT, skip_pct);
+    ez_model_set(EZ_G_INTRA_PCT, 0);
+    ez_model_gen_slice((int)seed);
+    ez_model_write_header();
+}
+
+static void patch_field(int k, int lo, int width, uint32_t value)
+{
+    uint32_t beat[4];
+    int i = ez_model_rec_start(EZ_BUF_REC, k) + (lo >= 128 ? 1 : 0);
+    ez_model_buf_beat(EZ_BUF_REC, i, beat);
+    lo &= 127;
+    for (int b = 0; b < width; b++) {
+        int bit = lo + b;
+        beat[bit >> 5] &= ~(1u << (bit & 31));
+        beat[bit >> 5] |= ((value >> b) & 1u) << (bit & 31);
+    }
+    ez_model_buf_set_beat(EZ_BUF_REC, i, beat);
+}
+
+/* Decode the slice cut to every length. A failure in the bottom MB of a pair whose top is skipped must
+   report the top MB and drop its record. Returns the number of cuts that failed in such a pair. */
+static int cut_pairs(int *cases, int *failed)
+{
+    uint8_t *nal;
+    int len, hits = 0, count = ez_model_get(EZ_RES_MB_COUNT), first = 2 * ez_model_get(EZ_P_FIRST_MB);
+    int skipped[64];
+    uint32_t beat[4];
+
+    for (int k = 0; k < count && k < 64; k++) {
+        ez_model_buf_beat(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, k), beat);
+        skipped[k] = (beat[0] >> 24) & 1;
+    }
+    nal_bytes(&nal, &len);
+    for (int cut = 6; cut < len; cut++) {
+        int st, err, k;
+        load_nal(nal, cut);
+        st = ez_model_decode();
+        err = ez_model_get(EZ_RES_ERR_MB) - first;
+        if (st == EZ_ST_OK || err < 0 || err >= count || err >= 64)
+            continue;
+        k = err & ~1;
+        if (!skipped[k] || skipped[k + 1])
+            continue;
+        (*cases)++;
+        if (err != k || ez_model_get(EZ_RES_MB_COUNT) != k) {
+            printf("errcheck: cut pair: err_mb %d after %d records, top MB %d\n", err + first,
+                   ez_model_get(EZ_RES_MB_COUNT), k + first);
+            (*failed)++;
+        }
+        hits++;
+    }
+    free(nal);
+    return hits;
+}
+
+static void errcheck_interlaced(int *cases, int *failed)
+{
+    int count, hits = 0, start;
+
+    /* descriptors */
+    for (int d = 0; d < 2; d++) {
+        ez_model_init();
+        ez_model_set(EZ_P_HDR_BITS, 8);
+        ez_model_set(EZ_P_WIDTH, 3);
+        ez_model_set(EZ_P_PIC_SIZE, 12);
+        ez_model_set(EZ_P_FIELD_PIC, 1);
+        ez_model_set(EZ_P_MBAFF, 1);
+        check_result("field and MBAFF", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_FIELD_PIC, 0);
+        ez_model_set(EZ_P_PIC_SIZE, 9);
+        check_result("MBAFF, odd rows", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_PIC_SIZE, 12);
+        ez_model_set(EZ_P_FIRST_MB, 6);
+        check_result("MBAFF, first pair", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_FIRST_MB, 5);
+        check_result("MBAFF, last pair", ez_model_desc_check(d, 1, 0), EZ_ST_OK, 0, 0, cases, failed);
+        ez_model_set(EZ_P_DIRECT8X8, 0);
+        check_result("MBAFF, direct_8x8_inference_flag 0", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0,
+                     cases, failed);
+        ez_model_set(EZ_P_MBAFF, 0);
+        ez_model_set(EZ_P_FIELD_PIC, 1);
+        check_result("field, direct_8x8_inference_flag 0", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0,
+                     cases, failed);
+        ez_model_set(EZ_P_DIRECT8X8, 1);
+        ez_model_set(EZ_P_NREF1, 31);
+        check_result("field, 32 references", ez_model_desc_check(d, 1, 0), EZ_ST_OK, 0, 0, cases, failed);
+        ez_model_set(EZ_P_FIELD_PIC, 0);
+        check_result("frame, 32 references", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_NREF1, 0);
+        ez_model_set(EZ_P_NREF0, 16);
+        check_result("frame, 17 references", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+    }
+
+    for (int entropy = 0; entropy < 2; entropy++) {
+        for (uint32_t seed = 1; seed <= 8; seed++) {
+            /* the flag outside MBAFF */
+            base_slice(EZ_SLICE_P, seed);
+            patch_field(1, 54, 1, 1);
+            check_result("flag outside MBAFF", ez_model_check_records(), EZ_ST_ENC_RECORD, 4, 1, cases, failed);
+            ez_model_set(EZ_P_FIELD_PIC, 1);
+            check_result("flag in a field", ez_model_encode(), EZ_ST_ENC_RECORD, 4, 1, cases, failed);
+
+            /* the flags of a pair differ, and a cut pair */
+            mbaff_slice(entropy, seed, 50, 0);
+            count = ez_model_get(EZ_RES_MB_COUNT);
+            check_result("MBAFF slice", ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+            {
+                uint32_t beat[4];
+                ez_model_buf_beat(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, 2), beat);
+                patch_field(3, 54, 1, ((beat[1] >> 22) & 1) ^ 1);
+            }
+            check_result("pair flags differ", ez_model_encode(), EZ_ST_ENC_RECORD, 5, 3, cases, failed);
+            mbaff_slice(entropy, seed, 50, 0);
+            ez_model_buf_truncate(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, count - 1));
+            check_result("records end after a top MB", ez_model_encode(), EZ_ST_ENC_RECORD, 2 + count - 2, count - 2,
+                         cases, failed);
+
+            /* ref_idx against the MB's range: 1 for a frame MB, 3 for a field MB */
+            for (int field = 0; field < 2; field++) {
+                uint32_t beat[4];
+                mbaff_slice(entropy, seed, 100 * field, 0);
+
+                /* P_8x8ref0 codes no ref_idx */
+                ez_model_buf_beat(EZ_BUF_REC, 0, beat);
+                if (((beat[0] >> 18) & 63) == 4)
+                    continue;
+                patch_field(0, 128 + 16, 5, 1 + 2 * field);
+                check_result("ref_idx at the range", ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+                patch_field(0, 128 + 16, 5, 2 + 2 * field);
+                check_result("ref_idx above the range", ez_model_encode(), EZ_ST_ENC_RECORD, 2, 0, cases, failed);
+
+                /* the decoder: a slice coded with more references */
+                mbaff_slice(entropy, seed, 100 * field, 0);
+                ez_model_set(EZ_P_NREF0, 3);
+                ez_model_write_header();
+                patch_field(0, 128 + 16, 5, 3 + 4 * field);
+                if (ez_model_encode() == EZ_ST_OK) {
+                    ez_model_set(EZ_P_NREF0, entropy && !field ? 2 : 1);
+                    check_result("decoded ref_idx above the range", ez_model_decode(), EZ_ST_DEC_SYNTAX, 2, 0,
+                                 cases, failed);
+                }
+            }
+
+            /* a pair of skipped MBs with a flag other than the inferred one */
+            mbaff_slice(entropy, seed, 0, 100);
+            check_result("skipped pairs", ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+            patch_field(0, 54, 1, 1);
+            patch_field(1, 54, 1, 1);
+            check_result("skipped pair not inferred", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 1, cases, failed);
+
+            /* the decoder drops a held top MB when the bottom fails */
+            mbaff_slice(entropy, seed, 50, 50);
+            if (ez_model_encode() == EZ_ST_OK)
+                hits += cut_pairs(cases, failed);
+        }
+    }
+    if (hits == 0) {
+        printf("errcheck: no cut fell in a pair with a skipped top MB\n");
+        (*failed)++;
+    }
+
+    /* CAVLC data that ends after a top MB, coded and skipped */
+    for (int skip = 0; skip < 2; skip++) {
+        ez_slice s;
+        ez_mb *mbs = NULL;
+        ez_bitw w;
+        ez_slice_result res;
+        ez_beats rec = {0, 0, 0};
+        int n, err;
+        uint8_t *nal;
+        size_t nal_len;
+
+        mbaff_slice(1, 11, 50, 0);
+        memset(&s, 0, sizeof s);
+        s.entropy = 1;
+        s.slice_type = EZ_SLICE_P;
+        s.slice_qp = 26;
+        s.chroma = 1;
+        s.direct8x8 = 1;
+        s.nref[0] = 1;
+        s.mbaff = 1;
+        s.width = 3;
+        s.pic_size = 12;
+        s.first_mb = 1;
+        for (int i = 0; i < ez_model_buf_len(EZ_BUF_REC); i++) {
+            uint32_t beat[4];
+            ez_model_buf_beat(EZ_BUF_REC, i, beat);
+            ez_beats_push(&rec, beat);
+        }
+        ez_rec_parse(&s, &rec, &mbs, &n, &err, NULL);
+        mbs[2].skip = skip;
+        ez_bw_init(&w);
+        ez_write_slice_header(&s, &w);
+        start = (int)w.bits;
+        ez_cavlc_encode_slice_data(&s, mbs, 3, 1, &w, &res, NULL, NULL);
+        nal_len = ez_nal_wrap(2, 1, 0, w.data, w.bits / 8, &nal);
+        load_nal(nal, (int)nal_len);
+        ez_model_set(EZ_P_HDR_BITS, start);
+        check_result(skip ? "CAVLC data ends after a skipped top MB" : "CAVLC data ends after a top MB",
+                     ez_model_decode(), EZ_ST_DEC_SYNTAX, skip ? 4 : 5, skip ? 2 : 3, cases, failed);
+        free(nal);
+        free(mbs);
+        ez_bw_free(&w);
+        ez_beats_free(&rec);
+    }
+}
+
 static int cmd_errcheck(void)
 {
     int failed = 0, cases = 0, len, st;
@@ -1097,6 +1330,7 @@ static int cmd_errcheck(void)
         }
         free(nal);
     }
+    errcheck_interlaced(&cases, &failed);
     printf("errcheck: %d cases, %d failed\n", cases, failed);
     return failed ? 1 : 0;
 }
