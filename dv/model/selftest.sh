@@ -1,13 +1,14 @@
 #!/bin/sh
 # usage: selftest.sh [ROUNDTRIP_SEEDS] [FFMPEG_SEEDS]
 #        selftest.sh cavlc [ROUNDTRIP_SEEDS] [FFMPEG_SEEDS]
+#        selftest.sh interlaced [ROUNDTRIP_SEEDS] [FFMPEG_SEEDS]
 set -eu
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 mode=all
-if [ "${1:-}" = cavlc ]; then
-    mode=cavlc
+if [ "${1:-}" = cavlc ] || [ "${1:-}" = interlaced ]; then
+    mode=$1
     shift
 fi
 roundtrips=${1:-3000}
@@ -17,6 +18,59 @@ work=build/model/selftest
 failed=0
 
 make -s -f dv/model/model.mk "$cli"
+
+# MBAFF AND FIELD SLICES
+# interlaced ROUNDTRIP_SEEDS FFMPEG_SEEDS WORKDIR
+interlaced() {
+    ilwork=$3
+    ilfailed=0
+    mkdir -p "$ilwork"
+    "$cli" roundtrip --seeds "$1" --first 500001 --interlaced 3 --set entropy=0 || ilfailed=1
+    "$cli" roundtrip --seeds "$1" --first 600001 --interlaced 3 --set entropy=1 || ilfailed=1
+    "$cli" roundtrip --seeds "$(($1 / 3))" --first 700001 --interlaced 2 --set gen_pair_alt=1 || ilfailed=1
+    "$cli" roundtrip --seeds "$(($1 / 3))" --first 800001 --interlaced 3 --set gen_heavy=1 \
+        --set gen_level_limit_pct=20 --set gen_mvd_limit_pct=30 --set entropy=0 || ilfailed=1
+    "$cli" fuzz --seeds "$1" --interlaced 3 || ilfailed=1
+
+    ilfixtures=0
+    for stream in dv/tests/fixtures/*_mbaff_*.264; do
+        [ -f "$stream" ] || continue
+        ilfixtures=$((ilfixtures + 1))
+        "$cli" decode "$stream" --quiet || ilfailed=1
+    done
+    if [ "$ilfixtures" -eq 0 ]; then
+        echo "selftest: no MBAFF fixtures found" >&2
+        ilfailed=1
+    fi
+
+    # field (kind 1) and MBAFF (kind 2) slices in CABAC and CAVLC, I, P and B
+    ilok=0
+    ilbad=0
+    ilseed=1
+    while [ "$ilseed" -le "$2" ]; do
+        "$cli" gen --seed "$((900000 + ilseed))" --random --interlaced $((1 + ilseed % 2)) \
+            --set entropy=$(((ilseed / 2) % 2)) --save-params "$ilwork/il_$ilseed.params" --nal "$ilwork/il_$ilseed.nal"
+        if dv/scripts/ffmpeg_check.sh "$ilwork/il_$ilseed.params" "$ilwork/il_$ilseed.nal" "$ilwork"; then
+            ilok=$((ilok + 1))
+        else
+            echo "selftest: interlaced seed $ilseed fails the ffmpeg check" >&2
+            ilbad=$((ilbad + 1))
+        fi
+        ilseed=$((ilseed + 1))
+    done
+    echo "ffmpeg check of interlaced slices: $ilok passed, $ilbad failed"
+    [ "$ilbad" -eq 0 ] || ilfailed=1
+    return "$ilfailed"
+}
+
+if [ "$mode" = interlaced ]; then
+    if interlaced "${1:-1000}" "${2:-200}" "${BUILD:-build/model}/selftest_interlaced"; then
+        echo "selftest interlaced: passed"
+        exit 0
+    fi
+    echo "selftest interlaced: FAILED"
+    exit 1
+fi
 
 # CAVLC ONLY
 if [ "$mode" = cavlc ]; then
@@ -113,6 +167,7 @@ while [ "$seed" -le "$ffseeds" ]; do
 done
 echo "ffmpeg check: $ffok passed, $ffbad failed"
 [ "$ffbad" -eq 0 ] || failed=1
+interlaced "$((roundtrips / 3))" "$((ffseeds / 2))" "$work/interlaced" || failed=1
 
 if [ "$failed" -ne 0 ]; then
     echo "selftest: FAILED"
