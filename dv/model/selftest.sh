@@ -58,6 +58,38 @@ interlaced() {
         fi
         ilseed=$((ilseed + 1))
     done
+
+    # single-reference field P and B slices, which code no ref_idx, and MBAFF frames 8,192 pixels wide
+    # whose pairs alternate field and frame
+    for entropy in 0 1; do
+        for type in 0 1 2; do
+            name=$ilwork/one_${entropy}_$type
+            if [ "$type" -ne 2 ] &&
+                "$cli" gen --seed "$((type + 3))" --set entropy="$entropy" --set slice_type="$type" \
+                    --set field_pic_flag=1 --set bottom_field_flag="$type" --set pic_width_in_mbs=5 \
+                    --set pic_size_in_mbs=15 --set idr=0 --set nal_ref_idc=2 --set frame_num=1 \
+                    --set pic_order_cnt_lsb="$((2 + type))" --set gen_skip_pct=10 --save-params "$name.params" \
+                    --nal "$name.nal" > /dev/null &&
+                dv/scripts/ffmpeg_check.sh "$name.params" "$name.nal" "$ilwork"; then
+                ilok=$((ilok + 1))
+            elif [ "$type" -ne 2 ]; then
+                echo "selftest: single-reference field slice, entropy $entropy, type $type fails" >&2
+                ilbad=$((ilbad + 1))
+            fi
+            name=$ilwork/wide_${entropy}_$type
+            if "$cli" gen --seed "$((type + 7))" --set entropy="$entropy" --set slice_type="$type" \
+                --set mbaff_frame_flag=1 --set pic_width_in_mbs=512 --set pic_size_in_mbs=2048 --set gen_pair_alt=1 \
+                --set num_ref_idx_l0_active_minus1=1 --set num_ref_idx_l1_active_minus1=1 --set idr=0 \
+                --set nal_ref_idc=2 --set frame_num=2 --set pic_order_cnt_lsb=4 --save-params "$name.params" \
+                --nal "$name.nal" > /dev/null &&
+                dv/scripts/ffmpeg_check.sh "$name.params" "$name.nal" "$ilwork"; then
+                ilok=$((ilok + 1))
+            else
+                echo "selftest: MBAFF frame 8,192 pixels wide, entropy $entropy, type $type fails" >&2
+                ilbad=$((ilbad + 1))
+            fi
+        done
+    done
     echo "ffmpeg check of interlaced slices: $ilok passed, $ilbad failed"
     [ "$ilbad" -eq 0 ] || ilfailed=1
     return "$ilfailed"
