@@ -226,8 +226,9 @@ int ez_model_buf_load(int buf, const char *path);
 /* GENERATION */
 
 /*
- * Fill EZ_BUF_REC with random legal records for MBs first_mb_in_slice to
- * first_mb_in_slice + EZ_G_MB_COUNT - 1 (clipped to the picture) under the
+ * Fill EZ_BUF_REC with random legal records for EZ_G_MB_COUNT MBs from the
+ * slice's first MB (first_mb_in_slice, or 2 * first_mb_in_slice in MBAFF),
+ * clipped to the picture and in MBAFF rounded up to whole pairs, under the
  * slice parameters and knobs. The same seed and settings give the same
  * records. Returns the MB count.
  */
@@ -235,7 +236,8 @@ int ez_model_gen_slice(int seed);
 
 /*
  * Write the slice header for the parameters into EZ_BUF_HDR and set
- * EZ_P_HDR_BITS. pps_id 0, log2_max_frame_num 4, POC type 0 with an 8-bit
+ * EZ_P_HDR_BITS. pps_id 0, log2_max_frame_num 4, field_pic_flag and
+ * bottom_field_flag in a field or MBAFF slice, POC type 0 with an 8-bit
  * LSB, num_ref_idx_active_override_flag 1 in P and B slices, no list
  * modification, no weighted prediction, dec_ref_pic_marking when
  * nal_ref_idc is not 0, cabac_init_idc in CABAC P and B slices,
@@ -244,9 +246,11 @@ int ez_model_gen_slice(int seed);
 int ez_model_write_header(void);
 
 /*
- * Write an SPS (High profile, level 5.1, frame_mbs_only, 16 reference
- * frames, picture size from EZ_P_WIDTH and EZ_P_PIC_SIZE) and a PPS
- * matching the headers above into EZ_BUF_PS. Returns the byte count.
+ * Write an SPS (High profile, level 5.1, 16 reference frames, picture size
+ * from EZ_P_WIDTH and EZ_P_PIC_SIZE) and a PPS matching the headers above
+ * into EZ_BUF_PS. The SPS is frame_mbs_only, or for a field or MBAFF slice
+ * has frame_mbs_only_flag 0 and mb_adaptive_frame_field_flag 1. Returns the
+ * byte count.
  */
 int ez_model_write_ps(void);
 
