@@ -1365,8 +1365,9 @@ static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int
         }
         if (s->mbaff && !bottom)
             ps->top_skipped = mb->skip;
-        if (hook && ps->held) {
-            int st = hook(user, ps->k, &ps->held_c, &ps->held_mb);
+        /* the held top MB leaves ahead of its bottom MB */
+        if (ps->held) {
+            int st = hook ? hook(user, ps->k, &ps->held_c, &ps->held_mb) : 0;
             ps->held = 0;
             if (st) {
                 res->status = st;
@@ -1376,7 +1377,6 @@ static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int
             ps->k++;
             res->mb_count = ps->k;
         }
-        ps->held = 0;
         if (hook) {
             int st = hook(user, ps->k, c, mb);
             if (st) {
