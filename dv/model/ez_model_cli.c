@@ -319,6 +319,8 @@ static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
         return -1;
     restore_state();
     if (field_pic && !bottom) {
+        /* the second field of an IDR picture is not an IDR picture itself */
+        ez_model_set(EZ_P_IDR, 0);
         ez_model_set(EZ_P_BOTTOM_FIELD, 1);
         ez_model_set(EZ_P_POC_LSB, poc + 1);
         if (filler_slice(o, 0, pic_size, seed++))

@@ -1,7 +1,10 @@
 #!/bin/sh
 # usage: ffmpeg_check.sh PARAMS SLICE.nal [WORKDIR]
 # For a non-IDR slice the wrapper makes frame_num reference pictures, so frame_num must
-# exceed both num_ref_idx_active_minus1 values.
+# exceed both num_ref_idx_active_minus1 values. A field slice refers to the two fields of each
+# of them, and a bottom field also to its top field, so frame_num must be at least half the
+# references, and a bottom field slice can have at most 31. A field slice is wrapped with the
+# other field of its frame, and an IDR field slice must be a top field.
 set -eu
 
 if [ $# -lt 2 ]; then
