@@ -91,6 +91,19 @@ interlaced() {
         done
     done
     echo "ffmpeg check of interlaced slices: $ilok passed, $ilbad failed"
+
+    # the model's own stream decoder on the wrapped streams, field slice headers included
+    ilstreams=0
+    for stream in "$ilwork"/*.wrapped.264; do
+        [ -f "$stream" ] || continue
+        ilstreams=$((ilstreams + 1))
+        "$cli" decode "$stream" --quiet > "$ilwork/decode.log" || {
+            tail -n 2 "$ilwork/decode.log"
+            ilbad=$((ilbad + 1))
+        }
+    done
+    echo "decode of wrapped interlaced streams: $ilstreams streams"
+    [ "$ilstreams" -gt 0 ] || ilbad=$((ilbad + 1))
     [ "$ilbad" -eq 0 ] || ilfailed=1
     return "$ilfailed"
 }
