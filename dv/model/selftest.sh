@@ -1,13 +1,14 @@
 #!/bin/sh
 # usage: selftest.sh [ROUNDTRIP_SEEDS] [FFMPEG_SEEDS]
 #        selftest.sh cavlc [ROUNDTRIP_SEEDS] [FFMPEG_SEEDS]
+#        selftest.sh interlaced [ROUNDTRIP_SEEDS] [FFMPEG_SEEDS]
 set -eu
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 mode=all
-if [ "${1:-}" = cavlc ]; then
-    mode=cavlc
+if [ "${1:-}" = cavlc ] || [ "${1:-}" = interlaced ]; then
+    mode=$1
     shift
 fi
 roundtrips=${1:-3000}
@@ -17,6 +18,104 @@ work=build/model/selftest
 failed=0
 
 make -s -f dv/model/model.mk "$cli"
+
+# MBAFF AND FIELD SLICES
+# interlaced ROUNDTRIP_SEEDS FFMPEG_SEEDS WORKDIR
+interlaced() {
+    ilwork=$3
+    ilfailed=0
+    mkdir -p "$ilwork"
+    "$cli" roundtrip --seeds "$1" --first 500001 --interlaced 3 --set entropy=0 || ilfailed=1
+    "$cli" roundtrip --seeds "$1" --first 600001 --interlaced 3 --set entropy=1 || ilfailed=1
+    "$cli" roundtrip --seeds "$(($1 / 3))" --first 700001 --interlaced 2 --set gen_pair_alt=1 || ilfailed=1
+    "$cli" roundtrip --seeds "$(($1 / 3))" --first 800001 --interlaced 3 --set gen_heavy=1 \
+        --set gen_level_limit_pct=20 --set gen_mvd_limit_pct=30 --set entropy=0 || ilfailed=1
+    "$cli" fuzz --seeds "$1" --interlaced 3 || ilfailed=1
+
+    ilfixtures=0
+    for stream in dv/tests/fixtures/*_mbaff_*.264; do
+        [ -f "$stream" ] || continue
+        ilfixtures=$((ilfixtures + 1))
+        "$cli" decode "$stream" --quiet || ilfailed=1
+    done
+    if [ "$ilfixtures" -eq 0 ]; then
+        echo "selftest: no MBAFF fixtures found" >&2
+        ilfailed=1
+    fi
+
+    # field (kind 1) and MBAFF (kind 2) slices in CABAC and CAVLC, I, P and B
+    ilok=0
+    ilbad=0
+    ilseed=1
+    while [ "$ilseed" -le "$2" ]; do
+        "$cli" gen --seed "$((900000 + ilseed))" --random --interlaced $((1 + ilseed % 2)) \
+            --set entropy=$(((ilseed / 2) % 2)) --save-params "$ilwork/il_$ilseed.params" --nal "$ilwork/il_$ilseed.nal"
+        if dv/scripts/ffmpeg_check.sh "$ilwork/il_$ilseed.params" "$ilwork/il_$ilseed.nal" "$ilwork"; then
+            ilok=$((ilok + 1))
+        else
+            echo "selftest: interlaced seed $ilseed fails the ffmpeg check" >&2
+            ilbad=$((ilbad + 1))
+        fi
+        ilseed=$((ilseed + 1))
+    done
+
+    # single-reference field P and B slices, which code no ref_idx, and MBAFF frames 8,192 pixels wide
+    # whose pairs alternate field and frame
+    for entropy in 0 1; do
+        for type in 0 1 2; do
+            name=$ilwork/one_${entropy}_$type
+            if [ "$type" -ne 2 ] &&
+                "$cli" gen --seed "$((type + 3))" --set entropy="$entropy" --set slice_type="$type" \
+                    --set field_pic_flag=1 --set bottom_field_flag="$type" --set pic_width_in_mbs=5 \
+                    --set pic_size_in_mbs=15 --set idr=0 --set nal_ref_idc=2 --set frame_num=1 \
+                    --set pic_order_cnt_lsb="$((2 + type))" --set gen_skip_pct=10 --save-params "$name.params" \
+                    --nal "$name.nal" > /dev/null &&
+                dv/scripts/ffmpeg_check.sh "$name.params" "$name.nal" "$ilwork"; then
+                ilok=$((ilok + 1))
+            elif [ "$type" -ne 2 ]; then
+                echo "selftest: single-reference field slice, entropy $entropy, type $type fails" >&2
+                ilbad=$((ilbad + 1))
+            fi
+            name=$ilwork/wide_${entropy}_$type
+            if "$cli" gen --seed "$((type + 7))" --set entropy="$entropy" --set slice_type="$type" \
+                --set mbaff_frame_flag=1 --set pic_width_in_mbs=512 --set pic_size_in_mbs=2048 --set gen_pair_alt=1 \
+                --set num_ref_idx_l0_active_minus1=1 --set num_ref_idx_l1_active_minus1=1 --set idr=0 \
+                --set nal_ref_idc=2 --set frame_num=2 --set pic_order_cnt_lsb=4 --save-params "$name.params" \
+                --nal "$name.nal" > /dev/null &&
+                dv/scripts/ffmpeg_check.sh "$name.params" "$name.nal" "$ilwork"; then
+                ilok=$((ilok + 1))
+            else
+                echo "selftest: MBAFF frame 8,192 pixels wide, entropy $entropy, type $type fails" >&2
+                ilbad=$((ilbad + 1))
+            fi
+        done
+    done
+    echo "ffmpeg check of interlaced slices: $ilok passed, $ilbad failed"
+
+    # the model's own stream decoder on the wrapped streams, field slice headers included
+    ilstreams=0
+    for stream in "$ilwork"/*.wrapped.264; do
+        [ -f "$stream" ] || continue
+        ilstreams=$((ilstreams + 1))
+        "$cli" decode "$stream" --quiet > "$ilwork/decode.log" || {
+            tail -n 2 "$ilwork/decode.log"
+            ilbad=$((ilbad + 1))
+        }
+    done
+    echo "decode of wrapped interlaced streams: $ilstreams streams"
+    [ "$ilstreams" -gt 0 ] || ilbad=$((ilbad + 1))
+    [ "$ilbad" -eq 0 ] || ilfailed=1
+    return "$ilfailed"
+}
+
+if [ "$mode" = interlaced ]; then
+    if interlaced "${1:-1000}" "${2:-200}" "${BUILD:-build/model}/selftest_interlaced"; then
+        echo "selftest interlaced: passed"
+        exit 0
+    fi
+    echo "selftest interlaced: FAILED"
+    exit 1
+fi
 
 # CAVLC ONLY
 if [ "$mode" = cavlc ]; then
@@ -113,6 +212,7 @@ while [ "$seed" -le "$ffseeds" ]; do
 done
 echo "ffmpeg check: $ffok passed, $ffbad failed"
 [ "$ffbad" -eq 0 ] || failed=1
+interlaced "$((roundtrips / 3))" "$((ffseeds / 2))" "$work/interlaced" || failed=1
 
 if [ "$failed" -ne 0 ]; then
     echo "selftest: FAILED"
