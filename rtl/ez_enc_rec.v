@@ -147,6 +147,10 @@ module ez_enc_rec (
   wire slice_b = (slice_type == EZ_SLICE_B);
   wire [EZ_MB_ADDR_W-1:0] pic_size = ej_job[EZ_J_DESC+EZ_D_PIC_SIZE+:EZ_MB_ADDR_W];
   wire stream = ej_job[EZ_J_STREAM];
+  wire mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+  wire [9:0] pic_width = ej_job[EZ_J_DESC+EZ_D_WIDTH+:10];
+  wire [4:0] nref0 = ej_job[EZ_J_DESC+EZ_D_NREF0+:5];
+  wire [4:0] nref1 = ej_job[EZ_J_DESC+EZ_D_NREF1+:5];
 
   reg [2:0] job_state_reg;
   reg [2:0] parse_reg;
@@ -223,6 +227,7 @@ module ez_enc_rec (
   reg [3:0] seen_8x8_reg;
   reg m_intra_reg;  // mb_type_reg holds the intra type
   reg m_8x8_reg;
+  reg m_field_reg;  // the MB's mb_field_decoding_flag
   reg [3:0] mvd_left_reg;  // MVD beats of the record not yet seen
 
   wire [3:0] tag = hold_data_reg[EZ_R_TAG+:4];
@@ -272,8 +277,9 @@ module ez_enc_rec (
   wire n_bad_qp = n_qp[6] ? (n_qp < 7'h66) : (n_qp > 7'd25);
   wire n_inter_t8x8 = n_inter && t8x8_mode && (n_cbp_luma != 4'd0) && (!n_direct16 || direct_8x8);
   wire n_bad_t8x8 = n_t8x8 && !((n_nxn && t8x8_mode) || n_inter_t8x8);
+  wire n_field = next_data[EZ_R_FIELD];
   wire n_h_bad = (next_tag != EZ_TAG_MB) || (n_addr >= pic_size) || n_bad_type || n_bad_qp ||
-      n_bad_t8x8 || (n_pcm && n_blocks != 6'd0);
+      n_bad_t8x8 || (n_pcm && n_blocks != 6'd0) || (n_field && !mbaff);
   wire n_h_ends = !n_nxn && !n_pcm && (!n_inter || n_direct16) && (n_blocks == 6'd0);
 
   // block beat: coefficient count and the positions its category allows
@@ -340,6 +346,78 @@ module ez_enc_rec (
     end
   end
 
+  // inter beat: ref_idx of each coded partition against the MB's range
+  // The MB type and field flag come from the header in the hold register when
+  // that header passes in the cycle the inter beat enters.
+  wire hdr_held = hold_valid_reg && (parse_reg == P_HDR);
+  wire [5:0] n_mb_type = hdr_held ? hold_data_reg[EZ_R_MB_TYPE+:6] : mb_type_reg;
+  wire n_field_mb = mbaff && (hdr_held ? hold_data_reg[EZ_R_FIELD] : m_field_reg);
+  wire [19:0] n_ref0 = next_data[EZ_R_REF_L0+:20];
+  wire [19:0] n_ref1 = next_data[EZ_R_REF_L1+:20];
+  wire [5:0] n_ref0_max = n_field_mb ? {nref0, 1'b1} : {1'b0, nref0};
+  wire [5:0] n_ref1_max = n_field_mb ? {nref1, 1'b1} : {1'b0, nref1};
+  wire n_ref0_coded = (nref0 != 5'd0) || n_field_mb;
+  wire n_ref1_coded = ((nref1 != 5'd0) || n_field_mb) && slice_b;
+  // List use of each partition (Tables 7-13, 7-14, 7-17 and 7-18)
+  reg [3:0] n_uses0;
+  reg [3:0] n_uses1;
+  reg [3:0] n_pair_kind;
+  reg [3:0] n_sub_of;
+  integer use_part;
+
+  always @(*) begin
+    n_uses0 = 4'd0;
+    n_uses1 = 4'd0;
+    n_sub_of = 4'd0;
+    n_pair_kind = n_mb_type[4:1] - 4'd2;
+    if (slice_p) begin
+      case (n_mb_type)
+        6'd0: n_uses0 = 4'b0001;
+        6'd1, 6'd2: n_uses0 = 4'b0011;
+        6'd3: n_uses0 = 4'b1111;
+        default: n_uses0 = 4'b0000;
+      endcase
+    end else if (n_mb_type == 6'd22) begin
+      for (use_part = 0; use_part < 4; use_part = use_part + 1) begin
+        n_sub_of = next_data[EZ_R_SUB_TYPE+4*use_part+:4];
+        case (n_sub_of)
+          4'd1, 4'd4, 4'd5, 4'd10: {n_uses1[use_part], n_uses0[use_part]} = 2'b01;
+          4'd2, 4'd6, 4'd7, 4'd11: {n_uses1[use_part], n_uses0[use_part]} = 2'b10;
+          4'd0: {n_uses1[use_part], n_uses0[use_part]} = 2'b00;
+          default: {n_uses1[use_part], n_uses0[use_part]} = 2'b11;
+        endcase
+      end
+    end else if (n_mb_type >= 6'd1 && n_mb_type <= 6'd3) begin
+      n_uses0[0] = (n_mb_type != 6'd2);
+      n_uses1[0] = (n_mb_type != 6'd1);
+    end else if (n_mb_type >= 6'd4) begin
+      // pairs (L0 L0) (L1 L1) (L0 L1) (L1 L0) (L0 Bi) (L1 Bi) (Bi L0) (Bi L1) (Bi Bi)
+      case (n_pair_kind)
+        4'd0: {n_uses1[1:0], n_uses0[1:0]} = 4'b0011;
+        4'd1: {n_uses1[1:0], n_uses0[1:0]} = 4'b1100;
+        4'd2: {n_uses1[1:0], n_uses0[1:0]} = 4'b1001;
+        4'd3: {n_uses1[1:0], n_uses0[1:0]} = 4'b0110;
+        4'd4: {n_uses1[1:0], n_uses0[1:0]} = 4'b1011;
+        4'd5: {n_uses1[1:0], n_uses0[1:0]} = 4'b1110;
+        4'd6: {n_uses1[1:0], n_uses0[1:0]} = 4'b0111;
+        4'd7: {n_uses1[1:0], n_uses0[1:0]} = 4'b1101;
+        default: {n_uses1[1:0], n_uses0[1:0]} = 4'b1111;
+      endcase
+    end
+  end
+
+  wire [7:0] n_ref_plan = {n_uses1 & {4{n_ref1_coded}}, n_uses0 & {4{n_ref0_coded}}};
+
+  reg n_ref_bad;
+  integer ref_part;
+  always @(*) begin
+    n_ref_bad = 1'b0;
+    for (ref_part = 0; ref_part < 4; ref_part = ref_part + 1) begin
+      if (n_ref_plan[ref_part] && ({1'b0, n_ref0[5*ref_part+:5]} > n_ref0_max)) n_ref_bad = 1'b1;
+      if (n_ref_plan[4+ref_part] && ({1'b0, n_ref1[5*ref_part+:5]} > n_ref1_max)) n_ref_bad = 1'b1;
+    end
+  end
+
   // PREDECODED FIELDS
   reg h_intra_reg;
   reg [5:0] h_mb_type_reg;
@@ -359,6 +437,7 @@ module ez_enc_rec (
   reg [5:0] i_pairs_reg;
   reg i_sub_bad_reg;
   reg i_sub_t8x8_bad_reg;
+  reg i_ref_bad_reg;
 
   always @(posedge clk) begin
     if (skid_take) begin
@@ -380,10 +459,33 @@ module ez_enc_rec (
       i_pairs_reg        <= n_sub_pairs;
       i_sub_bad_reg      <= n_sub_bad;
       i_sub_t8x8_bad_reg <= n_sub_t8x8_bad;
+      i_ref_bad_reg      <= n_ref_bad;
     end
   end
 
-  wire h_bad = h_bad_reg || (h_addr != expect_addr);
+  // MBAFF PAIRS
+  // The pair's flag is taken from the top MB. A pair whose two MBs are skipped
+  // must carry the inferred flag: the left pair's when it is in the slice, else
+  // the flag of the pair above when it is in the slice, else 0. One flag per
+  // pair column is kept, read at the top MB and written at the bottom MB.
+  wire h_field = hold_data_reg[EZ_R_FIELD];
+  wire h_skip = hold_data_reg[EZ_R_SKIP];
+  wire h_bottom = mbaff && expect_addr[0];
+  reg pair_field_reg;  // flag of the top MB of the current pair
+  reg pair_top_skip_reg;
+  reg left_field_reg;
+  reg pair_seen_reg;  // a pair of the slice has ended
+  reg [8:0] column_reg;  // pair column of the current pair
+  reg [9:0] above_wait_reg;  // pairs before the pair above is in the slice
+  reg column_busy_reg;  // the first pair's column is being worked out
+  wire above_field;
+  wire left_in_slice = pair_seen_reg && (column_reg != 9'd0);
+  wire inferred_field = left_in_slice ? left_field_reg :
+      (above_wait_reg == 10'd0) ? above_field : 1'b0;
+  wire pair_bad = h_bottom && ((h_field != pair_field_reg) ||
+      (pair_top_skip_reg && h_skip && (h_field != inferred_field)));
+
+  wire h_bad = h_bad_reg || (h_addr != expect_addr) || pair_bad;
 
   // MB type of the current record
   wire m_nxn = !m_intra_reg || (mb_type_reg == 6'd0);  // 4x4 or 8x8 luma blocks
@@ -448,7 +550,7 @@ module ez_enc_rec (
   wire l_ends = (levels_left_reg == 4'd1) && (blocks_left_reg == 6'd1);
 
   // inter beat: sub-macroblock types and their MVD pairs
-  wire i_bad = (tag != EZ_TAG_INTER) ||
+  wire i_bad = (tag != EZ_TAG_INTER) || i_ref_bad_reg ||
       (m_8x8_reg && (i_sub_bad_reg || (t8x8_reg && i_sub_t8x8_bad_reg)));
   wire [5:0] i_pairs = m_8x8_reg ? i_pairs_reg : {2'd0, mvd_left_reg};
   wire [3:0] i_mvd_beats = i_pairs[5:2] + {3'd0, i_pairs[1:0] != 2'd0};
@@ -511,16 +613,20 @@ module ez_enc_rec (
 
   // The input ends inside a record, on a cut, short or with a bus error.
   wire end_error = hold_last_reg && (!beat_ends || hold_cut_reg || hold_short_reg || hold_err_reg);
-  wire record_error = beat_bad || missing_8x8;
+  // An MBAFF slice that ends cleanly after a top MB fails at that top MB.
+  wire end_top = mbaff && !expect_addr[0] && hold_last_reg && beat_ends && !hold_cut_reg &&
+      !hold_short_reg && !hold_err_reg;
+  wire record_error = beat_bad || missing_8x8 || end_top;
   wire [7:0] beat_status = hold_cut_reg ? EZ_ST_ENC_SHORT : record_error ? EZ_ST_ENC_RECORD :
       hold_err_reg ? EZ_ST_BUS_ERR : EZ_ST_ENC_SHORT;
-  wire beat_fail = hold_valid_reg && (job_state_reg == J_RUN) && (record_error || end_error);
+  wire beat_fail = hold_valid_reg && (job_state_reg == J_RUN) && !column_busy_reg &&
+      (record_error || end_error);
 
   // FAIL ITEM TO THE BINARIZER
   // In J_FAIL the output carries one item of kind EZ_RB_FAIL in place of the
   // record beats.
   wire fail_valid = (job_state_reg == J_FAIL);
-  wire beat_valid = hold_valid_reg && (job_state_reg == J_RUN) && !beat_fail;
+  wire beat_valid = hold_valid_reg && (job_state_reg == J_RUN) && !column_busy_reg && !beat_fail;
 
   assign rb_valid = beat_valid || fail_valid;
   assign rb_data = hold_data_reg;
@@ -570,6 +676,7 @@ module ez_enc_rec (
       seen_8x8_reg <= 4'd0;
       m_intra_reg <= 1'b0;
       m_8x8_reg <= 1'b0;
+      m_field_reg <= 1'b0;
       mvd_left_reg <= 4'd0;
     end else if (job_take) begin
       parse_reg <= P_HDR;
@@ -580,6 +687,7 @@ module ez_enc_rec (
           mb_type_reg <= h_mb_type_reg;
           m_intra_reg <= h_intra_reg;
           m_8x8_reg <= h_8x8_reg;
+          m_field_reg <= h_field;
           mvd_left_reg <= h_pairs_reg;  // pairs until the inter beat, then beats
           cbp_reg <= hold_data_reg[EZ_R_CBP+:6];
           t8x8_reg <= h_t8x8;
@@ -627,6 +735,11 @@ module ez_enc_rec (
 
   // JOB CONTROL
   wire input_end_taken = src_take && src_last;
+  wire job_mbaff = job[EZ_J_DESC+EZ_D_MBAFF];
+  wire [EZ_MB_ADDR_W-1:0] job_first = job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+  // first_mb_in_slice counts pairs in MBAFF
+  wire [EZ_MB_ADDR_W-1:0] job_first_mb = job_mbaff ? {job_first[EZ_MB_ADDR_W-2:0], 1'b0} :
+      job_first;
 
   // EARLY CONTEXT INIT
   // Once the arithmetic encoder has written back the running job's last
@@ -727,9 +840,9 @@ module ez_enc_rec (
           if (job_take) begin
             job_state_reg <= job[EZ_J_ABORT] ? J_FAIL : J_RUN;
             status_reg <= job[EZ_J_ABORT] ? EZ_ST_ABORTED : EZ_ST_OK;
-            err_mb_reg <= job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+            err_mb_reg <= job_first_mb;
             mb_count_reg <= {EZ_MB_ADDR_W{1'b0}};
-            expect_addr <= job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+            expect_addr <= job_first_mb;
             pk_seen_reg <= 1'b0;
             pk_overflow_reg <= 1'b0;
             pk_bytes_reg <= 32'd0;
@@ -794,6 +907,79 @@ module ez_enc_rec (
       endcase
     end
   end
+
+  // PAIR COLUMN
+  // The first pair's column is first_mb_in_slice modulo pic_width_in_mbs, found
+  // by a long division of three steps a cycle. Records of an MBAFF job wait for
+  // it, six cycles at the job's start.
+  reg [2:0] column_steps_reg;
+  reg [EZ_MB_ADDR_W-1:0] column_bits_reg;
+  reg [8:0] column_rem;
+  reg [9:0] column_trial;
+  integer column_step;
+
+  always @(*) begin
+    column_rem = column_reg;
+    for (column_step = 0; column_step < 3; column_step = column_step + 1) begin
+      column_trial = {column_rem, column_bits_reg[EZ_MB_ADDR_W-1-column_step]};
+      column_rem = (column_trial >= pic_width) ? column_trial[8:0] - pic_width[8:0] :
+          column_trial[8:0];
+    end
+  end
+
+  wire pair_top_pass = pass && (parse_reg == P_HDR) && mbaff && !expect_addr[0];
+  wire pair_end_pass = pass && (parse_reg == P_HDR) && h_bottom;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      column_busy_reg <= 1'b0;
+      column_steps_reg <= 3'd0;
+      column_bits_reg <= {EZ_MB_ADDR_W{1'b0}};
+      column_reg <= 9'd0;
+      above_wait_reg <= 10'd0;
+      pair_seen_reg <= 1'b0;
+      left_field_reg <= 1'b0;
+      pair_field_reg <= 1'b0;
+      pair_top_skip_reg <= 1'b0;
+    end else if (job_take) begin
+      column_busy_reg <= job_mbaff && !job[EZ_J_ABORT];
+      column_steps_reg <= 3'd5;
+      column_bits_reg <= job_first;
+      column_reg <= 9'd0;
+      above_wait_reg <= job[EZ_J_DESC+EZ_D_WIDTH+:10];
+      pair_seen_reg <= 1'b0;
+      left_field_reg <= 1'b0;
+    end else if (column_busy_reg) begin
+      column_reg <= column_rem;
+      column_bits_reg <= {column_bits_reg[EZ_MB_ADDR_W-4:0], 3'd0};
+      column_steps_reg <= column_steps_reg - 3'd1;
+      if (column_steps_reg == 3'd0) column_busy_reg <= 1'b0;
+    end else begin
+      if (pair_top_pass) begin
+        pair_field_reg <= h_field;
+        pair_top_skip_reg <= h_skip;
+      end
+      if (pair_end_pass) begin
+        pair_seen_reg <= 1'b1;
+        left_field_reg <= pair_field_reg;
+        column_reg <= ({1'b0, column_reg} == pic_width - 10'd1) ? 9'd0 : column_reg + 9'd1;
+        if (above_wait_reg != 10'd0) above_wait_reg <= above_wait_reg - 10'd1;
+      end
+    end
+  end
+
+  ez_ram_1r1w #(
+      .WIDTH(1),
+      .DEPTH(512)
+  ) u_column_flags (
+      .clk    (clk),
+      .wr_en  (pair_end_pass),
+      .wr_addr(column_reg),
+      .wr_data(pair_field_reg),
+      .rd_en  (pair_top_pass),
+      .rd_addr(column_reg),
+      .rd_data(above_field)
+  );
 
   // JOB REGISTER
   always @(posedge clk) begin

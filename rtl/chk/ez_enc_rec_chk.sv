@@ -14,10 +14,16 @@ module ez_enc_rec_chk (
     ej_ctx_init_start,
     pk_done_valid,
     est_done_valid,
-    cv_done_valid
+    cv_done_valid,
+    rb_valid,
+    rb_ready,
+    rb_data,
+    rb_kind,
+    rb_slice_last
 );
 
   `include "ez_defs.vh"
+  `include "ez_enc_bin_defs.vh"
 
   input wire clk;
   input wire aresetn;
@@ -34,6 +40,11 @@ module ez_enc_rec_chk (
   input wire pk_done_valid;
   input wire est_done_valid;
   input wire cv_done_valid;
+  input wire rb_valid;
+  input wire rb_ready;
+  input wire [EZ_DATA_W-1:0] rb_data;
+  input wire [2:0] rb_kind;
+  input wire rb_slice_last;
 
   wire  job_take = job_valid && job_ready;
 
@@ -93,6 +104,40 @@ module ez_enc_rec_chk (
   assert property (@(posedge clk) disable iff (!aresetn) rd_ready |-> running && !ej_job[EZ_J_STREAM])
   else $error("DRAM records read outside a DRAM job");
 
+  // MBAFF PAIRS
+  wire  rb_pass = rb_valid && rb_ready;
+  wire  hdr_pass = rb_pass && rb_kind == EZ_RB_HDR;
+  wire  job_mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+  wire  hdr_field = rb_data[EZ_R_FIELD];
+  wire  hdr_bottom = rb_data[EZ_R_MB_ADDR];
+  logic top_field;
+  logic mb_bottom;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      top_field <= 1'b0;
+      mb_bottom <= 1'b0;
+    end else if (hdr_pass) begin
+      if (!hdr_bottom) top_field <= hdr_field;
+      mb_bottom <= hdr_bottom;
+    end
+  end
+
+  field_only_mbaff :
+  assert property (@(posedge clk) disable iff (!aresetn) hdr_pass && !job_mbaff |-> !hdr_field)
+  else $error("mb_field_decoding_flag passed outside an MBAFF slice");
+
+  pair_flags_agree :
+  assert property (@(posedge clk) disable iff (!aresetn) hdr_pass && job_mbaff && hdr_bottom |->
+      hdr_field == top_field)
+  else $error("the bottom MB of a pair passed with a flag other than the top MB's");
+
+  slice_ends_on_bottom :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      rb_pass && rb_slice_last && rb_kind != EZ_RB_FAIL && job_mbaff |->
+      (rb_kind == EZ_RB_HDR ? hdr_bottom : mb_bottom))
+  else $error("an MBAFF slice passed whole with a top MB last");
+
   control_known :
   assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(
       {job_ready, done_valid, sx_ready, sx_active, rd_ready, ej_start}
@@ -116,5 +161,10 @@ bind ez_enc_rec ez_enc_rec_chk u_enc_rec_chk (
     .ej_ctx_init_start(ej_ctx_init_start),
     .pk_done_valid    (pk_done_valid),
     .est_done_valid   (est_done_valid),
-    .cv_done_valid    (cv_done_valid)
+    .cv_done_valid    (cv_done_valid),
+    .rb_valid         (rb_valid),
+    .rb_ready         (rb_ready),
+    .rb_data          (rb_data),
+    .rb_kind          (rb_kind),
+    .rb_slice_last    (rb_slice_last)
 );

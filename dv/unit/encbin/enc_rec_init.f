@@ -1,5 +1,6 @@
 -Irtl
 rtl/ez_skid.v
+rtl/ez_ram_1r1w.v
 rtl/ez_enc_rec.v
 rtl/chk/ez_enc_rec_chk.sv
 dv/unit/encbin/tb_enc_rec_init.sv

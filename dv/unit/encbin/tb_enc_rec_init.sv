@@ -1,4 +1,5 @@
-// Record reader's early context init against a model of the encode bank and its snapshot.
+// Record reader's early context init against a model of the encode bank and its snapshot, and its
+// interlaced record checks.
 module tb_enc_rec_init;
 
   `include "ez_defs.vh"
@@ -8,32 +9,38 @@ module tb_enc_rec_init;
   logic aresetn = 1'b0;
   always #1 clk = ~clk;
 
-  int                      errors = 0;
+  int                  errors = 0;
 
   // DUT
-  logic                    job_valid = 1'b0;
-  logic                    job_ready;
-  logic [    EZ_JOB_W-1:0] job = '0;
-  logic                    look_valid = 1'b0;
-  logic                    done_valid;
-  logic                    sx_valid = 1'b0;
-  logic                    sx_ready;
-  logic [           127:0] sx_data = '0;
-  logic                    rd_valid = 1'b0;
-  logic                    rd_ready;
-  logic [           127:0] rd_data = '0;
-  logic                    ej_start;
-  logic [    EZ_JOB_W-1:0] ej_job;
-  logic                    ej_ctx_init_start;
-  logic                    ej_ctx_init_islice;
-  logic [             1:0] ej_ctx_init_idc;
-  logic [             5:0] ej_ctx_init_qp;
-  logic                    ej_snap_hold;
-  logic                    ej_snap_load;
-  logic                    pk_done_valid = 1'b0;
-  logic                    est_done_valid = 1'b0;
-  logic                    cv_done_valid = 1'b0;
-  logic                    init_busy = 1'b0;
+  logic                job_valid = 1'b0;
+  logic                job_ready;
+  logic [EZ_JOB_W-1:0] job = '0;
+  logic                look_valid = 1'b0;
+  logic                done_valid;
+  logic                sx_valid = 1'b0;
+  logic                sx_ready;
+  logic [       127:0] sx_data = '0;
+  logic                rd_valid = 1'b0;
+  logic                rd_last = 1'b1;
+  logic [         7:0] done_status;
+  logic [        17:0] done_mb_count;
+  logic [        17:0] done_err_mb;
+  logic                rb_valid;
+  logic [         2:0] rb_kind;
+  logic                rd_ready;
+  logic [       127:0] rd_data = '0;
+  logic                ej_start;
+  logic [EZ_JOB_W-1:0] ej_job;
+  logic                ej_ctx_init_start;
+  logic                ej_ctx_init_islice;
+  logic [         1:0] ej_ctx_init_idc;
+  logic [         5:0] ej_ctx_init_qp;
+  logic                ej_snap_hold;
+  logic                ej_snap_load;
+  logic                pk_done_valid = 1'b0;
+  logic                est_done_valid = 1'b0;
+  logic                cv_done_valid = 1'b0;
+  logic                init_busy = 1'b0;
 
   ez_enc_rec u_rec (
       .clk               (clk),
@@ -44,9 +51,9 @@ module tb_enc_rec_init;
       .look_valid        (look_valid),
       .abort             (1'b0),
       .done_valid        (done_valid),
-      .done_status       (),
-      .done_mb_count     (),
-      .done_err_mb       (),
+      .done_status       (done_status),
+      .done_mb_count     (done_mb_count),
+      .done_err_mb       (done_err_mb),
       .done_out_bytes    (),
       .done_est          (),
       .done_bins         (),
@@ -60,7 +67,7 @@ module tb_enc_rec_init;
       .rd_valid          (rd_valid),
       .rd_ready          (rd_ready),
       .rd_data           (rd_data),
-      .rd_last           (1'b1),
+      .rd_last           (rd_last),
       .rd_bytes          (5'd16),
       .rd_err            (1'b0),
       .rd_flush          (),
@@ -85,10 +92,10 @@ module tb_enc_rec_init;
       .cv_done_valid     (cv_done_valid),
       .cv_done_bits      (32'd8),
       .cv_done_cycles    (32'd4),
-      .rb_valid          (),
+      .rb_valid          (rb_valid),
       .rb_ready          (1'b1),
       .rb_data           (),
-      .rb_kind           (),
+      .rb_kind           (rb_kind),
       .rb_mb_last        (),
       .rb_slice_last     ()
   );
@@ -98,20 +105,23 @@ module tb_enc_rec_init;
   // The bank holds the inputs of the last request once busy falls. The snapshot is copied in
   // the cycle after busy falls while the hold is low, and at the job-start load.
   localparam int INIT_CYCLES = 34;
-  int          busy_left = 0;
-  logic        busy_prev = 1'b0;
-  logic [ 8:0] pending_inputs = '0;
-  logic [ 8:0] bank_inputs = '1;
-  logic [ 8:0] snap_inputs = '1;
-  logic [ 3:0] snap_queue = '0;
-  int          snap_count = 0;
-  int          init_starts = 0;
+  int         busy_left = 0;
+  logic       busy_prev = 1'b0;
+  logic [8:0] pending_inputs = '0;
+  logic [8:0] bank_inputs = '1;
+  logic [8:0] snap_inputs = '1;
+  logic [3:0] snap_queue = '0;
+  int         snap_count = 0;
+  int         init_starts = 0;
 
   always @(negedge clk) if (ej_ctx_init_start) init_starts++;
 
   function automatic logic [8:0] inputs_of(logic [EZ_JOB_W-1:0] word);
-    return {word[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] == EZ_SLICE_I, word[EZ_J_DESC+EZ_D_INIT_IDC+:2],
-            word[EZ_J_DESC+EZ_D_SLICE_QP+:6]};
+    return {
+      word[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] == EZ_SLICE_I,
+      word[EZ_J_DESC+EZ_D_INIT_IDC+:2],
+      word[EZ_J_DESC+EZ_D_SLICE_QP+:6]
+    };
   endfunction
 
   function automatic bit cabac_of(logic [EZ_JOB_W-1:0] word);
@@ -188,8 +198,8 @@ module tb_enc_rec_init;
   // Hands the job over, feeds its one record beat `lead` cycles later, offers `look` as the next
   // job and answers with the packer's and coder's dones `drain` cycles after the beat was taken.
   // Values are read at the falling edge.
-  task automatic run_job(logic [EZ_JOB_W-1:0] word, logic [EZ_JOB_W-1:0] look, int lead,
-                         int drain, bit reuse_expected);
+  task automatic run_job(logic [EZ_JOB_W-1:0] word, logic [EZ_JOB_W-1:0] look, int lead, int drain,
+                         bit reuse_expected);
     bit reload_seen;
     int starts_at_take;
     int snaps_at_take;
@@ -211,14 +221,14 @@ module tb_enc_rec_init;
     if (cabac_of(word)) begin
       if (bank_inputs != inputs_of(word)) begin
         errors++;
-        $error("queue %0d: bank loaded for %h, the job needs %h", word[EZ_J_QUEUE+:4],
-               bank_inputs, inputs_of(word));
+        $error("queue %0d: bank loaded for %h, the job needs %h", word[EZ_J_QUEUE+:4], bank_inputs,
+               inputs_of(word));
       end
       if (reuse_expected == reload_seen) begin
         errors++;
-        $error("queue %0d: %0s", word[EZ_J_QUEUE+:4], reload_seen ?
-               "the bank was loaded again though the early init matched" :
-               "the bank was not loaded at the take");
+        $error(
+            "queue %0d: %0s", word[EZ_J_QUEUE+:4],
+            reload_seen ? "the bank was loaded again though the early init matched" : "the bank was not loaded at the take");
       end
     end else if (reload_seen) begin
       errors++;
@@ -255,6 +265,199 @@ module tb_enc_rec_init;
       errors++;
       $error("queue %0d: the snapshot was never copied for the job", word[EZ_J_QUEUE+:4]);
     end
+  endtask
+
+  // INTERLACED RECORD CHECKS
+  // CAVLC P or B slice jobs fed from memory. Expected results follow the record rules of the
+  // interface: the MBAFF first MB is 2 * first_mb_in_slice, the error of a pair is at its bottom
+  // MB, and a slice that ends after a top MB fails at that top MB.
+  function automatic logic [EZ_JOB_W-1:0] slice_job(bit bslice, bit field_pic, bit mbaff, int width,
+                                                    int size, int first, int nref0, int nref1);
+    logic [EZ_JOB_W-1:0] word = '0;
+    word[EZ_J_DESC+EZ_D_ENTROPY] = 1'b1;
+    word[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] = bslice ? EZ_SLICE_B : EZ_SLICE_P;
+    word[EZ_J_DESC+EZ_D_CHROMA+:2] = 2'd1;
+    word[EZ_J_DESC+EZ_D_DIRECT8X8] = 1'b1;
+    word[EZ_J_DESC+EZ_D_NREF0+:5] = nref0[4:0];
+    word[EZ_J_DESC+EZ_D_NREF1+:5] = nref1[4:0];
+    word[EZ_J_DESC+EZ_D_FIELD_PIC] = field_pic;
+    word[EZ_J_DESC+EZ_D_MBAFF] = mbaff;
+    word[EZ_J_DESC+EZ_D_WIDTH+:10] = width[9:0];
+    word[EZ_J_DESC+EZ_D_PIC_SIZE+:18] = size[17:0];
+    word[EZ_J_DESC+EZ_D_FIRST_MB+:18] = first[17:0];
+    return word;
+  endfunction
+
+  function automatic logic [127:0] header(int addr, int mb_type, bit skip, bit field);
+    logic [127:0] beat = '0;
+    beat[EZ_R_TAG+:4] = EZ_TAG_MB;
+    beat[EZ_R_MB_ADDR+:18] = addr[17:0];
+    beat[EZ_R_MB_TYPE+:6] = mb_type[5:0];
+    beat[EZ_R_SKIP] = skip;
+    beat[EZ_R_FIELD] = field;
+    return beat;
+  endfunction
+
+  function automatic logic [127:0] inter(int sub_types, int ref0, int ref1);
+    logic [127:0] beat = '0;
+    beat[EZ_R_TAG+:4] = EZ_TAG_INTER;
+    beat[EZ_R_SUB_TYPE+:16] = sub_types[15:0];
+    beat[EZ_R_REF_L0+:20] = ref0[19:0];
+    beat[EZ_R_REF_L1+:20] = ref1[19:0];
+    return beat;
+  endfunction
+
+  logic [127:0] mvd_beat = '0;
+  logic [127:0] beats[$];
+  int rec_jobs = 0;
+
+  // A skipped MB, or a 16x16 MB of list 0 (P) or of both lists (B) with one MVD beat.
+  task automatic add_skip(int addr, bit field);
+    beats.push_back(header(addr, 0, 1'b1, field));
+  endtask
+
+  task automatic add_16x16(bit bslice, int addr, bit field, int ref0, int ref1);
+    beats.push_back(header(addr, bslice ? 3 : 0, 1'b0, field));
+    beats.push_back(inter(0, ref0, ref1));
+    beats.push_back(mvd_beat);
+  endtask
+
+  task automatic run_records(string name, logic [EZ_JOB_W-1:0] word, logic [7:0] status, int err_mb,
+                             int mb_count);
+    int headers = 0;
+    @(posedge clk);
+    look_valid <= 1'b0;
+    job <= word;
+    job_valid <= 1'b1;
+    do @(posedge clk); while (!job_take);
+    job_valid <= 1'b0;
+    running = word;
+    for (int i = 0; i < beats.size(); i++) begin
+      rd_valid <= 1'b1;
+      rd_data  <= beats[i];
+      rd_last  <= (i == beats.size() - 1);
+      do @(posedge clk); while (!rd_take);
+    end
+    rd_valid <= 1'b0;
+    rd_last  <= 1'b1;
+    repeat (4) @(posedge clk);
+    pk_done_valid <= 1'b1;
+    cv_done_valid <= 1'b1;
+    @(posedge clk);
+    pk_done_valid <= 1'b0;
+    cv_done_valid <= 1'b0;
+    while (!done_valid) @(posedge clk);
+    @(negedge clk);
+    rec_jobs++;
+    if (done_status != status || (status != EZ_ST_OK && done_err_mb != err_mb[17:0]) ||
+        done_mb_count != mb_count[17:0]) begin
+      errors++;
+      $error("%0s: status %h err_mb %0d mb_count %0d, expected %h %0d %0d", name, done_status,
+             done_err_mb, done_mb_count, status, err_mb, mb_count);
+    end
+    beats.delete();
+  endtask
+
+  task automatic record_checks();
+    logic [EZ_JOB_W-1:0] prog_p = slice_job(0, 0, 0, 4, 16, 2, 2, 0);
+    logic [EZ_JOB_W-1:0] field_p = slice_job(0, 1, 0, 4, 8, 0, 0, 0);
+    logic [EZ_JOB_W-1:0] field_b = slice_job(1, 1, 0, 4, 8, 0, 20, 1);
+
+    // progressive ref_idx: range num_ref_idx_l0_active_minus1, and not coded with one reference
+    add_16x16(0, 2, 0, 2, 0);
+    add_16x16(0, 3, 0, 3, 0);
+    run_records("frame ref_idx above the range", prog_p, EZ_ST_ENC_RECORD, 3, 1);
+    add_16x16(0, 0, 0, 31, 0);
+    run_records("frame ref_idx not coded", slice_job(0, 0, 0, 4, 16, 0, 0, 0), EZ_ST_OK, 0, 1);
+
+    // field pictures: no ref_idx with one reference, up to 31 otherwise, never a field flag
+    add_16x16(0, 0, 0, 5, 0);
+    add_16x16(0, 1, 0, 0, 0);
+    run_records("field ref_idx not coded", field_p, EZ_ST_OK, 0, 2);
+    add_16x16(1, 0, 0, 20, 1);
+    add_16x16(1, 1, 0, 21, 0);
+    run_records("field B ref_idx above the range", field_b, EZ_ST_ENC_RECORD, 1, 1);
+    add_16x16(1, 0, 0, 20, 2);
+    run_records("field B ref_idx_l1 above the range", field_b, EZ_ST_ENC_RECORD, 0, 0);
+    add_skip(0, 0);
+    add_skip(1, 1);
+    run_records("field flag outside MBAFF", field_p, EZ_ST_ENC_RECORD, 1, 1);
+
+    // MBAFF: first MB at 2 * first_mb_in_slice, field MBs code ref_idx over 0 to 2n+1
+    add_16x16(0, 2, 1, 1, 0);
+    add_16x16(0, 3, 1, 0, 0);
+    run_records("MBAFF field MB ref_idx", slice_job(0, 0, 1, 2, 8, 1, 0, 0), EZ_ST_OK, 0, 2);
+    add_16x16(0, 2, 1, 2, 0);
+    add_16x16(0, 3, 1, 0, 0);
+    run_records("MBAFF field MB ref_idx above 2n+1", slice_job(0, 0, 1, 2, 8, 1, 0, 0),
+                EZ_ST_ENC_RECORD, 2, 0);
+    add_16x16(0, 2, 0, 2, 0);
+    add_16x16(0, 3, 0, 0, 0);
+    run_records("MBAFF frame MB ref_idx above n", slice_job(0, 0, 1, 2, 8, 1, 1, 0),
+                EZ_ST_ENC_RECORD, 2, 0);
+    add_16x16(0, 1, 0, 0, 0);
+    run_records("MBAFF first MB not doubled", slice_job(0, 0, 1, 2, 8, 1, 0, 0), EZ_ST_ENC_RECORD,
+                2, 0);
+
+    // MBAFF pairs: flags that differ, and a slice that ends after a top MB
+    add_16x16(0, 0, 1, 0, 0);
+    add_16x16(0, 1, 0, 0, 0);
+    run_records("MBAFF pair flags differ", slice_job(0, 0, 1, 2, 8, 0, 0, 0), EZ_ST_ENC_RECORD, 1,
+                1);
+    add_skip(0, 1);
+    add_16x16(0, 1, 0, 0, 0);
+    run_records("MBAFF flag coded at the bottom differs", slice_job(0, 0, 1, 2, 8, 0, 0, 0),
+                EZ_ST_ENC_RECORD, 1, 1);
+    add_16x16(0, 0, 0, 0, 0);
+    add_skip(1, 0);
+    add_16x16(0, 2, 1, 0, 0);
+    run_records("MBAFF ends after a top MB", slice_job(0, 0, 1, 2, 8, 0, 0, 0), EZ_ST_ENC_RECORD, 2,
+                2);
+    add_skip(2, 0);
+    run_records("MBAFF ends after a skipped top MB", slice_job(0, 0, 1, 2, 8, 1, 0, 0),
+                EZ_ST_ENC_RECORD, 2, 0);
+
+    // MBAFF skipped pairs: the left pair's flag, else the flag of the pair above, else 0
+    for (int bad = 0; bad < 2; bad++) begin
+      add_16x16(0, 0, 1, 0, 0);
+      add_skip(1, 1);
+      add_skip(2, bad == 0);
+      add_skip(3, bad == 0);
+      add_skip(4, 1);
+      add_skip(5, 1);
+      run_records(bad ? "MBAFF skipped pair without the left flag" : "MBAFF skipped pair, left",
+                  slice_job(0, 0, 1, 2, 8, 0, 0, 0), bad ? EZ_ST_ENC_RECORD : EZ_ST_OK, bad ? 3 : 0,
+                  bad ? 3 : 6);
+    end
+    for (int bad = 0; bad < 2; bad++) begin
+      add_16x16(0, 0, 1, 0, 0);
+      add_16x16(0, 1, 1, 0, 0);
+      add_skip(2, 1);
+      add_skip(3, 1);
+      add_skip(4, bad == 0);
+      add_skip(5, bad == 0);
+      run_records(bad ? "MBAFF skipped pair without the flag above" : "MBAFF skipped pair, above",
+                  slice_job(0, 0, 1, 1, 6, 0, 0, 0), bad ? EZ_ST_ENC_RECORD : EZ_ST_OK, bad ? 5 : 0,
+                  bad ? 5 : 6);
+    end
+    // width 7, first pair 20 in column 6: the next pair starts a row with neither neighbor
+    for (int bad = 0; bad < 2; bad++) begin
+      add_16x16(0, 40, 1, 0, 0);
+      add_16x16(0, 41, 1, 0, 0);
+      add_skip(42, bad == 1);
+      add_skip(43, bad == 1);
+      run_records(
+          bad ? "MBAFF skipped pair at a row start set" : "MBAFF skipped pair at a row start",
+          slice_job(0, 0, 1, 7, 56, 20, 0, 0), bad ? EZ_ST_ENC_RECORD : EZ_ST_OK, bad ? 43 : 0,
+          bad ? 3 : 4);
+    end
+    // width 300, first pair 1000 in column 100: the left pair is in the slice
+    add_16x16(0, 2000, 1, 0, 0);
+    add_16x16(0, 2001, 1, 0, 0);
+    add_skip(2002, 0);
+    add_skip(2003, 0);
+    run_records("MBAFF skipped pair inside a row", slice_job(0, 0, 1, 300, 3000, 1000, 0, 0),
+                EZ_ST_ENC_RECORD, 2003, 3);
   endtask
 
   initial begin : main
@@ -310,8 +513,15 @@ module tb_enc_rec_init;
         jobs[0]
     };
     drains = '{5, 60, 5, 5, 60, 5, 60, 60, 5, 60, 5, 5, 5, 5, 60, 60};
-    for (int i = 0; i < jobs.size(); i++) run_job(jobs[i], looks[i], leads[i], drains[i], reuses[i]);
+    for (int i = 0; i < jobs.size(); i++)
+    run_job(jobs[i], looks[i], leads[i], drains[i], reuses[i]);
     repeat (50) @(posedge clk);
+    record_checks();
+    if (rec_jobs != 21) begin
+      errors++;
+      $error("%0d record check jobs ran, 21 expected", rec_jobs);
+    end
+    repeat (10) @(posedge clk);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
