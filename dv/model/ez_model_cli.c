@@ -13,7 +13,7 @@ static void usage(void)
             "  gen --seed N [--params F] [--random] [--set NAME=VALUE]... [--rec F] [--nal F] [--stream F]\n"
             "      [--save-params F]\n"
             "      random records of one slice, its slice NAL unit, and the slice wrapped for a decoder\n"
-            "  roundtrip --seeds N [--first S] [--set NAME=VALUE]...\n"
+            "  roundtrip --seeds N [--first S] [--interlaced K] [--set NAME=VALUE]...\n"
             "      encode and decode random slices of random shapes and compare records and contexts\n"
             "  decode FILE.264 [--out DIR] [--quiet]\n"
             "      decode every CABAC slice of a stream into records, parsing SPS, PPS and slice headers\n"
@@ -97,6 +97,44 @@ static void random_slice(uint32_t seed, int allow_inter)
 #undef PICK
 }
 
+/* Turn the slice into a field slice (kind 1), an MBAFF slice (kind 2) or either (kind 3) */
+static void interlace_slice(uint32_t seed, int kind)
+{
+    uint32_t r = mix(seed * 2246822519U + 977);
+    int width = ez_model_get(EZ_P_WIDTH), rows, pic_size, mbaff;
+
+#define PICK(n) ((int)((r = mix(r + 0x9e3779b9U)) % (uint32_t)(n)))
+    mbaff = kind == 3 ? PICK(2) : kind == 2;
+    rows = 1 + PICK(4);
+    if (PICK(6) == 0)
+        width = 1 + PICK(3);
+    pic_size = width * rows * (mbaff ? 2 : 1);
+    ez_model_set(EZ_P_WIDTH, width);
+    ez_model_set(EZ_P_PIC_SIZE, pic_size);
+    ez_model_set(EZ_P_FIELD_PIC, !mbaff);
+    ez_model_set(EZ_P_MBAFF, mbaff);
+    ez_model_set(EZ_P_BOTTOM_FIELD, mbaff ? 0 : PICK(2));
+    ez_model_set(EZ_P_DIRECT8X8, 1);
+    if (mbaff) {
+        int pairs = pic_size / 2;
+        ez_model_set(EZ_P_FIRST_MB, PICK(3) == 0 ? PICK(pairs) : 0);
+        ez_model_set(EZ_G_MB_COUNT, PICK(3) ? 0 : 2 * (1 + PICK(pairs)));
+    } else {
+        ez_model_set(EZ_P_FIRST_MB, PICK(3) == 0 ? PICK(pic_size) : 0);
+        ez_model_set(EZ_G_MB_COUNT, PICK(3) ? 0 : 1 + PICK(pic_size));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF0, PICK(31));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF1, PICK(31));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF0, 0);
+    }
+    ez_model_set(EZ_G_FIELD_PCT, PICK(5) * 25);
+    ez_model_set(EZ_G_PAIR_ALT, PICK(5) == 0);
+    ez_model_set(EZ_G_SKIP_PCT, PICK(3) ? PICK(60) : 70);
+#undef PICK
+}
+
 /* FILES */
 
 static int write_file(const char *path, const uint8_t *data, size_t len)
@@ -167,7 +205,8 @@ static void save_state(void)
                               EZ_P_ZERO_BYTE, EZ_P_WIDTH, EZ_P_PIC_SIZE, EZ_P_FIRST_MB, EZ_P_HDR_BITS,
                               EZ_P_OUT_CAP, EZ_P_STREAM, EZ_P_FRAME_NUM, EZ_P_IDR_PIC_ID, EZ_P_POC_LSB,
                               EZ_P_DIRECT_SPATIAL, EZ_P_DEBLOCK_IDC, EZ_G_MB_COUNT, EZ_G_PCM_ALIGN_RANDOM,
-                              EZ_G_ANY_MODES, EZ_G_SKIP_PCT, EZ_G_INTRA_PCT};
+                              EZ_G_ANY_MODES, EZ_G_SKIP_PCT, EZ_G_INTRA_PCT, EZ_P_FIELD_PIC, EZ_P_MBAFF,
+                              EZ_P_BOTTOM_FIELD};
     n_saved = (int)(sizeof ids / sizeof ids[0]);
     for (int i = 0; i < n_saved; i++) {
         ids_saved[i] = ids[i];
@@ -185,6 +224,8 @@ static void restore_state(void)
 static int filler_slice(out_buf *o, int first, int count, uint32_t seed)
 {
     ez_model_set(EZ_P_SLICE_TYPE, EZ_SLICE_I);
+    ez_model_set(EZ_P_NREF0, 0);
+    ez_model_set(EZ_P_NREF1, 0);
     ez_model_set(EZ_P_FIRST_MB, first);
     ez_model_set(EZ_G_MB_COUNT, count);
     ez_model_set(EZ_P_ZERO_BYTE, 1);
@@ -192,21 +233,38 @@ static int filler_slice(out_buf *o, int first, int count, uint32_t seed)
     ez_model_set(EZ_P_OUT_CAP, -1);
     ez_model_gen_slice((int)seed);
     ez_model_write_header();
-    if (ez_model_encode() != EZ_ST_OK)
+    if (ez_model_encode() != EZ_ST_OK) {
+        fprintf(stderr, "wrap: filler slice at MB %d fails with status 0x%02x at MB %d\n", first,
+                ez_model_get(EZ_RES_STATUS), ez_model_get(EZ_RES_ERR_MB));
         return -1;
+    }
     out_model_buf(o, EZ_BUF_NAL);
     return 0;
 }
 
+/* The filler slices of a field's own picture: before (part 0) or after (part 1) the MBs first to end - 1 */
+static int filler_part(out_buf *o, int part, int first, int end, int pic_size, uint32_t *seed)
+{
+    int pair = ez_model_get(EZ_P_MBAFF) ? 2 : 1;
+
+    if (part == 0)
+        return first > 0 ? filler_slice(o, 0, first, (*seed)++) : 0;
+    return end < pic_size ? filler_slice(o, end / pair, pic_size - end, (*seed)++) : 0;
+}
+
 /* Build a stream around one slice NAL unit: parameter sets, the reference pictures its frame_num
-   implies, and I slices for the rest of its picture. The parameters must be the slice's own. */
+   implies, and I slices for the rest of its picture. The parameters must be the slice's own. A field
+   slice gets the other field of its frame, and its reference pictures are MBAFF frames. */
 static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
 {
-    int first, count, pic_size, frame_num, idr, status;
+    int first, count, pic_size, frame_num, idr, status, field_pic, bottom, poc;
     uint32_t seed = 7;
 
     save_state();
-    first = ez_model_get(EZ_P_FIRST_MB);
+    field_pic = ez_model_get(EZ_P_FIELD_PIC);
+    bottom = ez_model_get(EZ_P_BOTTOM_FIELD);
+    poc = ez_model_get(EZ_P_POC_LSB);
+    first = ez_model_get(EZ_P_FIRST_MB) * (ez_model_get(EZ_P_MBAFF) ? 2 : 1);
     pic_size = ez_model_get(EZ_P_PIC_SIZE);
     frame_num = ez_model_get(EZ_P_FRAME_NUM);
     idr = ez_model_get(EZ_P_IDR);
@@ -234,19 +292,39 @@ static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
             ez_model_set(EZ_P_NAL_REF_IDC, 3);
             ez_model_set(EZ_P_FRAME_NUM, f);
             ez_model_set(EZ_P_POC_LSB, 2 * f);
-            if (filler_slice(o, 0, pic_size, seed++))
+            if (field_pic) {
+                ez_model_set(EZ_P_FIELD_PIC, 0);
+                ez_model_set(EZ_P_MBAFF, 1);
+                ez_model_set(EZ_P_PIC_SIZE, 2 * pic_size);
+            }
+            if (filler_slice(o, 0, field_pic ? 2 * pic_size : pic_size, seed++))
                 return -1;
         }
         restore_state();
     }
 
-    if (first > 0 && filler_slice(o, 0, first, seed++))
+    /* the top field ahead of a bottom field slice */
+    if (field_pic && bottom) {
+        ez_model_set(EZ_P_BOTTOM_FIELD, 0);
+        ez_model_set(EZ_P_POC_LSB, poc - 1);
+        if (filler_slice(o, 0, pic_size, seed++))
+            return -1;
+        restore_state();
+    }
+    if (filler_part(o, 0, first, first + count, pic_size, &seed))
         return -1;
     restore_state();
     out_append(o, nal, nal_len);
-    if (first + count < pic_size && filler_slice(o, first + count, pic_size - first - count, seed++))
+    if (filler_part(o, 1, first, first + count, pic_size, &seed))
         return -1;
     restore_state();
+    if (field_pic && !bottom) {
+        ez_model_set(EZ_P_BOTTOM_FIELD, 1);
+        ez_model_set(EZ_P_POC_LSB, poc + 1);
+        if (filler_slice(o, 0, pic_size, seed++))
+            return -1;
+        restore_state();
+    }
     return 0;
 }
 
@@ -291,7 +369,16 @@ static void decoder_shape(void)
 
     if (type == EZ_SLICE_B && 1 + ez_model_get(EZ_P_NREF1) > refs)
         refs = 1 + ez_model_get(EZ_P_NREF1);
-    if (type == EZ_SLICE_I && (ez_model_get(EZ_P_FIRST_MB) & 1)) {
+
+    /* a field slice refers to fields, two to a reference frame, and the second field of a frame can
+       also refer to the first */
+    if (ez_model_get(EZ_P_FIELD_PIC)) {
+        int frames = (refs + 1) / 2 > 16 ? 16 : (refs + 1) / 2;
+        int bottom = ez_model_get(EZ_P_BOTTOM_FIELD);
+        ez_model_set(EZ_P_IDR, 0);
+        ez_model_set(EZ_P_FRAME_NUM, frames);
+        ez_model_set(EZ_P_POC_LSB, 2 * frames + bottom);
+    } else if (type == EZ_SLICE_I && (ez_model_get(EZ_P_FIRST_MB) & 1)) {
         ez_model_set(EZ_P_IDR, 1);
         ez_model_set(EZ_P_FRAME_NUM, 0);
         ez_model_set(EZ_P_POC_LSB, 0);
@@ -355,6 +442,9 @@ static int cmd_gen(int argc, char **argv)
             }
         } else if (!strcmp(argv[i], "--random")) {
             random_slice((uint32_t)seed, 1);
+            decoder_shape();
+        } else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc) {
+            interlace_slice((uint32_t)seed, atoi(argv[++i]));
             decoder_shape();
         } else if (!strcmp(argv[i], "--set") && i + 1 < argc) {
             if (set_option(argv[++i]))
@@ -438,6 +528,7 @@ typedef struct {
     int width;
     int height;
     int frame_mbs_only;
+    int mbaff;
     int direct8x8;
 } sps_t;
 
@@ -499,7 +590,7 @@ static void parse_sps(reader *r)
     sp.height = (int)rd_ue(r) + 1;
     sp.frame_mbs_only = (int)rd_u(r, 1);
     if (!sp.frame_mbs_only)
-        rd_u(r, 1);
+        sp.mbaff = (int)rd_u(r, 1);
     sp.direct8x8 = (int)rd_u(r, 1);
     sp.valid = !r->err;
     sps_tab[id] = sp;
@@ -543,7 +634,7 @@ static void parse_pps(reader *r)
 /* Parse a slice header and set the model parameters for its slice data. Returns 0, or -1 when unsupported. */
 static int parse_slice_header(reader *r, int nal_type, int nal_ref_idc)
 {
-    int first, type, pps_id, nref[2], idc = 0, qp;
+    int first, type, pps_id, nref[2], idc = 0, qp, field_pic = 0, bottom = 0;
     pps_t *pp;
     sps_t *sp;
 
@@ -552,26 +643,31 @@ static int parse_slice_header(reader *r, int nal_type, int nal_ref_idc)
     pps_id = (int)rd_ue(r) & 255;
     pp = &pps_tab[pps_id];
     sp = &sps_tab[pp->sps];
-    if (!pp->valid || !sp->valid || !sp->frame_mbs_only || type > 2)
+    if (!pp->valid || !sp->valid || type > 2)
         return -1;
     rd_u(r, sp->log2_frame_num);
+    if (!sp->frame_mbs_only) {
+        field_pic = (int)rd_u(r, 1);
+        if (field_pic)
+            bottom = (int)rd_u(r, 1);
+    }
     if (nal_type == 5)
         rd_ue(r);
     if (sp->poc_type == 0) {
         rd_u(r, sp->log2_poc_lsb);
-        if (pp->bottom_present)
+        if (pp->bottom_present && !field_pic)
             rd_se(r);
     } else if (sp->poc_type == 1 && !sp->delta_always_zero) {
         rd_se(r);
-        if (pp->bottom_present)
+        if (pp->bottom_present && !field_pic)
             rd_se(r);
     }
     if (pp->redundant_present)
         rd_ue(r);
     if (type == EZ_SLICE_B)
         rd_u(r, 1);
-    nref[0] = pp->nref[0];
-    nref[1] = pp->nref[1];
+    nref[0] = field_pic ? 2 * pp->nref[0] + 1 : pp->nref[0];
+    nref[1] = field_pic ? 2 * pp->nref[1] + 1 : pp->nref[1];
     if (type != EZ_SLICE_I && rd_u(r, 1)) {
         nref[0] = (int)rd_ue(r);
         if (type == EZ_SLICE_B)
@@ -643,7 +739,10 @@ static int parse_slice_header(reader *r, int nal_type, int nal_ref_idc)
     ez_model_set(EZ_P_NAL_REF_IDC, nal_ref_idc);
     ez_model_set(EZ_P_IDR, nal_type == 5);
     ez_model_set(EZ_P_WIDTH, sp->width);
-    ez_model_set(EZ_P_PIC_SIZE, sp->width * sp->height);
+    ez_model_set(EZ_P_PIC_SIZE, sp->width * sp->height * (sp->frame_mbs_only ? 1 : 2) / (field_pic ? 2 : 1));
+    ez_model_set(EZ_P_FIELD_PIC, field_pic);
+    ez_model_set(EZ_P_MBAFF, sp->mbaff && !field_pic);
+    ez_model_set(EZ_P_BOTTOM_FIELD, bottom);
     ez_model_set(EZ_P_FIRST_MB, first);
     ez_model_set(EZ_P_HDR_BITS, (int)r->pos);
     ez_model_set(EZ_P_STREAM, 1);
@@ -870,6 +969,239 @@ static void patch_header(int k, int lo, int width, uint32_t value)
     ez_model_buf_set_beat(EZ_BUF_REC, i, beat);
 }
 
+/* INTERLACED ERROR CASES */
+
+static void check_result(const char *what, int got, int want, int err_mb, int mb_count, int *cases, int *failed)
+{
+    (*cases)++;
+    if (got != want || (want != EZ_ST_OK && want != EZ_ST_DESC_ERR && (ez_model_get(EZ_RES_ERR_MB) != err_mb ||
+                                                                       ez_model_get(EZ_RES_MB_COUNT) != mb_count))) {
+        printf("errcheck: %s: status 0x%02x err_mb %d mb_count %d, 0x%02x %d %d expected\n", what, got,
+               ez_model_get(EZ_RES_ERR_MB), ez_model_get(EZ_RES_MB_COUNT), want, err_mb, mb_count);
+        (*failed)++;
+    }
+}
+
+/* an MBAFF P slice of 3 x 4 MBs from pair 1, every MB inter */
+static void mbaff_slice(int entropy, uint32_t seed, int field_pct, int skip_pct)
+{
+    ez_model_init();
+    ez_model_set(EZ_P_ENTROPY, entropy);
+    ez_model_set(EZ_P_SLICE_TYPE, EZ_SLICE_P);
+    ez_model_set(EZ_P_MBAFF, 1);
+    ez_model_set(EZ_P_WIDTH, 3);
+    ez_model_set(EZ_P_PIC_SIZE, 12);
+    ez_model_set(EZ_P_FIRST_MB, 1);
+    ez_model_set(EZ_P_NREF0, 1);
+    ez_model_set(EZ_G_FIELD_PCT, field_pct);
+    ez_model_set(EZ_G_SKIP_PCT, skip_pct);
+    ez_model_set(EZ_G_INTRA_PCT, 0);
+    ez_model_gen_slice((int)seed);
+    ez_model_write_header();
+}
+
+static void patch_field(int k, int lo, int width, uint32_t value)
+{
+    uint32_t beat[4];
+    int i = ez_model_rec_start(EZ_BUF_REC, k) + (lo >= 128 ? 1 : 0);
+    ez_model_buf_beat(EZ_BUF_REC, i, beat);
+    lo &= 127;
+    for (int b = 0; b < width; b++) {
+        int bit = lo + b;
+        beat[bit >> 5] &= ~(1u << (bit & 31));
+        beat[bit >> 5] |= ((value >> b) & 1u) << (bit & 31);
+    }
+    ez_model_buf_set_beat(EZ_BUF_REC, i, beat);
+}
+
+/* Decode the slice cut to every length. A failure in the bottom MB of a pair whose top is skipped must
+   report the top MB and drop its record. Returns the number of cuts that failed in such a pair. */
+static int cut_pairs(int *cases, int *failed)
+{
+    uint8_t *nal;
+    int len, hits = 0, count = ez_model_get(EZ_RES_MB_COUNT), first = 2 * ez_model_get(EZ_P_FIRST_MB);
+    int skipped[64];
+    uint32_t beat[4];
+
+    for (int k = 0; k < count && k < 64; k++) {
+        ez_model_buf_beat(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, k), beat);
+        skipped[k] = (beat[0] >> 24) & 1;
+    }
+    nal_bytes(&nal, &len);
+    for (int cut = 6; cut < len; cut++) {
+        int st, err, k;
+        load_nal(nal, cut);
+        st = ez_model_decode();
+        err = ez_model_get(EZ_RES_ERR_MB) - first;
+        if (st == EZ_ST_OK || err < 0 || err >= count || err >= 64)
+            continue;
+        k = err & ~1;
+        if (!skipped[k] || skipped[k + 1])
+            continue;
+        (*cases)++;
+        if (err != k || ez_model_get(EZ_RES_MB_COUNT) != k) {
+            printf("errcheck: cut pair: err_mb %d after %d records, top MB %d\n", err + first,
+                   ez_model_get(EZ_RES_MB_COUNT), k + first);
+            (*failed)++;
+        }
+        hits++;
+    }
+    free(nal);
+    return hits;
+}
+
+static void errcheck_interlaced(int *cases, int *failed)
+{
+    int count, hits = 0, start;
+
+    /* descriptors */
+    for (int d = 0; d < 2; d++) {
+        ez_model_init();
+        ez_model_set(EZ_P_HDR_BITS, 8);
+        ez_model_set(EZ_P_WIDTH, 3);
+        ez_model_set(EZ_P_PIC_SIZE, 12);
+        ez_model_set(EZ_P_FIELD_PIC, 1);
+        ez_model_set(EZ_P_MBAFF, 1);
+        check_result("field and MBAFF", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_FIELD_PIC, 0);
+        ez_model_set(EZ_P_PIC_SIZE, 9);
+        check_result("MBAFF, odd rows", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_PIC_SIZE, 12);
+        ez_model_set(EZ_P_FIRST_MB, 6);
+        check_result("MBAFF, first pair", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_FIRST_MB, 5);
+        check_result("MBAFF, last pair", ez_model_desc_check(d, 1, 0), EZ_ST_OK, 0, 0, cases, failed);
+        ez_model_set(EZ_P_DIRECT8X8, 0);
+        check_result("MBAFF, direct_8x8_inference_flag 0", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0,
+                     cases, failed);
+        ez_model_set(EZ_P_MBAFF, 0);
+        ez_model_set(EZ_P_FIELD_PIC, 1);
+        check_result("field, direct_8x8_inference_flag 0", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0,
+                     cases, failed);
+        ez_model_set(EZ_P_DIRECT8X8, 1);
+        ez_model_set(EZ_P_NREF1, 31);
+        check_result("field, 32 references", ez_model_desc_check(d, 1, 0), EZ_ST_OK, 0, 0, cases, failed);
+        ez_model_set(EZ_P_FIELD_PIC, 0);
+        check_result("frame, 32 references", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_NREF1, 0);
+        ez_model_set(EZ_P_NREF0, 16);
+        check_result("frame, 17 references", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+    }
+
+    for (int entropy = 0; entropy < 2; entropy++) {
+        for (uint32_t seed = 1; seed <= 8; seed++) {
+            /* the flag outside MBAFF */
+            base_slice(EZ_SLICE_P, seed);
+            patch_field(1, 54, 1, 1);
+            check_result("flag outside MBAFF", ez_model_check_records(), EZ_ST_ENC_RECORD, 4, 1, cases, failed);
+            ez_model_set(EZ_P_FIELD_PIC, 1);
+            check_result("flag in a field", ez_model_encode(), EZ_ST_ENC_RECORD, 4, 1, cases, failed);
+
+            /* the flags of a pair differ, and a cut pair */
+            mbaff_slice(entropy, seed, 50, 0);
+            count = ez_model_get(EZ_RES_MB_COUNT);
+            check_result("MBAFF slice", ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+            {
+                uint32_t beat[4];
+                ez_model_buf_beat(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, 2), beat);
+                patch_field(3, 54, 1, ((beat[1] >> 22) & 1) ^ 1);
+            }
+            check_result("pair flags differ", ez_model_encode(), EZ_ST_ENC_RECORD, 5, 3, cases, failed);
+            mbaff_slice(entropy, seed, 50, 0);
+            ez_model_buf_truncate(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, count - 1));
+            check_result("records end after a top MB", ez_model_encode(), EZ_ST_ENC_RECORD, 2 + count - 2, count - 2,
+                         cases, failed);
+
+            /* ref_idx against the MB's range: 1 for a frame MB, 3 for a field MB */
+            for (int field = 0; field < 2; field++) {
+                uint32_t beat[4];
+                mbaff_slice(entropy, seed, 100 * field, 0);
+
+                /* P_8x8ref0 codes no ref_idx */
+                ez_model_buf_beat(EZ_BUF_REC, 0, beat);
+                if (((beat[0] >> 18) & 63) == 4)
+                    continue;
+                patch_field(0, 128 + 16, 5, 1 + 2 * field);
+                check_result("ref_idx at the range", ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+                patch_field(0, 128 + 16, 5, 2 + 2 * field);
+                check_result("ref_idx above the range", ez_model_encode(), EZ_ST_ENC_RECORD, 2, 0, cases, failed);
+
+                /* the decoder: a slice coded with more references */
+                mbaff_slice(entropy, seed, 100 * field, 0);
+                ez_model_set(EZ_P_NREF0, 3);
+                ez_model_write_header();
+                patch_field(0, 128 + 16, 5, 3 + 4 * field);
+                if (ez_model_encode() == EZ_ST_OK) {
+                    ez_model_set(EZ_P_NREF0, entropy && !field ? 2 : 1);
+                    check_result("decoded ref_idx above the range", ez_model_decode(), EZ_ST_DEC_SYNTAX, 2, 0,
+                                 cases, failed);
+                }
+            }
+
+            /* a pair of skipped MBs with a flag other than the inferred one */
+            mbaff_slice(entropy, seed, 0, 100);
+            check_result("skipped pairs", ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+            patch_field(0, 54, 1, 1);
+            patch_field(1, 54, 1, 1);
+            check_result("skipped pair not inferred", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 1, cases, failed);
+
+            /* the decoder drops a held top MB when the bottom fails */
+            mbaff_slice(entropy, seed, 50, 50);
+            if (ez_model_encode() == EZ_ST_OK)
+                hits += cut_pairs(cases, failed);
+        }
+    }
+    if (hits == 0) {
+        printf("errcheck: no cut fell in a pair with a skipped top MB\n");
+        (*failed)++;
+    }
+
+    /* CAVLC data that ends after a top MB, coded and skipped */
+    for (int skip = 0; skip < 2; skip++) {
+        ez_slice s;
+        ez_mb *mbs = NULL;
+        ez_bitw w;
+        ez_slice_result res;
+        ez_beats rec = {0, 0, 0};
+        int n, err;
+        uint8_t *nal;
+        size_t nal_len;
+
+        mbaff_slice(1, 11, 50, 0);
+        memset(&s, 0, sizeof s);
+        s.entropy = 1;
+        s.slice_type = EZ_SLICE_P;
+        s.slice_qp = 26;
+        s.chroma = 1;
+        s.direct8x8 = 1;
+        s.nref[0] = 1;
+        s.mbaff = 1;
+        s.width = 3;
+        s.pic_size = 12;
+        s.first_mb = 1;
+        for (int i = 0; i < ez_model_buf_len(EZ_BUF_REC); i++) {
+            uint32_t beat[4];
+            ez_model_buf_beat(EZ_BUF_REC, i, beat);
+            ez_beats_push(&rec, beat);
+        }
+        ez_rec_parse(&s, &rec, &mbs, &n, &err, NULL);
+        mbs[2].skip = skip;
+        ez_bw_init(&w);
+        ez_write_slice_header(&s, &w);
+        start = (int)w.bits;
+        ez_cavlc_encode_slice_data(&s, mbs, 3, 1, &w, &res, NULL, NULL);
+        nal_len = ez_nal_wrap(2, 1, 0, w.data, w.bits / 8, &nal);
+        load_nal(nal, (int)nal_len);
+        ez_model_set(EZ_P_HDR_BITS, start);
+        check_result(skip ? "CAVLC data ends after a skipped top MB" : "CAVLC data ends after a top MB",
+                     ez_model_decode(), EZ_ST_DEC_SYNTAX, skip ? 4 : 5, skip ? 2 : 3, cases, failed);
+        free(nal);
+        free(mbs);
+        ez_bw_free(&w);
+        ez_beats_free(&rec);
+    }
+}
+
 static int cmd_errcheck(void)
 {
     int failed = 0, cases = 0, len, st;
@@ -998,6 +1330,7 @@ static int cmd_errcheck(void)
         }
         free(nal);
     }
+    errcheck_interlaced(&cases, &failed);
     printf("errcheck: %d cases, %d failed\n", cases, failed);
     return failed ? 1 : 0;
 }
@@ -1007,13 +1340,15 @@ static int cmd_errcheck(void)
 /* Decode cut and corrupted slices: the decoder must end, and its records must be valid records. */
 static int cmd_fuzz(int argc, char **argv)
 {
-    int seeds = 500, failed = 0;
+    int seeds = 500, failed = 0, interlaced = 0;
     int by_status[256];
 
     memset(by_status, 0, sizeof by_status);
     for (int i = 0; i < argc; i++) {
         if (!strcmp(argv[i], "--seeds") && i + 1 < argc)
             seeds = atoi(argv[++i]);
+        else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc)
+            interlaced = atoi(argv[++i]);
         else
             usage();
     }
@@ -1025,6 +1360,8 @@ static int cmd_fuzz(int argc, char **argv)
 
         ez_model_init();
         random_slice((uint32_t)seed, 1);
+        if (interlaced)
+            interlace_slice((uint32_t)seed, interlaced);
         ez_model_set(EZ_P_ENTROPY, seed & 1);
         ez_model_gen_slice(seed);
         ez_model_write_header();
@@ -1059,7 +1396,15 @@ static int cmd_fuzz(int argc, char **argv)
             ez_model_buf_beat(EZ_BUF_DEC, k, beat);
             ez_model_buf_push_beat(EZ_BUF_REC, beat);
         }
-        if (records > 0 && ez_model_check_records() != EZ_ST_OK) {
+        /* a failed MBAFF decode can stop after a top MB, which the encoder refuses as a cut pair */
+        if (records > 0 && ez_model_get(EZ_P_MBAFF) && (records & 1) && st != EZ_ST_OK) {
+            int first = 2 * ez_model_get(EZ_P_FIRST_MB);
+            if (ez_model_check_records() != EZ_ST_ENC_RECORD || ez_model_get(EZ_RES_ERR_MB) != first + records - 1 ||
+                ez_model_get(EZ_RES_MB_COUNT) != records - 1) {
+                printf("fuzz: seed %d: decoded records do not end in a cut pair\n", seed);
+                failed++;
+            }
+        } else if (records > 0 && ez_model_check_records() != EZ_ST_OK) {
             printf("fuzz: seed %d: decoded records fail the check, status 0x%02x at MB %d\n", seed,
                    ez_model_get(EZ_RES_STATUS), ez_model_get(EZ_RES_ERR_MB));
             failed++;
@@ -1148,7 +1493,7 @@ static int roundtrip_one(uint32_t seed, int verbose)
 
 static int cmd_roundtrip(int argc, char **argv)
 {
-    int seeds = 100, first = 1, failed = 0, inter = 1, verbose = 0;
+    int seeds = 100, first = 1, failed = 0, inter = 1, verbose = 0, interlaced = 0;
     char *sets[32];
     int nsets = 0;
     long mbs = 0, bins = 0;
@@ -1162,6 +1507,8 @@ static int cmd_roundtrip(int argc, char **argv)
             inter = 0;
         else if (!strcmp(argv[i], "--verbose"))
             verbose = 1;
+        else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc)
+            interlaced = atoi(argv[++i]);
         else if (!strcmp(argv[i], "--set") && i + 1 < argc && nsets < 32)
             sets[nsets++] = argv[++i];
         else
@@ -1170,6 +1517,8 @@ static int cmd_roundtrip(int argc, char **argv)
     for (int s = first; s < first + seeds; s++) {
         ez_model_init();
         random_slice((uint32_t)s, inter);
+        if (interlaced)
+            interlace_slice((uint32_t)s, interlaced);
         for (int j = 0; j < nsets; j++)
             if (set_option(sets[j]))
                 return 2;
