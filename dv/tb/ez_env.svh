@@ -29,6 +29,14 @@ class ez_slice;
   int nref1 = 0;
   bit direct8x8 = 1;
 
+  // INTERLACED CODING
+  // first_mb counts MB pairs and height MB rows of the picture being coded (a field's own rows).
+  bit field_pic = 0;
+  bit mbaff = 0;
+  bit bottom_field = 0;
+  int field_pct = -1;  // MBAFF pairs that are field pairs
+  bit pair_alt = 0;  // pair (row r, column c) is a field pair when r + c is odd
+
   // SHAPE OF A SMALL RANDOM SLICE
   constraint c_picture {
     width inside {[1 : 6]};
@@ -49,7 +57,23 @@ class ez_slice;
   function int pic_size();
     return width * height;
   endfunction
+
+  // Address of the first MB, which counts pairs in MBAFF
+  function int first_address();
+    return mbaff ? 2 * first_mb : first_mb;
+  endfunction
+
+  function bit interlaced();
+    return field_pic || mbaff || bottom_field || field_pct >= 0 || pair_alt;
+  endfunction
 endclass
+
+// Ids of the model's interlaced parameters and knobs
+localparam int EZ_MODEL_FIELD_PIC = 20;
+localparam int EZ_MODEL_MBAFF = 21;
+localparam int EZ_MODEL_BOTTOM_FIELD = 37;
+localparam int EZ_MODEL_FIELD_PCT = 83;
+localparam int EZ_MODEL_PAIR_ALT = 84;
 
 typedef bit [3219:0] ez_bank;
 
@@ -556,6 +580,18 @@ class ez_env;
     if (slice.intra_pct >= 0) void'(ez_model_set(EZ_G_INTRA_PCT, slice.intra_pct));
     void'(ez_model_set(EZ_G_HEAVY, slice.heavy));
     void'(ez_model_set(EZ_G_PCM_ALIGN_RANDOM, slice.pcm_align_random));
+    if (slice.interlaced()) model_interlaced(slice);
+  endfunction
+
+  // A model without the interlaced parameters refuses their ids, and the test then fails.
+  function void model_interlaced(ez_slice slice);
+    int refused = 0;
+    refused += ez_model_set(EZ_MODEL_FIELD_PIC, slice.field_pic) != 0;
+    refused += ez_model_set(EZ_MODEL_MBAFF, slice.mbaff) != 0;
+    refused += ez_model_set(EZ_MODEL_BOTTOM_FIELD, slice.bottom_field) != 0;
+    if (slice.field_pct >= 0) refused += ez_model_set(EZ_MODEL_FIELD_PCT, slice.field_pct) != 0;
+    refused += ez_model_set(EZ_MODEL_PAIR_ALT, slice.pair_alt) != 0;
+    if (refused > 0) ez_log::error("the reference model takes no interlaced parameters");
   endfunction
 
   function void read_beats(int buffer, ref bit [127:0] beats[$]);
@@ -616,6 +652,20 @@ class ez_env;
     if (job.status != EZ_ST_OK) job.expect_bytes.delete();
     take_banks(job, EZ_PATH_ENC);
     place_job(job, slice);
+  endfunction
+
+  // Encode job for the given records under the slice's parameters and header, for records that the
+  // RTL decoded or that a test changed.
+  function ez_job records_encode_job(ez_slice slice, input bit [127:0] records[$],
+                                     string kind = "again");
+    ez_job job = new_job(kind, slice, 0, 0);
+    model_setup(slice);
+    void'(ez_model_write_header());
+    ez_model_buf_clear(EZ_BUF_REC);
+    foreach (records[i]) ez_model_buf_push_beat(EZ_BUF_REC, records[i]);
+    job.status = ez_model_encode();
+    finish_encode_job(job, slice);
+    return job;
   endfunction
 
   // Records or an output buffer that the encoder must refuse: 0 records cut inside a record,
@@ -741,6 +791,7 @@ class ez_env;
     track.job = job;
     track.slice_type = ez_model_get(EZ_P_SLICE_TYPE);
     track.first_mb = ez_model_get(EZ_P_FIRST_MB);
+    if (ez_model_get(EZ_MODEL_MBAFF) == 1) track.first_mb *= 2;
     track.width = ez_model_get(EZ_P_WIDTH);
     for (int k = -1; k < count; k++) begin
       ez_bank bank;

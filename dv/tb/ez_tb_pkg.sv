@@ -22,6 +22,7 @@ package ez_tb_pkg;
   `include "ez_tests_abort_load.svh"
   `include "ez_tests_review_rows.svh"
   `include "ez_tests_early_init.svh"
+  `include "ez_tests_interlaced.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -200,6 +201,9 @@ package ez_tb_pkg;
       "init_reload_idc", "init_reload_qp", "init_reload_type", "init_reuse", "init_abort",
           "init_cavlc", "end_abort", "end_error", "track_cut":
       return make_early_init_test(name, env);
+      "il_random", "il_single_ref", "il_wide", "il_narrow", "il_enc_errors", "il_dec_errors",
+          "il_interleave", "il_perf_enc", "il_perf_dec", "il_fixtures":
+      return make_interlaced_test(name, env);
       default: return null;
     endcase
   endfunction

@@ -224,3 +224,129 @@ module ez_cabac_top_cover (
 endmodule
 
 bind ez_cabac_top ez_cabac_top_cover u_cover (.*);
+
+// Cover points of MBAFF neighbors, observed at each neighbor store, so once per path.
+module ez_nbr_mbaff_cover (
+    input logic                clk,
+    input logic                aresetn,
+    input logic                slice_start,
+    input logic [         9:0] slice_width_mbs,
+    input logic                slice_mbaff,
+    input logic                req_valid,
+    input logic                req_ready,
+    input logic [        17:0] req_mb_addr,
+    input logic                req_infer,
+    input logic                rsp_valid,
+    input logic                rsp_ready,
+    input logic                rsp_left_avail,
+    input logic                rsp_top_avail,
+    input logic [EZ_NBR_W-1:0] rsp_left,
+    input logic [EZ_NBR_W-1:0] rsp_top,
+    input logic                rsp_field,
+    input logic                rsp_left_pair_field,
+    input logic                rsp_top_pair_field,
+    input logic                rsp_inferred_field,
+    input logic                upd_valid,
+    input logic                upd_ready,
+    input logic [        17:0] upd_mb_addr,
+    input logic                upd_field
+);
+
+  `include "ez_defs.vh"
+
+  // REQUEST AND PAIR STATE
+  logic mbaff_reg;
+  logic bottom_reg;
+  logic infer_reg;
+  logic inferred_reg;
+  wire  rsp_take = rsp_valid && rsp_ready && mbaff_reg;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      mbaff_reg    <= 1'b0;
+      bottom_reg   <= 1'b0;
+      infer_reg    <= 1'b0;
+      inferred_reg <= 1'b0;
+    end else begin
+      if (slice_start) mbaff_reg <= slice_mbaff;
+      if (req_valid && req_ready) begin
+        bottom_reg <= req_mb_addr[0];
+        infer_reg  <= req_infer;
+      end
+      if (rsp_take) inferred_reg <= rsp_inferred_field;
+    end
+  end
+
+  // A vertical absMvdComp of 63 from a frame neighbor of a field MB is half of a saturated 127 or
+  // of 126.
+  logic top_halved;
+  logic left_halved;
+  always_comb begin
+    top_halved  = 1'b0;
+    left_halved = 1'b0;
+    for (int m = 1; m < 16; m += 2) begin
+      if (rsp_top[EZ_N_MVD+m*EZ_N_MVD_W+:EZ_N_MVD_W] == EZ_N_MVD_W'(EZ_N_MVD_MAX / 2))
+        top_halved = 1'b1;
+      if (rsp_left[EZ_N_MVD+m*EZ_N_MVD_W+:EZ_N_MVD_W] == EZ_N_MVD_W'(EZ_N_MVD_MAX / 2))
+        left_halved = 1'b1;
+    end
+  end
+
+  // TABLE 6-4
+  // Case {current field, neighbor pair field, bottom MB}, for the left pair and the pair above.
+  // The bottom frame MB's top neighbor is its own top MB, a case of its own.
+  for (genvar c = 0; c < 8; c++) begin : g_table
+    left_case :
+    cover property (@(posedge clk) disable iff (!aresetn)
+        rsp_take && rsp_left_avail && {rsp_field, rsp_left_pair_field, bottom_reg} == c);
+
+    if (c != 1 && c != 3) begin : g_above
+      above_case :
+      cover property (@(posedge clk) disable iff (!aresetn)
+          rsp_take && rsp_top_avail && {rsp_field, rsp_top_pair_field, bottom_reg} == c);
+    end
+  end
+
+  own_top_case :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rsp_take && bottom_reg && !rsp_field && rsp_top_avail);
+
+  // FIELD FLAG INFERENCE
+  inferred_from_left :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rsp_take && infer_reg && rsp_left_avail && rsp_inferred_field);
+
+  inferred_from_above :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rsp_take && infer_reg && !bottom_reg && !rsp_left_avail && rsp_top_avail &&
+      rsp_inferred_field);
+
+  inferred_by_default :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rsp_take && infer_reg && !bottom_reg && !rsp_left_avail && !rsp_top_avail);
+
+  coded_flag_not_inferred :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      upd_valid && upd_ready && mbaff_reg && upd_mb_addr[0] && upd_field != inferred_reg);
+
+  // PICTURE WIDTHS
+  mbaff_one_mb_wide :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      slice_start && slice_mbaff && slice_width_mbs == 10'd1);
+
+  mbaff_two_mbs_wide :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      slice_start && slice_mbaff && slice_width_mbs == 10'd2);
+
+  mbaff_512_mbs_wide :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      slice_start && slice_mbaff && slice_width_mbs == 10'd512);
+
+  // MVD SCALING
+  mvd_halved_from_saturation :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rsp_take && rsp_field &&
+      ((rsp_top_avail && !rsp_top_pair_field && top_halved) ||
+       (rsp_left_avail && !rsp_left_pair_field && left_halved)));
+
+endmodule
+
