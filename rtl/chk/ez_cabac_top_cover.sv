@@ -350,3 +350,4 @@ module ez_nbr_mbaff_cover (
 
 endmodule
 
+bind ez_nbr_store ez_nbr_mbaff_cover u_mbaff_cover (.*);

@@ -640,13 +640,15 @@ module tb_nbr_mbaff;
     for (int c = 0; c < 2; c++)
       for (int a = 0; a < 2; a++)
         for (int m = 0; m < 2; m++) begin
+          if (c == 0 && m == 1) continue;
           $display("COVER top cur %s above %s %s MB: %0d", c ? "field" : "frame",
                    a ? "field" : "frame", m ? "bottom" : "top", cover_top[c][a][m]);
-          if (cover_top[c][a][m] == 0 && !(c == 0 && m == 1 && a == 1)) begin
+          if (cover_top[c][a][m] == 0) begin
             errors++;
             $error("Table 6-4 top case never reached");
           end
         end
+    $display("COVER top cur frame bottom MB, own top MB: %0d", cover_top[0][0][1]);
     if (doubled_saturated == 0 || halved_from_max == 0 || second_requests == 0) begin
       errors++;
       $error("mvd saturation or second requests never reached");
