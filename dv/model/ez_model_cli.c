@@ -13,7 +13,7 @@ static void usage(void)
             "  gen --seed N [--params F] [--random] [--set NAME=VALUE]... [--rec F] [--nal F] [--stream F]\n"
             "      [--save-params F]\n"
             "      random records of one slice, its slice NAL unit, and the slice wrapped for a decoder\n"
-            "  roundtrip --seeds N [--first S] [--set NAME=VALUE]...\n"
+            "  roundtrip --seeds N [--first S] [--interlaced K] [--set NAME=VALUE]...\n"
             "      encode and decode random slices of random shapes and compare records and contexts\n"
             "  decode FILE.264 [--out DIR] [--quiet]\n"
             "      decode every CABAC slice of a stream into records, parsing SPS, PPS and slice headers\n"
@@ -97,6 +97,44 @@ static void random_slice(uint32_t seed, int allow_inter)
 #undef PICK
 }
 
+/* Turn the slice into a field slice (kind 1), an MBAFF slice (kind 2) or either (kind 3) */
+static void interlace_slice(uint32_t seed, int kind)
+{
+    uint32_t r = mix(seed * 2246822519U + 977);
+    int width = ez_model_get(EZ_P_WIDTH), rows, pic_size, mbaff;
+
+#define PICK(n) ((int)((r = mix(r + 0x9e3779b9U)) % (uint32_t)(n)))
+    mbaff = kind == 3 ? PICK(2) : kind == 2;
+    rows = 1 + PICK(4);
+    if (PICK(6) == 0)
+        width = 1 + PICK(3);
+    pic_size = width * rows * (mbaff ? 2 : 1);
+    ez_model_set(EZ_P_WIDTH, width);
+    ez_model_set(EZ_P_PIC_SIZE, pic_size);
+    ez_model_set(EZ_P_FIELD_PIC, !mbaff);
+    ez_model_set(EZ_P_MBAFF, mbaff);
+    ez_model_set(EZ_P_BOTTOM_FIELD, mbaff ? 0 : PICK(2));
+    ez_model_set(EZ_P_DIRECT8X8, 1);
+    if (mbaff) {
+        int pairs = pic_size / 2;
+        ez_model_set(EZ_P_FIRST_MB, PICK(3) == 0 ? PICK(pairs) : 0);
+        ez_model_set(EZ_G_MB_COUNT, PICK(3) ? 0 : 2 * (1 + PICK(pairs)));
+    } else {
+        ez_model_set(EZ_P_FIRST_MB, PICK(3) == 0 ? PICK(pic_size) : 0);
+        ez_model_set(EZ_G_MB_COUNT, PICK(3) ? 0 : 1 + PICK(pic_size));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF0, PICK(31));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF1, PICK(31));
+        if (PICK(4) == 0)
+            ez_model_set(EZ_P_NREF0, 0);
+    }
+    ez_model_set(EZ_G_FIELD_PCT, PICK(5) * 25);
+    ez_model_set(EZ_G_PAIR_ALT, PICK(5) == 0);
+    ez_model_set(EZ_G_SKIP_PCT, PICK(3) ? PICK(60) : 70);
+#undef PICK
+}
+
 /* FILES */
 
 static int write_file(const char *path, const uint8_t *data, size_t len)
@@ -167,7 +205,8 @@ static void save_state(void)
                               EZ_P_ZERO_BYTE, EZ_P_WIDTH, EZ_P_PIC_SIZE, EZ_P_FIRST_MB, EZ_P_HDR_BITS,
                               EZ_P_OUT_CAP, EZ_P_STREAM, EZ_P_FRAME_NUM, EZ_P_IDR_PIC_ID, EZ_P_POC_LSB,
                               EZ_P_DIRECT_SPATIAL, EZ_P_DEBLOCK_IDC, EZ_G_MB_COUNT, EZ_G_PCM_ALIGN_RANDOM,
-                              EZ_G_ANY_MODES, EZ_G_SKIP_PCT, EZ_G_INTRA_PCT};
+                              EZ_G_ANY_MODES, EZ_G_SKIP_PCT, EZ_G_INTRA_PCT, EZ_P_FIELD_PIC, EZ_P_MBAFF,
+                              EZ_P_BOTTOM_FIELD};
     n_saved = (int)(sizeof ids / sizeof ids[0]);
     for (int i = 0; i < n_saved; i++) {
         ids_saved[i] = ids[i];
@@ -185,6 +224,8 @@ static void restore_state(void)
 static int filler_slice(out_buf *o, int first, int count, uint32_t seed)
 {
     ez_model_set(EZ_P_SLICE_TYPE, EZ_SLICE_I);
+    ez_model_set(EZ_P_NREF0, 0);
+    ez_model_set(EZ_P_NREF1, 0);
     ez_model_set(EZ_P_FIRST_MB, first);
     ez_model_set(EZ_G_MB_COUNT, count);
     ez_model_set(EZ_P_ZERO_BYTE, 1);
@@ -192,21 +233,38 @@ static int filler_slice(out_buf *o, int first, int count, uint32_t seed)
     ez_model_set(EZ_P_OUT_CAP, -1);
     ez_model_gen_slice((int)seed);
     ez_model_write_header();
-    if (ez_model_encode() != EZ_ST_OK)
+    if (ez_model_encode() != EZ_ST_OK) {
+        fprintf(stderr, "wrap: filler slice at MB %d fails with status 0x%02x at MB %d\n", first,
+                ez_model_get(EZ_RES_STATUS), ez_model_get(EZ_RES_ERR_MB));
         return -1;
+    }
     out_model_buf(o, EZ_BUF_NAL);
     return 0;
 }
 
+/* The filler slices of a field's own picture: before (part 0) or after (part 1) the MBs first to end - 1 */
+static int filler_part(out_buf *o, int part, int first, int end, int pic_size, uint32_t *seed)
+{
+    int pair = ez_model_get(EZ_P_MBAFF) ? 2 : 1;
+
+    if (part == 0)
+        return first > 0 ? filler_slice(o, 0, first, (*seed)++) : 0;
+    return end < pic_size ? filler_slice(o, end / pair, pic_size - end, (*seed)++) : 0;
+}
+
 /* Build a stream around one slice NAL unit: parameter sets, the reference pictures its frame_num
-   implies, and I slices for the rest of its picture. The parameters must be the slice's own. */
+   implies, and I slices for the rest of its picture. The parameters must be the slice's own. A field
+   slice gets the other field of its frame, and its reference pictures are MBAFF frames. */
 static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
 {
-    int first, count, pic_size, frame_num, idr, status;
+    int first, count, pic_size, frame_num, idr, status, field_pic, bottom, poc;
     uint32_t seed = 7;
 
     save_state();
-    first = ez_model_get(EZ_P_FIRST_MB);
+    field_pic = ez_model_get(EZ_P_FIELD_PIC);
+    bottom = ez_model_get(EZ_P_BOTTOM_FIELD);
+    poc = ez_model_get(EZ_P_POC_LSB);
+    first = ez_model_get(EZ_P_FIRST_MB) * (ez_model_get(EZ_P_MBAFF) ? 2 : 1);
     pic_size = ez_model_get(EZ_P_PIC_SIZE);
     frame_num = ez_model_get(EZ_P_FRAME_NUM);
     idr = ez_model_get(EZ_P_IDR);
@@ -234,19 +292,39 @@ static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
             ez_model_set(EZ_P_NAL_REF_IDC, 3);
             ez_model_set(EZ_P_FRAME_NUM, f);
             ez_model_set(EZ_P_POC_LSB, 2 * f);
-            if (filler_slice(o, 0, pic_size, seed++))
+            if (field_pic) {
+                ez_model_set(EZ_P_FIELD_PIC, 0);
+                ez_model_set(EZ_P_MBAFF, 1);
+                ez_model_set(EZ_P_PIC_SIZE, 2 * pic_size);
+            }
+            if (filler_slice(o, 0, field_pic ? 2 * pic_size : pic_size, seed++))
                 return -1;
         }
         restore_state();
     }
 
-    if (first > 0 && filler_slice(o, 0, first, seed++))
+    /* the top field ahead of a bottom field slice */
+    if (field_pic && bottom) {
+        ez_model_set(EZ_P_BOTTOM_FIELD, 0);
+        ez_model_set(EZ_P_POC_LSB, poc - 1);
+        if (filler_slice(o, 0, pic_size, seed++))
+            return -1;
+        restore_state();
+    }
+    if (filler_part(o, 0, first, first + count, pic_size, &seed))
         return -1;
     restore_state();
     out_append(o, nal, nal_len);
-    if (first + count < pic_size && filler_slice(o, first + count, pic_size - first - count, seed++))
+    if (filler_part(o, 1, first, first + count, pic_size, &seed))
         return -1;
     restore_state();
+    if (field_pic && !bottom) {
+        ez_model_set(EZ_P_BOTTOM_FIELD, 1);
+        ez_model_set(EZ_P_POC_LSB, poc + 1);
+        if (filler_slice(o, 0, pic_size, seed++))
+            return -1;
+        restore_state();
+    }
     return 0;
 }
 
@@ -291,7 +369,16 @@ static void decoder_shape(void)
 
     if (type == EZ_SLICE_B && 1 + ez_model_get(EZ_P_NREF1) > refs)
         refs = 1 + ez_model_get(EZ_P_NREF1);
-    if (type == EZ_SLICE_I && (ez_model_get(EZ_P_FIRST_MB) & 1)) {
+
+    /* a field slice refers to fields, two to a reference frame, and the second field of a frame can
+       also refer to the first */
+    if (ez_model_get(EZ_P_FIELD_PIC)) {
+        int frames = (refs + 1) / 2 > 16 ? 16 : (refs + 1) / 2;
+        int bottom = ez_model_get(EZ_P_BOTTOM_FIELD);
+        ez_model_set(EZ_P_IDR, 0);
+        ez_model_set(EZ_P_FRAME_NUM, frames);
+        ez_model_set(EZ_P_POC_LSB, 2 * frames + bottom);
+    } else if (type == EZ_SLICE_I && (ez_model_get(EZ_P_FIRST_MB) & 1)) {
         ez_model_set(EZ_P_IDR, 1);
         ez_model_set(EZ_P_FRAME_NUM, 0);
         ez_model_set(EZ_P_POC_LSB, 0);
@@ -355,6 +442,9 @@ static int cmd_gen(int argc, char **argv)
             }
         } else if (!strcmp(argv[i], "--random")) {
             random_slice((uint32_t)seed, 1);
+            decoder_shape();
+        } else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc) {
+            interlace_slice((uint32_t)seed, atoi(argv[++i]));
             decoder_shape();
         } else if (!strcmp(argv[i], "--set") && i + 1 < argc) {
             if (set_option(argv[++i]))
@@ -1007,13 +1097,15 @@ static int cmd_errcheck(void)
 /* Decode cut and corrupted slices: the decoder must end, and its records must be valid records. */
 static int cmd_fuzz(int argc, char **argv)
 {
-    int seeds = 500, failed = 0;
+    int seeds = 500, failed = 0, interlaced = 0;
     int by_status[256];
 
     memset(by_status, 0, sizeof by_status);
     for (int i = 0; i < argc; i++) {
         if (!strcmp(argv[i], "--seeds") && i + 1 < argc)
             seeds = atoi(argv[++i]);
+        else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc)
+            interlaced = atoi(argv[++i]);
         else
             usage();
     }
@@ -1025,6 +1117,8 @@ static int cmd_fuzz(int argc, char **argv)
 
         ez_model_init();
         random_slice((uint32_t)seed, 1);
+        if (interlaced)
+            interlace_slice((uint32_t)seed, interlaced);
         ez_model_set(EZ_P_ENTROPY, seed & 1);
         ez_model_gen_slice(seed);
         ez_model_write_header();
@@ -1059,7 +1153,15 @@ static int cmd_fuzz(int argc, char **argv)
             ez_model_buf_beat(EZ_BUF_DEC, k, beat);
             ez_model_buf_push_beat(EZ_BUF_REC, beat);
         }
-        if (records > 0 && ez_model_check_records() != EZ_ST_OK) {
+        /* a failed MBAFF decode can stop after a top MB, which the encoder refuses as a cut pair */
+        if (records > 0 && ez_model_get(EZ_P_MBAFF) && (records & 1) && st != EZ_ST_OK) {
+            int first = 2 * ez_model_get(EZ_P_FIRST_MB);
+            if (ez_model_check_records() != EZ_ST_ENC_RECORD || ez_model_get(EZ_RES_ERR_MB) != first + records - 1 ||
+                ez_model_get(EZ_RES_MB_COUNT) != records - 1) {
+                printf("fuzz: seed %d: decoded records do not end in a cut pair\n", seed);
+                failed++;
+            }
+        } else if (records > 0 && ez_model_check_records() != EZ_ST_OK) {
             printf("fuzz: seed %d: decoded records fail the check, status 0x%02x at MB %d\n", seed,
                    ez_model_get(EZ_RES_STATUS), ez_model_get(EZ_RES_ERR_MB));
             failed++;
@@ -1148,7 +1250,7 @@ static int roundtrip_one(uint32_t seed, int verbose)
 
 static int cmd_roundtrip(int argc, char **argv)
 {
-    int seeds = 100, first = 1, failed = 0, inter = 1, verbose = 0;
+    int seeds = 100, first = 1, failed = 0, inter = 1, verbose = 0, interlaced = 0;
     char *sets[32];
     int nsets = 0;
     long mbs = 0, bins = 0;
@@ -1162,6 +1264,8 @@ static int cmd_roundtrip(int argc, char **argv)
             inter = 0;
         else if (!strcmp(argv[i], "--verbose"))
             verbose = 1;
+        else if (!strcmp(argv[i], "--interlaced") && i + 1 < argc)
+            interlaced = atoi(argv[++i]);
         else if (!strcmp(argv[i], "--set") && i + 1 < argc && nsets < 32)
             sets[nsets++] = argv[++i];
         else
@@ -1170,6 +1274,8 @@ static int cmd_roundtrip(int argc, char **argv)
     for (int s = first; s < first + seeds; s++) {
         ez_model_init();
         random_slice((uint32_t)s, inter);
+        if (interlaced)
+            interlace_slice((uint32_t)s, interlaced);
         for (int j = 0; j < nsets; j++)
             if (set_option(sets[j]))
                 return 2;
