@@ -68,13 +68,6 @@ class ez_slice;
   endfunction
 endclass
 
-// Ids of the model's interlaced parameters and knobs
-localparam int EZ_MODEL_FIELD_PIC = 20;
-localparam int EZ_MODEL_MBAFF = 21;
-localparam int EZ_MODEL_BOTTOM_FIELD = 37;
-localparam int EZ_MODEL_FIELD_PCT = 83;
-localparam int EZ_MODEL_PAIR_ALT = 84;
-
 typedef bit [3219:0] ez_bank;
 
 // Context states of one CABAC job: the model's after init and after each MB, and those seen.
@@ -586,11 +579,11 @@ class ez_env;
   // A model without the interlaced parameters refuses their ids, and the test then fails.
   function void model_interlaced(ez_slice slice);
     int refused = 0;
-    refused += ez_model_set(EZ_MODEL_FIELD_PIC, slice.field_pic) != 0;
-    refused += ez_model_set(EZ_MODEL_MBAFF, slice.mbaff) != 0;
-    refused += ez_model_set(EZ_MODEL_BOTTOM_FIELD, slice.bottom_field) != 0;
-    if (slice.field_pct >= 0) refused += ez_model_set(EZ_MODEL_FIELD_PCT, slice.field_pct) != 0;
-    refused += ez_model_set(EZ_MODEL_PAIR_ALT, slice.pair_alt) != 0;
+    refused += ez_model_set(EZ_P_FIELD_PIC, slice.field_pic) != 0;
+    refused += ez_model_set(EZ_P_MBAFF, slice.mbaff) != 0;
+    refused += ez_model_set(EZ_P_BOTTOM_FIELD, slice.bottom_field) != 0;
+    if (slice.field_pct >= 0) refused += ez_model_set(EZ_G_FIELD_PCT, slice.field_pct) != 0;
+    refused += ez_model_set(EZ_G_PAIR_ALT, slice.pair_alt) != 0;
     if (refused > 0) ez_log::error("the reference model takes no interlaced parameters");
   endfunction
 
@@ -791,7 +784,7 @@ class ez_env;
     track.job = job;
     track.slice_type = ez_model_get(EZ_P_SLICE_TYPE);
     track.first_mb = ez_model_get(EZ_P_FIRST_MB);
-    if (ez_model_get(EZ_MODEL_MBAFF) == 1) track.first_mb *= 2;
+    if (ez_model_get(EZ_P_MBAFF) == 1) track.first_mb *= 2;
     track.width = ez_model_get(EZ_P_WIDTH);
     for (int k = -1; k < count; k++) begin
       ez_bank bank;

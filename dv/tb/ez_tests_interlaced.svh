@@ -784,7 +784,7 @@ class ez_test_interlaced_fixtures extends ez_test;
       env.read_manifest({manifest, lists[l]}, found);
       foreach (found[i]) begin
         ez_model_init();
-        if (ez_model_load_params({found[i], ".params"}) == 0 && ez_model_get(EZ_MODEL_MBAFF) == 1)
+        if (ez_model_load_params({found[i], ".params"}) == 0 && ez_model_get(EZ_P_MBAFF) == 1)
           prefixes.push_back(found[i]);
       end
     end
