@@ -76,10 +76,14 @@ module ez_cavlc_enc (
   output wire [EZ_NBR_W-1:0] nbr_upd_bottom;
   output wire nbr_req_field;
   output wire nbr_req_infer;
+  // No CAVLC element depends on a neighbor pair's flag, only the bound
+  // checker reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire nbr_rsp_field;
   input wire nbr_rsp_left_pair_field;
   input wire nbr_rsp_top_pair_field;
   input wire nbr_rsp_inferred_field;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire nbr_upd_field;
   output wire tok_valid;
   input wire tok_ready;
@@ -98,6 +102,7 @@ module ez_cavlc_enc (
   reg direct_8x8_reg;
   reg [4:0] nref0_reg;
   reg [4:0] nref1_reg;
+  reg mbaff_reg;
   wire [2:0] header_phase = ej_job[EZ_J_DESC+EZ_D_HDR_BITS+:3];
 
   always @(posedge clk) begin
@@ -107,6 +112,7 @@ module ez_cavlc_enc (
     direct_8x8_reg <= ej_job[EZ_J_DESC+EZ_D_DIRECT8X8];
     nref0_reg      <= ej_job[EZ_J_DESC+EZ_D_NREF0+:5];
     nref1_reg      <= ej_job[EZ_J_DESC+EZ_D_NREF1+:5];
+    mbaff_reg      <= ej_job[EZ_J_DESC+EZ_D_MBAFF];
   end
 
   // RECORD BEAT INPUT
@@ -186,6 +192,7 @@ module ez_cavlc_enc (
       .job_direct_8x8    (direct_8x8_reg),
       .job_nref0         (nref0_reg),
       .job_nref1         (nref1_reg),
+      .job_mbaff         (mbaff_reg),
       .rb_valid          (beat_valid),
       .rb_ready          (beat_ready),
       .rb_data           (beat_word[EZ_DATA_W-1:0]),
@@ -207,6 +214,9 @@ module ez_cavlc_enc (
       .nbr_upd_mb_addr   (nbr_upd_mb_addr),
       .nbr_upd_right     (nbr_upd_right),
       .nbr_upd_bottom    (nbr_upd_bottom),
+      .nbr_req_field     (nbr_req_field),
+      .nbr_req_infer     (nbr_req_infer),
+      .nbr_upd_field     (nbr_upd_field),
       .it_valid          (mb_it_valid),
       .it_ready          (mb_it_ready),
       .it_kind           (mb_it_kind),
@@ -363,13 +373,5 @@ module ez_cavlc_enc (
       .done_bits   (done_bits),
       .done_cycles (done_cycles)
   );
-
-  // MBAFF neighbor requests
-  assign nbr_req_field = 1'b0;
-  assign nbr_req_infer = 1'b0;
-  assign nbr_upd_field = 1'b0;
-  wire unused_pair = &{
-    1'b0, nbr_rsp_field, nbr_rsp_left_pair_field, nbr_rsp_top_pair_field, nbr_rsp_inferred_field
-  };
 
 endmodule

@@ -9,6 +9,7 @@ module ez_cavlc_enc_mb (
     job_direct_8x8,
     job_nref0,
     job_nref1,
+    job_mbaff,
     rb_valid,
     rb_ready,
     rb_data,
@@ -30,6 +31,9 @@ module ez_cavlc_enc_mb (
     nbr_upd_mb_addr,
     nbr_upd_right,
     nbr_upd_bottom,
+    nbr_req_field,
+    nbr_req_infer,
+    nbr_upd_field,
     it_valid,
     it_ready,
     it_kind,
@@ -105,6 +109,7 @@ module ez_cavlc_enc_mb (
   localparam [4:0] F_SLICE_RUN = 5'd19;
   localparam [4:0] F_END = 5'd20;
   localparam [4:0] F_IDLE = 5'd21;
+  localparam [4:0] F_FIELD = 5'd22;
 
   input wire clk;
   input wire aresetn;
@@ -115,6 +120,7 @@ module ez_cavlc_enc_mb (
   input wire job_direct_8x8;
   input wire [4:0] job_nref0;
   input wire [4:0] job_nref1;
+  input wire job_mbaff;
   input wire rb_valid;
   output reg rb_ready;
   input wire [EZ_DATA_W-1:0] rb_data;
@@ -139,6 +145,9 @@ module ez_cavlc_enc_mb (
   output wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
   output wire [EZ_NBR_W-1:0] nbr_upd_right;
   output wire [EZ_NBR_W-1:0] nbr_upd_bottom;
+  output wire nbr_req_field;
+  output wire nbr_req_infer;
+  output wire nbr_upd_field;
   output reg it_valid;
   input wire it_ready;
   output reg [2:0] it_kind;
@@ -187,8 +196,14 @@ module ez_cavlc_enc_mb (
   reg [1:0] chroma_pred_reg;
   reg [6:0] pcm_align_reg;
   reg [15:0] sub_types_reg;
+  reg pair_field_reg;  // mb_field_decoding_flag of the MB's pair, MBAFF only
+  reg field_coded_reg;  // the MB carries mb_field_decoding_flag
 
   wire [5:0] h_type = rb_data[EZ_R_MB_TYPE+:6];
+
+  // mb_field_decoding_flag goes with the top MB, or with the bottom MB after
+  // a skipped top, which is when a skip run precedes a bottom MB.
+  wire h_field_coded = job_mbaff && (!rb_data[EZ_R_MB_ADDR] || run_reg != {EZ_MB_ADDR_W{1'b0}});
 
   wire [5:0] intra_base = slice_p ? 6'd5 : slice_b ? 6'd23 : 6'd0;
   wire m_intra = (mb_type_reg >= intra_base);
@@ -280,8 +295,8 @@ module ez_cavlc_enc_mb (
   reg [19:0] part_items;  // mvd components of each partition, 5 bits each
   always @(*) begin
     for (part = 0; part < 4; part = part + 1) begin
-      ref0_mask[part] = part_pred[2*part] && (job_nref0 != 5'd0) && !m_ref0;
-      ref1_mask[part] = part_pred[2*part+1] && (job_nref1 != 5'd0);
+      ref0_mask[part] = part_pred[2*part] && (job_nref0 != 5'd0 || pair_field_reg) && !m_ref0;
+      ref1_mask[part] = part_pred[2*part+1] && (job_nref1 != 5'd0 || pair_field_reg);
       if (part_pred[2*part+:2] == 2'b11) part_items[5*part+:5] = {part_count[3*part+:3], 2'd0};
       else if (part_pred[2*part+:2] != 2'b00)
         part_items[5*part+:5] = {1'b0, part_count[3*part+:3], 1'b0};
@@ -327,6 +342,12 @@ module ez_cavlc_enc_mb (
   assign nbr_rsp_ready   = !req_pend_reg && !rsp_have_reg;
   assign nbr_upd_valid   = upd_pend_reg;
   assign nbr_upd_mb_addr = mb_addr_reg;
+
+  // The records of a pair carry the same flag, and a skipped pair's is the
+  // inferred one, so every request can name the pair's own interpretation.
+  assign nbr_req_field   = pair_field_reg;
+  assign nbr_req_infer   = 1'b0;
+  assign nbr_upd_field   = pair_field_reg;
 
   reg [EZ_NBR_W-1:0] edge_flags;
   always @(*) begin
@@ -514,7 +535,10 @@ module ez_cavlc_enc_mb (
   wire [1:0] ref_part = ref_list1 ? ref1_part : ref0_part;
   wire [4:0] ref_value = ref_list1 ? rb_data[EZ_R_REF_L1+EZ_R_REF_W*ref_part+:EZ_R_REF_W] :
       rb_data[EZ_R_REF_L0+EZ_R_REF_W*ref_part+:EZ_R_REF_W];
-  wire ref_one_bit = ((ref_list1 ? job_nref1 : job_nref0) == 5'd1);
+  // A field MB of an MBAFF frame has twice the references plus one, so te()
+  // is a single bit only when the slice has one.
+  wire [4:0] ref_nref = ref_list1 ? job_nref1 : job_nref0;
+  wire ref_one_bit = pair_field_reg ? (ref_nref == 5'd0) : (ref_nref == 5'd1);
   wire [3:0] ref_left0_next = ref_left0_reg & ~(4'd1 << ref0_part);
   wire [3:0] ref_left1_next = ref_list1 ? ref_left1_reg & ~(4'd1 << ref1_part) : ref_left1_reg;
   wire ref_last = (ref_left0_next == 4'd0) && (ref_left1_next == 4'd0);
@@ -601,6 +625,7 @@ module ez_cavlc_enc_mb (
       slot_busy_reg <= {SLOTS{1'b0}};
       count_reg <= 7'd0;
       done_reg <= {POSITIONS{1'b0}};
+      pair_field_reg <= 1'b0;
     end else begin
       if (it_ready) it_valid <= 1'b0;
       if (first_beat) started_reg <= 1'b1;
@@ -634,6 +659,8 @@ module ez_cavlc_enc_mb (
               chroma_pred_reg <= rb_data[EZ_R_CHROMA_PRED+:2];
               pcm_align_reg <= rb_data[EZ_R_PCM_ALIGN+:7];
               sub_types_reg <= 16'd0;
+              if (!rb_data[EZ_R_MB_ADDR]) pair_field_reg <= job_mbaff && rb_data[EZ_R_FIELD];
+              field_coded_reg <= h_field_coded;
               req_pend_reg <= 1'b1;
               done_reg <= {POSITIONS{1'b0}};
               beats_done_reg <= rb_mb_last;
@@ -642,7 +669,7 @@ module ez_cavlc_enc_mb (
                 run_reg  <= run_reg + 1'b1;
                 step_reg <= F_MB_END;
               end else begin
-                step_reg <= slice_i ? F_TYPE : F_RUN;
+                step_reg <= !slice_i ? F_RUN : h_field_coded ? F_FIELD : F_TYPE;
               end
             end
           end
@@ -650,6 +677,12 @@ module ez_cavlc_enc_mb (
             if (emit_free) begin
               emit(IT_UE, {46'd0, run_reg}, 7'd0);
               run_reg  <= {EZ_MB_ADDR_W{1'b0}};
+              step_reg <= field_coded_reg ? F_FIELD : F_TYPE;
+            end
+          end
+          F_FIELD: begin
+            if (emit_free) begin
+              emit(IT_BITS, {63'd0, pair_field_reg}, 7'd1);
               step_reg <= F_TYPE;
             end
           end

@@ -13,6 +13,11 @@ module ez_cavlc_enc_chk (
     nbr_upd_valid,
     nbr_upd_ready,
     nbr_upd_mb_addr,
+    nbr_req_field,
+    nbr_req_infer,
+    nbr_rsp_field,
+    nbr_upd_field,
+    mbaff,
     tok_valid,
     tok_ready,
     tok,
@@ -42,6 +47,11 @@ module ez_cavlc_enc_chk (
   input wire nbr_upd_valid;
   input wire nbr_upd_ready;
   input wire [EZ_MB_ADDR_W-1:0] nbr_upd_mb_addr;
+  input wire nbr_req_field;
+  input wire nbr_req_infer;
+  input wire nbr_rsp_field;
+  input wire nbr_upd_field;
+  input wire mbaff;
   input wire tok_valid;
   input wire tok_ready;
   input wire [EZ_TOK_W-1:0] tok;
@@ -71,23 +81,23 @@ module ez_cavlc_enc_chk (
   );
 
   ez_hs_chk #(
-      .WIDTH(EZ_MB_ADDR_W)
+      .WIDTH(EZ_MB_ADDR_W + 2)
   ) u_req_hs (
       .clk    (clk),
       .aresetn(aresetn && !ej_start),
       .valid  (nbr_req_valid),
       .ready  (nbr_req_ready),
-      .data   (nbr_req_mb_addr)
+      .data   ({nbr_req_infer, nbr_req_field, nbr_req_mb_addr})
   );
 
   ez_hs_chk #(
-      .WIDTH(EZ_MB_ADDR_W)
+      .WIDTH(EZ_MB_ADDR_W + 1)
   ) u_upd_hs (
       .clk    (clk),
       .aresetn(aresetn && !ej_start),
       .valid  (nbr_upd_valid),
       .ready  (nbr_upd_ready),
-      .data   (nbr_upd_mb_addr)
+      .data   ({nbr_upd_field, nbr_upd_mb_addr})
   );
 
   // TOKENS
@@ -148,6 +158,41 @@ module ez_cavlc_enc_chk (
       nbr_upd_mb_addr == nbr_req_mb_addr)
   else
     $error("neighbor update of MB %0d after a request for %0d", nbr_upd_mb_addr, nbr_req_mb_addr);
+
+  // PAIR INTERPRETATION
+  // Every request names the pair's own flag, which the top MB's record sets
+  // and the bottom MB's request and update repeat.
+  logic top_field;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn || ej_start) top_field <= 1'b0;
+    else if (nbr_req_valid && nbr_req_ready && !nbr_req_mb_addr[0]) top_field <= nbr_req_field;
+  end
+
+  no_inferred_request :
+  assert property (@(posedge clk) disable iff (!aresetn) nbr_req_valid |-> !nbr_req_infer)
+  else $error("CAVLC request for the inferred interpretation");
+
+  frame_request_outside_mbaff :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start)
+      nbr_req_valid && !mbaff |-> !nbr_req_field)
+  else $error("field interpretation requested outside MBAFF");
+
+  bottom_request_of_pair :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start)
+      nbr_req_valid && mbaff && nbr_req_mb_addr[0] |-> nbr_req_field == top_field)
+  else $error("bottom MB %0d requested with a flag other than its top MB's", nbr_req_mb_addr);
+
+  bottom_update_of_pair :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start)
+      nbr_upd_valid && mbaff && nbr_upd_mb_addr[0] |-> nbr_upd_field == top_field)
+  else $error("bottom MB %0d updated with a flag other than its pair's", nbr_upd_mb_addr);
+
+  // The field flag of a request is held until its update.
+  response_interpretation :
+  assert property (@(posedge clk) disable iff (!aresetn || ej_start)
+      nbr_rsp_valid && nbr_rsp_ready && mbaff |-> nbr_rsp_field == nbr_req_field)
+  else $error("response with interpretation %b for a request of %b", nbr_rsp_field, nbr_req_field);
 
   // LEVEL BUFFER SLOTS
   logic [3:0] busy;
@@ -211,6 +256,11 @@ bind ez_cavlc_enc ez_cavlc_enc_chk u_cavlc_enc_chk (
     .nbr_upd_valid  (nbr_upd_valid),
     .nbr_upd_ready  (nbr_upd_ready),
     .nbr_upd_mb_addr(nbr_upd_mb_addr),
+    .nbr_req_field  (nbr_req_field),
+    .nbr_req_infer  (nbr_req_infer),
+    .nbr_rsp_field  (nbr_rsp_field),
+    .nbr_upd_field  (nbr_upd_field),
+    .mbaff          (mbaff_reg),
     .tok_valid      (tok_valid),
     .tok_ready      (tok_ready),
     .tok            (tok),

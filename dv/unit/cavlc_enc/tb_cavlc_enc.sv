@@ -48,6 +48,13 @@ module tb_cavlc_enc;
   logic [EZ_MB_ADDR_W-1:0] upd_mb_addr;
   logic [    EZ_NBR_W-1:0] upd_right;
   logic [    EZ_NBR_W-1:0] upd_bottom;
+  logic                    req_field;
+  logic                    req_infer;
+  logic                    rsp_field;
+  logic                    rsp_left_pair_field;
+  logic                    rsp_top_pair_field;
+  logic                    rsp_inferred_field;
+  logic                    upd_field;
   logic                    tok_valid;
   logic                    tok_ready = 1'b0;
   logic [    EZ_TOK_W-1:0] tok;
@@ -113,59 +120,78 @@ module tb_cavlc_enc;
       .rb_slice_last     (rb_slice_last)
   );
 
+  // An MBAFF slice's first_mb_in_slice counts pairs.
+  wire                    job_mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+  wire [EZ_MB_ADDR_W-1:0] job_first = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+
   ez_nbr_store u_nbr (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .slice_start    (ej_start),
-      .slice_first_mb (ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W]),
-      .slice_width_mbs(ej_job[EZ_J_DESC+EZ_D_WIDTH+:EZ_WIDTH_MBS_W]),
-      .req_valid      (req_valid),
-      .req_ready      (req_ready),
-      .req_mb_addr    (req_mb_addr),
-      .rsp_valid      (rsp_valid),
-      .rsp_ready      (rsp_ready),
-      .rsp_left_avail (rsp_left_avail),
-      .rsp_top_avail  (rsp_top_avail),
-      .rsp_left       (rsp_left),
-      .rsp_top        (rsp_top),
-      .upd_valid      (upd_valid),
-      .upd_ready      (upd_ready),
-      .upd_mb_addr    (upd_mb_addr),
-      .upd_right      (upd_right),
-      .upd_bottom     (upd_bottom)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .slice_start        (ej_start),
+      .slice_first_mb     (job_mbaff ? job_first << 1 : job_first),
+      .slice_width_mbs    (ej_job[EZ_J_DESC+EZ_D_WIDTH+:EZ_WIDTH_MBS_W]),
+      .slice_mbaff        (job_mbaff),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_mb_addr        (req_mb_addr),
+      .req_field          (req_field),
+      .req_infer          (req_infer),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_mb_addr        (upd_mb_addr),
+      .upd_right          (upd_right),
+      .upd_bottom         (upd_bottom),
+      .upd_field          (upd_field)
   );
 
   ez_cavlc_enc u_dut (
-      .clk               (clk),
-      .aresetn           (aresetn),
-      .ej_start          (ej_start),
-      .ej_job            (ej_job),
-      .rb_valid          (rb_valid),
-      .rb_ready          (rb_ready),
-      .rb_data           (rb_data),
-      .rb_kind           (rb_kind),
-      .rb_mb_last        (rb_mb_last),
-      .rb_slice_last     (rb_slice_last),
-      .nbr_req_valid     (req_valid),
-      .nbr_req_ready     (req_ready),
-      .nbr_req_mb_addr   (req_mb_addr),
-      .nbr_rsp_valid     (rsp_valid),
-      .nbr_rsp_ready     (rsp_ready),
-      .nbr_rsp_left_avail(rsp_left_avail),
-      .nbr_rsp_top_avail (rsp_top_avail),
-      .nbr_rsp_left      (rsp_left),
-      .nbr_rsp_top       (rsp_top),
-      .nbr_upd_valid     (upd_valid),
-      .nbr_upd_ready     (upd_ready),
-      .nbr_upd_mb_addr   (upd_mb_addr),
-      .nbr_upd_right     (upd_right),
-      .nbr_upd_bottom    (upd_bottom),
-      .tok_valid         (tok_valid),
-      .tok_ready         (tok_ready),
-      .tok               (tok),
-      .done_valid        (done_valid),
-      .done_bits         (done_bits),
-      .done_cycles       (done_cycles)
+      .clk                    (clk),
+      .aresetn                (aresetn),
+      .ej_start               (ej_start),
+      .ej_job                 (ej_job),
+      .rb_valid               (rb_valid),
+      .rb_ready               (rb_ready),
+      .rb_data                (rb_data),
+      .rb_kind                (rb_kind),
+      .rb_mb_last             (rb_mb_last),
+      .rb_slice_last          (rb_slice_last),
+      .nbr_req_valid          (req_valid),
+      .nbr_req_ready          (req_ready),
+      .nbr_req_mb_addr        (req_mb_addr),
+      .nbr_rsp_valid          (rsp_valid),
+      .nbr_rsp_ready          (rsp_ready),
+      .nbr_rsp_left_avail     (rsp_left_avail),
+      .nbr_rsp_top_avail      (rsp_top_avail),
+      .nbr_rsp_left           (rsp_left),
+      .nbr_rsp_top            (rsp_top),
+      .nbr_upd_valid          (upd_valid),
+      .nbr_upd_ready          (upd_ready),
+      .nbr_upd_mb_addr        (upd_mb_addr),
+      .nbr_upd_right          (upd_right),
+      .nbr_upd_bottom         (upd_bottom),
+      .nbr_req_field          (req_field),
+      .nbr_req_infer          (req_infer),
+      .nbr_rsp_field          (rsp_field),
+      .nbr_rsp_left_pair_field(rsp_left_pair_field),
+      .nbr_rsp_top_pair_field (rsp_top_pair_field),
+      .nbr_rsp_inferred_field (rsp_inferred_field),
+      .nbr_upd_field          (upd_field),
+      .tok_valid              (tok_valid),
+      .tok_ready              (tok_ready),
+      .tok                    (tok),
+      .done_valid             (done_valid),
+      .done_bits              (done_bits),
+      .done_cycles            (done_cycles)
   );
 
   // TOKEN SINK
