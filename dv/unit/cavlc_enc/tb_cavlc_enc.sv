@@ -319,11 +319,18 @@ module tb_cavlc_enc;
     int cbf_pct;
     int density;
     int fail;  // break the header beat of a later record
+    int field_pic;
+    int mbaff;
+    int bottom;
+    int field_pct;
+    int pair_alt;
   } knobs_t;
 
   longint heavy_coefficients = 0;
   longint heavy_cycles = 0;
   real    lowest_rate = 100.0;
+  real    lowest_interlaced_rate = 100.0;
+  int     field_slices = 0;
 
   task automatic run_slice(input knobs_t k, input int seed);
     int mbs;
@@ -349,6 +356,11 @@ module tb_cavlc_enc;
     void'(ez_model_set(EZ_P_WIDTH, k.width));
     void'(ez_model_set(EZ_P_PIC_SIZE, k.width * k.height));
     void'(ez_model_set(EZ_P_FIRST_MB, k.first));
+    void'(ez_model_set(EZ_P_FIELD_PIC, k.field_pic));
+    void'(ez_model_set(EZ_P_MBAFF, k.mbaff));
+    void'(ez_model_set(EZ_P_BOTTOM_FIELD, k.bottom));
+    void'(ez_model_set(EZ_G_FIELD_PCT, k.field_pct));
+    void'(ez_model_set(EZ_G_PAIR_ALT, k.pair_alt));
     void'(ez_model_set(EZ_G_MB_COUNT, k.count));
     void'(ez_model_set(EZ_G_HEAVY, k.heavy));
     void'(ez_model_set(EZ_G_LEVEL_MAX, k.level_max));
@@ -443,7 +455,9 @@ module tb_cavlc_enc;
       heavy_coefficients += coefficients - start_coefficients;
       heavy_cycles += end_cycle - first_cycle + 1;
       if (rate < lowest_rate) lowest_rate = rate;
+      if ((k.field_pic || k.mbaff) && rate < lowest_interlaced_rate) lowest_interlaced_rate = rate;
     end
+    if (k.field_pic) field_slices++;
     slices_checked++;
     pk_done_valid <= 1'b1;
     @(posedge clk);
@@ -514,6 +528,11 @@ module tb_cavlc_enc;
     k.cbf_pct = 70;
     k.density = 30;
     k.fail = (index % 12 == 11);
+    k.field_pic = 0;
+    k.mbaff = 0;
+    k.bottom = 0;
+    k.field_pct = 50;
+    k.pair_alt = 0;
     case (index % 8)
       // pictures one and two MBs wide
       1: begin
@@ -558,6 +577,19 @@ module tb_cavlc_enc;
       end
       default: ;
     endcase
+    // Every third slice is a field, which may have up to 32 references.
+    case (index % 3)
+      1: begin
+        k.field_pic = 1;
+        k.bottom = $urandom_range(1, 0);
+        k.direct8 = 1;
+        if ($urandom_range(3, 0) == 0) begin
+          k.nref0 = $urandom_range(31, 0);
+          k.nref1 = $urandom_range(31, 0);
+        end
+      end
+      default: ;
+    endcase
     return k;
   endfunction
 
@@ -580,7 +612,9 @@ module tb_cavlc_enc;
     $display("METRIC cavlc_enc_pcm_beats %0d", corner_pcm);
     $display("METRIC cavlc_enc_full_blocks %0d", corner_full);
     $display("METRIC cavlc_enc_escape_levels %0d", corner_escape);
-    if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0) begin
+    $display("METRIC cavlc_enc_field_slices %0d", field_slices);
+    if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0 ||
+        field_slices == 0) begin
       errors++;
       $error("a corner of the test was not reached");
     end
@@ -588,6 +622,8 @@ module tb_cavlc_enc;
       $display("METRIC cavlc_enc_coefficients_per_cycle %0.3f",
                real'(heavy_coefficients) / real'(heavy_cycles));
       $display("METRIC cavlc_enc_coefficients_per_cycle_lowest %0.3f", lowest_rate);
+      $display("METRIC cavlc_enc_coefficients_per_cycle_interlaced_lowest %0.3f",
+               lowest_interlaced_rate);
     end
     if (errors == 0 && slices_checked + failed_checked == slices && failed_checked > 0)
       $display("TEST PASSED");
