@@ -113,38 +113,40 @@ module ez_cavlc_dec (
   localparam [1:0] KIND_BODY = 2'd0;
   localparam [1:0] KIND_HEADER = 2'd1;
 
-  localparam [4:0] M_IDLE = 5'd0;
-  localparam [4:0] M_RUN = 5'd1;
-  localparam [4:0] M_RUN_CHECK = 5'd2;
-  localparam [4:0] M_SKIP_REQ = 5'd3;
-  localparam [4:0] M_SKIP_RSP = 5'd4;
-  localparam [4:0] M_SKIP_UPD = 5'd5;
-  localparam [4:0] M_SKIP_HDR = 5'd6;
-  localparam [4:0] M_MORE = 5'd7;
-  localparam [4:0] M_MB_REQ = 5'd8;
-  localparam [4:0] M_MB_RSP = 5'd9;
-  localparam [4:0] M_MB_TYPE = 5'd10;
-  localparam [4:0] M_PCM_ALIGN = 5'd11;
-  localparam [4:0] M_PCM_DATA = 5'd12;
-  localparam [4:0] M_T8X8_INTRA = 5'd13;
-  localparam [4:0] M_PRED = 5'd14;
-  localparam [4:0] M_INTRA_BEAT = 5'd15;
-  localparam [4:0] M_CHROMA_PRED = 5'd16;
-  localparam [4:0] M_SUB = 5'd17;
-  localparam [4:0] M_REF = 5'd18;
-  localparam [4:0] M_INTER_BEAT = 5'd19;
-  localparam [4:0] M_MVD = 5'd20;
-  localparam [4:0] M_MVD_BEAT = 5'd21;
-  localparam [4:0] M_CBP = 5'd22;
-  localparam [4:0] M_CBP_NEXT = 5'd23;
-  localparam [4:0] M_T8X8 = 5'd24;
-  localparam [4:0] M_QP_DELTA = 5'd25;
-  localparam [4:0] M_BLOCK = 5'd26;
-  localparam [4:0] M_MB_UPD = 5'd27;
-  localparam [4:0] M_COMMIT = 5'd28;
-  localparam [4:0] M_END = 5'd29;
-  localparam [4:0] M_ERROR_WAIT = 5'd30;
-  localparam [4:0] M_HALT = 5'd31;
+  localparam [5:0] M_IDLE = 6'd0;
+  localparam [5:0] M_RUN = 6'd1;
+  localparam [5:0] M_RUN_CHECK = 6'd2;
+  localparam [5:0] M_SKIP_REQ = 6'd3;
+  localparam [5:0] M_SKIP_RSP = 6'd4;
+  localparam [5:0] M_SKIP_UPD = 6'd5;
+  localparam [5:0] M_SKIP_HDR = 6'd6;
+  localparam [5:0] M_MORE = 6'd7;
+  localparam [5:0] M_MB_REQ = 6'd8;
+  localparam [5:0] M_MB_RSP = 6'd9;
+  localparam [5:0] M_MB_TYPE = 6'd10;
+  localparam [5:0] M_PCM_ALIGN = 6'd11;
+  localparam [5:0] M_PCM_DATA = 6'd12;
+  localparam [5:0] M_T8X8_INTRA = 6'd13;
+  localparam [5:0] M_PRED = 6'd14;
+  localparam [5:0] M_INTRA_BEAT = 6'd15;
+  localparam [5:0] M_CHROMA_PRED = 6'd16;
+  localparam [5:0] M_SUB = 6'd17;
+  localparam [5:0] M_REF = 6'd18;
+  localparam [5:0] M_INTER_BEAT = 6'd19;
+  localparam [5:0] M_MVD = 6'd20;
+  localparam [5:0] M_MVD_BEAT = 6'd21;
+  localparam [5:0] M_CBP = 6'd22;
+  localparam [5:0] M_CBP_NEXT = 6'd23;
+  localparam [5:0] M_T8X8 = 6'd24;
+  localparam [5:0] M_QP_DELTA = 6'd25;
+  localparam [5:0] M_BLOCK = 6'd26;
+  localparam [5:0] M_MB_UPD = 6'd27;
+  localparam [5:0] M_COMMIT = 6'd28;
+  localparam [5:0] M_END = 6'd29;
+  localparam [5:0] M_ERROR_WAIT = 6'd30;
+  localparam [5:0] M_HALT = 6'd31;
+  localparam [5:0] M_FIELD = 6'd32;
+  localparam [5:0] M_HELD = 6'd33;
 
   localparam [1:0] PRED_L0 = 2'd1;
   localparam [1:0] PRED_L1 = 2'd2;
@@ -152,7 +154,7 @@ module ez_cavlc_dec (
   localparam [6:0] UE_FAIL_LEN = 7'd32;  // bits read before 32 leading zeros fail
 
   // SLICE STATE
-  reg [4:0] state_reg;
+  reg [5:0] state_reg;
   reg [1:0] slice_type_reg;
   reg [EZ_MB_ADDR_W-1:0] mb_addr_reg;
   reg [EZ_MB_ADDR_W-1:0] pic_size_reg;
@@ -161,6 +163,7 @@ module ez_cavlc_dec (
   reg direct8x8_reg;
   reg [4:0] nref0_reg;
   reg [4:0] nref1_reg;
+  reg mbaff_reg;
   reg [2:0] phase_reg;
   reg [31:0] run_reg;  // mb_skip_run + 1, which needs no decrement
   reg [6:0] error_len_reg;  // bits of the failing read
@@ -170,6 +173,11 @@ module ez_cavlc_dec (
 
   wire slice_i = slice_type_reg == EZ_SLICE_I;
   wire slice_b = slice_type_reg == EZ_SLICE_B;
+
+  // MB PAIR
+  reg field_reg;  // mb_field_decoding_flag of the current pair
+  reg held_reg;  // skipped top MB whose header waits for the pair's flag
+  wire pair_top = mbaff_reg && !mb_addr_reg[0];
 
   // NEIGHBORS
   reg [EZ_NBR_W-1:0] left_reg;
@@ -336,8 +344,9 @@ module ez_cavlc_dec (
   wire part_last = {1'b0, part_reg} == part_count - 3'd1;
   wire part_uses_list = (part_pred & (list_reg[0] ? PRED_L1 : PRED_L0)) != 2'd0 && !part_direct;
   wire [4:0] nref_list = list_reg[0] ? nref1_reg : nref0_reg;
-  wire ref_coded = part_uses_list && !ref0_reg && nref_list != 5'd0;
-  wire ref_by_bit = nref_list == 5'd1;
+  wire [5:0] ref_max = mbaff_reg && field_reg ? {nref_list, 1'b1} : {1'b0, nref_list};
+  wire ref_coded = part_uses_list && !ref0_reg && ref_max != 6'd0;
+  wire ref_by_bit = ref_max == 6'd1;
   wire [5:0] ref_value = ref_by_bit ? {5'd0, !window[63]} : ue_short;
   wire ref_long = !ref_by_bit && ue_long;
   wire [6:0] ref_len = ref_by_bit ? 7'd1 : ue_len;
@@ -442,7 +451,7 @@ module ez_cavlc_dec (
         M_RUN, M_MB_TYPE, M_CHROMA_PRED, M_SUB, M_CBP: if (!ue_fail) take = ue_len;
         M_PCM_ALIGN: take = {4'd0, pcm_bits};
         M_PCM_DATA: if (count_reg[1:0] != 2'd3 || out_free) take = 7'd32;
-        M_T8X8_INTRA, M_T8X8: take = 7'd1;
+        M_T8X8_INTRA, M_T8X8, M_FIELD: take = 7'd1;
         M_PRED: take = window[63] ? 7'd1 : 7'd4;
         M_REF: if (ref_coded && (ref_by_bit || !ue_fail)) take = ref_len;
         M_MVD: begin
@@ -462,6 +471,9 @@ module ez_cavlc_dec (
   assign rsp_ready = state_reg == M_SKIP_RSP || state_reg == M_MB_RSP;
   assign upd_valid = state_reg == M_SKIP_UPD || state_reg == M_MB_UPD;
   assign upd_mb_addr = mb_addr_reg;
+  assign req_field = field_reg;
+  assign req_infer = state_reg == M_SKIP_REQ && (pair_top || held_reg);
+  assign upd_field = field_reg;
 
   // OWN BEATS
   reg own_valid;
@@ -472,11 +484,14 @@ module ez_cavlc_dec (
     own_data   = {EZ_DATA_W{1'b0}};
     own_header = 1'b0;
     case (state_reg)
-      M_SKIP_HDR: begin
-        own_valid = 1'b1;
+      M_SKIP_HDR, M_HELD: begin
+        own_valid = !pair_top;
         own_header = 1'b1;
-        own_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg;
+        own_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = {
+          mb_addr_reg[EZ_MB_ADDR_W-1:1], mb_addr_reg[0] && !held_reg
+        };
         own_data[EZ_R_SKIP] = 1'b1;
+        own_data[EZ_R_FIELD] = field_reg;
         own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
       end
       M_COMMIT: begin
@@ -490,6 +505,7 @@ module ez_cavlc_dec (
         own_data[EZ_R_CHROMA_PRED+:2] = chroma_pred_reg;
         own_data[EZ_R_PCM_ALIGN+:7] = pcm_align_reg;
         own_data[EZ_R_BLOCKS+:6] = block_count_reg;
+        own_data[EZ_R_FIELD] = field_reg;
         own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
       end
       M_INTRA_BEAT: begin
@@ -541,7 +557,8 @@ module ez_cavlc_dec (
   end
 
   wire pending = (req_valid && !req_ready) || (upd_valid && !upd_ready);
-  assign mb_addr = mb_addr_reg;
+  // A failure while a top MB is held is reported at the top MB.
+  assign mb_addr = {mb_addr_reg[EZ_MB_ADDR_W-1:1], mb_addr_reg[0] && !held_reg};
   assign idle = (state_reg == M_IDLE || state_reg == M_HALT) && !out_valid_reg && !resid_busy;
 
   // SEQUENCE
@@ -592,6 +609,9 @@ module ez_cavlc_dec (
       direct8x8_reg <= 1'b0;
       nref0_reg <= 5'd0;
       nref1_reg <= 5'd0;
+      mbaff_reg <= 1'b0;
+      field_reg <= 1'b0;
+      held_reg <= 1'b0;
       phase_reg <= 3'd0;
       run_reg <= 32'd0;
       error_len_reg <= 7'd0;
@@ -635,8 +655,11 @@ module ez_cavlc_dec (
               direct8x8_reg <= direct8x8;
               nref0_reg <= nref0;
               nref1_reg <= nref1;
+              mbaff_reg <= mbaff;
+              field_reg <= 1'b0;
+              held_reg <= 1'b0;
               phase_reg <= bit_phase;
-              state_reg <= slice_type == EZ_SLICE_I ? M_MB_REQ : M_RUN;
+              state_reg <= slice_type != EZ_SLICE_I ? M_RUN : mbaff ? M_FIELD : M_MB_REQ;
             end
           end
 
@@ -653,7 +676,7 @@ module ez_cavlc_dec (
 
           M_RUN_CHECK: begin
             if (one_at_pos) begin
-              state_reg <= run_reg == 32'd1 ? M_MB_REQ : M_SKIP_REQ;
+              state_reg <= run_reg != 32'd1 ? M_SKIP_REQ : pair_top ? M_FIELD : M_MB_REQ;
             end else if (stop_known) begin
               trunc <= 1'b1;
               state_reg <= M_HALT;
@@ -669,21 +692,51 @@ module ez_cavlc_dec (
             end
           end
 
-          M_SKIP_RSP: if (rsp_valid) state_reg <= M_SKIP_UPD;
+          M_SKIP_RSP: begin
+            if (rsp_valid) begin
+              if (pair_top) field_reg <= rsp_inferred_field;
+              state_reg <= M_SKIP_UPD;
+            end
+          end
 
           M_SKIP_UPD: if (upd_ready) state_reg <= M_SKIP_HDR;
 
+          // The header of a skipped top MB waits for the pair's flag, and
+          // goes out ahead of the bottom MB's beats.
           M_SKIP_HDR: begin
-            if (out_free) begin
+            if (held_reg) begin
+              if (out_free) held_reg <= 1'b0;
+            end else if (pair_top || out_free) begin
+              held_reg <= pair_top;
               mb_addr_reg <= mb_addr_reg + 18'd1;
               run_reg <= run_reg - 32'd1;
               state_reg <= run_reg == 32'd2 ? M_MORE : M_SKIP_REQ;
             end
           end
 
+          // In MBAFF the next coded MB starts a pair or follows a skipped
+          // top, so it reads mb_field_decoding_flag.
           M_MORE: begin
-            if (one_after_pos) state_reg <= M_MB_REQ;
-            else if (stop_known) state_reg <= M_END;
+            if (one_after_pos) state_reg <= mbaff_reg ? M_FIELD : M_MB_REQ;
+            else if (stop_known && mbaff_reg && mb_addr_reg[0]) begin
+              syntax_error <= 1'b1;
+              state_reg <= M_HALT;
+            end else if (stop_known) state_reg <= M_END;
+          end
+
+          // FIELD DECODING FLAG
+          M_FIELD: begin
+            if (window_ok) begin
+              field_reg <= window[63];
+              state_reg <= held_reg ? M_HELD : M_MB_REQ;
+            end
+          end
+
+          M_HELD: begin
+            if (out_free) begin
+              held_reg  <= 1'b0;
+              state_reg <= M_MB_REQ;
+            end
           end
 
           // MB START
@@ -808,7 +861,7 @@ module ez_cavlc_dec (
           M_REF: begin
             if (window_ok) begin
               if (ref_coded && !ref_by_bit && ue_fail) fail(UE_FAIL_LEN);
-              else if (ref_coded && (ref_long || ref_value > {1'b0, nref_list})) fail(ref_len);
+              else if (ref_coded && (ref_long || ref_value > ref_max)) fail(ref_len);
               else begin
                 if (ref_coded && list_reg[0]) ref_l1_reg[5*part_reg+:5] <= ref_value[4:0];
                 if (ref_coded && !list_reg[0]) ref_l0_reg[5*part_reg+:5] <= ref_value[4:0];
@@ -929,8 +982,12 @@ module ez_cavlc_dec (
                 state_reg <= M_HALT;
               end else if (out_free) begin
                 mb_addr_reg <= mb_addr_reg + 18'd1;
-                if (!one_after_pos) state_reg <= M_END;
-                else state_reg <= slice_i ? M_MB_REQ : M_RUN;
+                if (!one_after_pos && pair_top) begin
+                  syntax_error <= 1'b1;
+                  state_reg <= M_HALT;
+                end else if (!one_after_pos) state_reg <= M_END;
+                else if (!slice_i) state_reg <= M_RUN;
+                else state_reg <= mbaff_reg && mb_addr_reg[0] ? M_FIELD : M_MB_REQ;
               end
             end
           end
@@ -961,12 +1018,8 @@ module ez_cavlc_dec (
     end
   end
 
-  // MBAFF neighbor requests
-  assign req_field = 1'b0;
-  assign req_infer = 1'b0;
-  assign upd_field = 1'b0;
-  wire unused_pair = &{
-    1'b0, field_pic, mbaff, rsp_field, rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field
-  };
+  // A field picture decodes as a progressive frame over its own MB grid,
+  // and nC needs neither the interpretation nor the neighbor pairs' flags.
+  wire unused_pair = &{1'b0, field_pic, rsp_field, rsp_left_pair_field, rsp_top_pair_field};
 
 endmodule

@@ -26,7 +26,12 @@ module ez_cavlc_dec_chk (
     input wire [  6:0] resid_take,
     input wire         window_ok,
     input wire         own_valid,
-    input wire         resid_beat_valid
+    input wire         resid_beat_valid,
+    input wire         mbaff,
+    input wire         req_infer,
+    input wire         upd_field,
+    input wire         held,
+    input wire [ 17:0] held_addr
 );
 
   wire flagged = syntax_error || overrun || trunc;
@@ -95,6 +100,49 @@ module ez_cavlc_dec_chk (
   beat_kind_legal :
   assert property (@(posedge clk) disable iff (!aresetn) beat_valid |-> beat_kind <= 2'd1)
   else $error("beat kind other than body or header");
+
+  // MB PAIRS
+  // Both headers of a pair carry the flag that went to the store with the
+  // bottom MB's update, and an MBAFF slice ends after a bottom MB.
+  wire header_fire = beat_valid && beat_ready && beat_kind == 2'd1;
+  reg header_field_reg;
+  reg [17:0] header_addr_reg;
+  reg bottom_field_reg;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      header_field_reg <= 1'b0;
+      header_addr_reg  <= 18'd0;
+      bottom_field_reg <= 1'b0;
+    end else begin
+      if (header_fire) begin
+        header_field_reg <= beat_data[54];
+        header_addr_reg  <= beat_data[17:0];
+      end
+      if (upd_valid && upd_ready && upd_mb_addr[0]) bottom_field_reg <= upd_field;
+    end
+  end
+
+  infer_in_mbaff :
+  assert property (@(posedge clk) disable iff (!aresetn) req_valid && req_infer |-> mbaff)
+  else $error("inferred interpretation requested outside MBAFF");
+
+  field_in_mbaff :
+  assert property (@(posedge clk) disable iff (!aresetn) beat_valid && beat_kind == 2'd1 && beat_data[54] |-> mbaff)
+  else $error("mb_field_decoding_flag set in a record outside MBAFF");
+
+  pair_flags_agree :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      header_fire && mbaff && beat_data[0] && header_seen_reg && header_addr_reg == {beat_data[17:1], 1'b0}
+      |-> beat_data[54] == header_field_reg && beat_data[54] == bottom_field_reg)
+  else $error("records of a pair with different field flags");
+
+  held_top_only :
+  assert property (@(posedge clk) disable iff (!aresetn) held |-> mbaff && held_addr[0])
+  else $error("a held top record outside the bottom MB of its pair");
+
+  pair_whole :
+  assert property (@(posedge clk) disable iff (!aresetn) slice_end && mbaff |-> header_addr_reg[0])
+  else $error("MBAFF slice ended after a top MB");
 
   // ERROR FLAGS
   one_flag :
@@ -170,5 +218,10 @@ bind ez_cavlc_dec ez_cavlc_dec_chk u_cavlc_dec_chk (
     .resid_take      (resid_take),
     .window_ok       (window_ok),
     .own_valid       (own_valid),
-    .resid_beat_valid(resid_beat_valid)
+    .resid_beat_valid(resid_beat_valid),
+    .mbaff           (mbaff_reg),
+    .req_infer       (req_infer),
+    .upd_field       (upd_field),
+    .held            (held_reg),
+    .held_addr       (mb_addr_reg)
 );

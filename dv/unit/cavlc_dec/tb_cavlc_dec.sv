@@ -79,11 +79,11 @@ module tb_cavlc_dec;
   localparam int G_HEAVY = 80;
 
   // SETTINGS
-  int stall_pct = 10;
-  int gap_pct = 10;
-  int failures = 0;
-  int slices = 0;
-  int base_seed = 1;
+  int   stall_pct = 10;
+  int   gap_pct = 10;
+  int   failures = 0;
+  int   slices = 0;
+  int   base_seed = 1;
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -101,6 +101,8 @@ module tb_cavlc_dec;
   logic direct8x8 = 1'b0;
   logic [4:0] nref0 = '0;
   logic [4:0] nref1 = '0;
+  logic field_pic = 1'b0;
+  logic mbaff = 1'b0;
   logic [2:0] bit_phase = '0;
   logic rbsp_valid;
   logic rbsp_ready;
@@ -121,6 +123,13 @@ module tb_cavlc_dec;
   logic [17:0] upd_mb_addr;
   logic [EZ_NBR_W-1:0] upd_right;
   logic [EZ_NBR_W-1:0] upd_bottom;
+  logic req_field;
+  logic req_infer;
+  logic rsp_field;
+  logic rsp_left_pair_field;
+  logic rsp_top_pair_field;
+  logic rsp_inferred_field;
+  logic upd_field;
   logic beat_valid;
   logic beat_ready = 1'b0;
   logic [127:0] beat_data;
@@ -134,77 +143,94 @@ module tb_cavlc_dec;
   logic nbr_start = 1'b0;
 
   ez_cavlc_dec u_dut (
-      .clk           (clk),
-      .aresetn       (aresetn),
-      .kill          (kill),
-      .start         (start),
-      .slice_type    (slice_type),
-      .first_mb      (first_mb),
-      .pic_size      (pic_size),
-      .chroma        (chroma),
-      .t8x8_mode     (t8x8_mode),
-      .direct8x8     (direct8x8),
-      .nref0         (nref0),
-      .nref1         (nref1),
-      .bit_phase     (bit_phase),
-      .rbsp_valid    (rbsp_valid),
-      .rbsp_ready    (rbsp_ready),
-      .rbsp_data     (rbsp_data),
-      .rbsp_last     (rbsp_last),
-      .rbsp_bits     (rbsp_bits),
-      .req_valid     (req_valid),
-      .req_ready     (req_ready),
-      .req_mb_addr   (req_mb_addr),
-      .rsp_valid     (rsp_valid),
-      .rsp_ready     (rsp_ready),
-      .rsp_left_avail(rsp_left_avail),
-      .rsp_top_avail (rsp_top_avail),
-      .rsp_left      (rsp_left),
-      .rsp_top       (rsp_top),
-      .upd_valid     (upd_valid),
-      .upd_ready     (upd_ready),
-      .upd_mb_addr   (upd_mb_addr),
-      .upd_right     (upd_right),
-      .upd_bottom    (upd_bottom),
-      .beat_valid    (beat_valid),
-      .beat_ready    (beat_ready),
-      .beat_data     (beat_data),
-      .beat_kind     (beat_kind),
-      .mb_addr       (mb_addr),
-      .idle          (idle),
-      .slice_end     (slice_end),
-      .syntax_error  (syntax_error),
-      .overrun       (overrun),
-      .trunc         (trunc)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .kill               (kill),
+      .start              (start),
+      .slice_type         (slice_type),
+      .first_mb           (first_mb),
+      .pic_size           (pic_size),
+      .chroma             (chroma),
+      .t8x8_mode          (t8x8_mode),
+      .direct8x8          (direct8x8),
+      .nref0              (nref0),
+      .nref1              (nref1),
+      .field_pic          (field_pic),
+      .mbaff              (mbaff),
+      .bit_phase          (bit_phase),
+      .rbsp_valid         (rbsp_valid),
+      .rbsp_ready         (rbsp_ready),
+      .rbsp_data          (rbsp_data),
+      .rbsp_last          (rbsp_last),
+      .rbsp_bits          (rbsp_bits),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_mb_addr        (req_mb_addr),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_mb_addr        (upd_mb_addr),
+      .upd_right          (upd_right),
+      .upd_bottom         (upd_bottom),
+      .req_field          (req_field),
+      .req_infer          (req_infer),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_field          (upd_field),
+      .beat_valid         (beat_valid),
+      .beat_ready         (beat_ready),
+      .beat_data          (beat_data),
+      .beat_kind          (beat_kind),
+      .mb_addr            (mb_addr),
+      .idle               (idle),
+      .slice_end          (slice_end),
+      .syntax_error       (syntax_error),
+      .overrun            (overrun),
+      .trunc              (trunc)
   );
 
   ez_nbr_store u_nbr (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .slice_start    (nbr_start),
-      .slice_first_mb (first_mb),
-      .slice_width_mbs(width_mbs),
-      .req_valid      (req_valid),
-      .req_ready      (req_ready),
-      .req_mb_addr    (req_mb_addr),
-      .rsp_valid      (rsp_valid),
-      .rsp_ready      (rsp_ready),
-      .rsp_left_avail (rsp_left_avail),
-      .rsp_top_avail  (rsp_top_avail),
-      .rsp_left       (rsp_left),
-      .rsp_top        (rsp_top),
-      .upd_valid      (upd_valid),
-      .upd_ready      (upd_ready),
-      .upd_mb_addr    (upd_mb_addr),
-      .upd_right      (upd_right),
-      .upd_bottom     (upd_bottom)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .slice_start        (nbr_start),
+      .slice_first_mb     (first_mb),
+      .slice_width_mbs    (width_mbs),
+      .slice_mbaff        (mbaff),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_mb_addr        (req_mb_addr),
+      .req_field          (req_field),
+      .req_infer          (req_infer),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_mb_addr        (upd_mb_addr),
+      .upd_right          (upd_right),
+      .upd_bottom         (upd_bottom),
+      .upd_field          (upd_field)
   );
 
   // RBSP WORDS
   // Words come from the model with random gaps, as the front end gives them.
-  int word_index = 0;
-  int word_count = 0;
-  int data_bits = 0;
+  int   word_index = 0;
+  int   word_count = 0;
+  int   data_bits = 0;
   logic feeding = 1'b0;
   logic offer = 1'b0;
 
@@ -284,7 +310,8 @@ module tb_cavlc_dec;
       high_nc++;
     if (rsp_valid && rsp_ready && (rsp_left[EZ_N_PCM] || rsp_top[EZ_N_PCM])) pcm_neighbors++;
     if (beat_valid && beat_ready && beat_kind == 2'd1 && beat_data[EZ_R_SKIP]) begin
-      if (int'(beat_data[17:0]) == last_skip_addr + 1 && beat_data[17:0] % width_mbs == 0) row_skips++;
+      if (int'(beat_data[17:0]) == last_skip_addr + 1 && beat_data[17:0] % width_mbs == 0)
+        row_skips++;
       last_skip_addr <= int'(beat_data[17:0]);
     end
     if (syntax_error) status_seen[0]++;
@@ -301,8 +328,9 @@ module tb_cavlc_dec;
     check(gap_slices > 0, "corners", "no words scanned past a full buffer");
     check(status_seen[0] > 0 && status_seen[1] > 0 && status_seen[2] > 0, "corners",
           "not every error flag was raised");
-    $display("corners: %0d deep escapes, %0d full trailing ones, %0d high nC, %0d I_PCM neighbors, %0d row skips",
-             deep_escapes, full_ones, high_nc, pcm_neighbors, row_skips);
+    $display(
+        "corners: %0d deep escapes, %0d full trailing ones, %0d high nC, %0d I_PCM neighbors, %0d row skips",
+        deep_escapes, full_ones, high_nc, pcm_neighbors, row_skips);
   endtask
 
   // TRACE
@@ -312,8 +340,18 @@ module tb_cavlc_dec;
   initial trace_all = $test$plusargs("trace_all");
   always @(posedge clk)
     if (trace && (u_dut.u_bits.take_len != 0 || trace_all))
-      $display("%0d state %0d stage %0d resid %0d pos %0d take %0d window %h ok %0d fill %0d", cycle_count, u_dut.state_reg,
-               u_dut.u_resid.stage_reg, u_dut.u_resid.state_reg, u_dut.pos, u_dut.u_bits.take_len, u_dut.window, u_dut.window_ok, u_dut.u_bits.fill_reg);
+      $display(
+          "%0d state %0d stage %0d resid %0d pos %0d take %0d window %h ok %0d fill %0d",
+          cycle_count,
+          u_dut.state_reg,
+          u_dut.u_resid.stage_reg,
+          u_dut.u_resid.state_reg,
+          u_dut.pos,
+          u_dut.u_bits.take_len,
+          u_dut.window,
+          u_dut.window_ok,
+          u_dut.u_bits.fill_reg
+      );
 
   task automatic check(input bit ok, input string name, input string what);
     if (!ok) begin
@@ -377,8 +415,19 @@ module tb_cavlc_dec;
     int flags;
 
     if (!s.loaded) begin
-      status = cv_gen(s.seed, s.slice_type, s.width, s.pic_size, s.first_mb, s.mb_count, s.chroma, s.t8x8,
-                      s.direct8x8, s.nref0, s.nref1);
+      status = cv_gen(
+          s.seed,
+          s.slice_type,
+          s.width,
+          s.pic_size,
+          s.first_mb,
+          s.mb_count,
+          s.chroma,
+          s.t8x8,
+          s.direct8x8,
+          s.nref0,
+          s.nref1
+      );
       if (status != EZ_ST_OK) begin
         $error("%s: the model did not encode the slice (%0h)", s.name, status);
         failures++;
@@ -406,7 +455,7 @@ module tb_cavlc_dec;
     // Throughput slices see 10% output stall and input gaps, the others a
     // random share up to 60%.
     stall_pct = s.metric ? 10 : $urandom_range(60);
-    gap_pct = s.metric ? 10 : $urandom_range(60);
+    gap_pct   = s.metric ? 10 : $urandom_range(60);
     held.delete();
     got.delete();
     headers = 0;
@@ -436,7 +485,7 @@ module tb_cavlc_dec;
     nbr_start <= 1'b0;
     start <= 1'b0;
     started = cycle_count;
-    limit = 200000 + 4 * longint'(data_bits);
+    limit   = 200000 + 4 * longint'(data_bits);
 
     arm({s.name, " end or error flag"}, limit);
     fork
@@ -490,25 +539,40 @@ module tb_cavlc_dec;
 
     // RESULTS
     flags = flag_status >= 0 ? flag_status : EZ_ST_OK;
-    check(flags == expected_status, s.name, $sformatf("status %0h, expected %0h", flags, expected_status));
-    check(end_pulses == (expected_status == EZ_ST_OK), s.name, $sformatf("%0d slice_end pulses", end_pulses));
+    check(flags == expected_status, s.name, $sformatf(
+          "status %0h, expected %0h", flags, expected_status));
+    check(end_pulses == (expected_status == EZ_ST_OK), s.name, $sformatf(
+          "%0d slice_end pulses", end_pulses));
     if (expected_status != EZ_ST_OK && flag_status >= 0)
-      check(flag_mb == expected_err, s.name, $sformatf("failing MB %0d, expected %0d", flag_mb, expected_err));
-    check(headers == expected_mbs, s.name, $sformatf("%0d MBs, expected %0d", headers, expected_mbs));
+      check(flag_mb == expected_err, s.name, $sformatf(
+            "failing MB %0d, expected %0d", flag_mb, expected_err));
+    check(headers == expected_mbs, s.name, $sformatf("%0d MBs, expected %0d", headers, expected_mbs
+          ));
     if (got.size() != expected.size())
       for (int k = 0; k < got.size() + 1; k++)
-        $display("  beat %0d: got %h expected %h", k, k < got.size() ? got[k] : 'x, k < expected.size() ? expected[k] : 'x);
-    check(got.size() == expected.size(), s.name, $sformatf("%0d beats, expected %0d", got.size(), expected.size()));
+        $display(
+            "  beat %0d: got %h expected %h",
+            k,
+            k < got.size() ? got[k] : 'x,
+            k < expected.size() ? expected[k] : 'x
+        );
+    check(got.size() == expected.size(), s.name, $sformatf(
+          "%0d beats, expected %0d", got.size(), expected.size()));
     for (int i = 0; i < got.size() && i < expected.size(); i++)
       if (got[i] !== expected[i]) begin
         check(1'b0, s.name, $sformatf("beat %0d is %h, expected %h", i, got[i], expected[i]));
         for (int k = i < 3 ? 0 : i - 3; k < i + 3; k++)
-          $display("  beat %0d: got %h expected %h", k, k < got.size() ? got[k] : 'x, k < expected.size() ? expected[k] : 'x);
+        $display(
+            "  beat %0d: got %h expected %h",
+            k,
+            k < got.size() ? got[k] : 'x,
+            k < expected.size() ? expected[k] : 'x
+        );
         break;
       end
     slices++;
-    $display("%s: type %0d, %0d MBs, %0d bits, status %0h at MB %0d, %0d cycles", s.name, s.slice_type,
-             headers, data_bits, flags, flag_mb, cycle_count - started);
+    $display("%s: type %0d, %0d MBs, %0d bits, status %0h at MB %0d, %0d cycles", s.name,
+             s.slice_type, headers, data_bits, flags, flag_mb, cycle_count - started);
   endtask
 
   // RANDOM SLICES
@@ -518,7 +582,9 @@ module tb_cavlc_dec;
     s.name = name;
     s.seed = seed;
     s.slice_type = $urandom_range(2);
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: s.width = 1;
       1: s.width = 2;
       default: s.width = $urandom_range(3, 12);
@@ -559,7 +625,9 @@ module tb_cavlc_dec;
       failures++;
       return;
     end
-    while ($fscanf(fd, "%s %s", params, nal) == 2) begin
+    while ($fscanf(
+        fd, "%s %s", params, nal
+    ) == 2) begin
       if (cv_load(params, nal) != 0) begin
         $error("cannot load %s", nal);
         failures++;
@@ -672,8 +740,19 @@ module tb_cavlc_dec;
         end
       endcase
       if (s.cut < 0) begin
-        void'(cv_gen(s.seed, s.slice_type, s.width, s.pic_size, s.first_mb, s.mb_count, s.chroma, s.t8x8,
-                     s.direct8x8, s.nref0, s.nref1));
+        void'(cv_gen(
+            s.seed,
+            s.slice_type,
+            s.width,
+            s.pic_size,
+            s.first_mb,
+            s.mb_count,
+            s.chroma,
+            s.t8x8,
+            s.direct8x8,
+            s.nref0,
+            s.nref1
+        ));
         s.cut = $urandom_range(1, cv_bits());
       end
       run_slice(s);
