@@ -21,6 +21,8 @@ module ez_bin_edge (
     in_bottom_ref,
     in_right_mvd,
     in_bottom_mvd,
+    in_right_ref_gt1,
+    in_bottom_ref_gt1,
     right_edge,
     bottom_edge
 );
@@ -53,6 +55,8 @@ module ez_bin_edge (
   input wire [3:0] in_bottom_ref;
   input wire [4*2*2*EZ_N_MVD_W-1:0] in_right_mvd;
   input wire [4*2*2*EZ_N_MVD_W-1:0] in_bottom_mvd;
+  input wire [3:0] in_right_ref_gt1;
+  input wire [3:0] in_bottom_ref_gt1;
   output reg [EZ_NBR_W-1:0] right_edge;
   output reg [EZ_NBR_W-1:0] bottom_edge;
 
@@ -84,6 +88,8 @@ module ez_bin_edge (
     if (inter_pred) begin
       right_edge[EZ_N_REF_GT0_L0+:4] = in_right_ref;
       bottom_edge[EZ_N_REF_GT0_L0+:4] = in_bottom_ref;
+      right_edge[EZ_N_REF_GT1_L0+:4] = in_right_ref_gt1;
+      bottom_edge[EZ_N_REF_GT1_L0+:4] = in_bottom_ref_gt1;
       right_edge[EZ_N_MVD+:4*2*2*EZ_N_MVD_W] = in_right_mvd;
       bottom_edge[EZ_N_MVD+:4*2*2*EZ_N_MVD_W] = in_bottom_mvd;
     end

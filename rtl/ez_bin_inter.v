@@ -27,7 +27,9 @@ module ez_bin_inter (
     right_ref,
     bottom_ref,
     right_mvd,
-    bottom_mvd
+    bottom_mvd,
+    right_ref_gt1,
+    bottom_ref_gt1
 );
 
   // The shared include defines more names than one unit uses.
@@ -45,7 +47,7 @@ module ez_bin_inter (
   input wire start;  // inter MB with prediction syntax, before its inter beat
   input wire slice_b;
   input wire direct_8x8;  // direct_8x8_inference_flag
-  input wire ref0_coded;  // num_ref_idx_l0_active_minus1 above 0
+  input wire ref0_coded;  // ref_idx_l0 present, up to 31
   input wire ref1_coded;
   input wire [5:0] mb_type;
   output wire busy;
@@ -67,6 +69,8 @@ module ez_bin_inter (
   output wire [3:0] bottom_ref;
   output wire [MVD_EDGE_W-1:0] right_mvd;
   output wire [MVD_EDGE_W-1:0] bottom_mvd;
+  output wire [3:0] right_ref_gt1;  // as right_ref, ref_idx above 1
+  output wire [3:0] bottom_ref_gt1;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_BEAT = 3'd1;
@@ -467,5 +471,21 @@ module ez_bin_inter (
   assign bottom_mvd = bottom_word;
   assign right_ref  = {ref_gt0_1[3], ref_gt0_1[1], ref_gt0_0[3], ref_gt0_0[1]};
   assign bottom_ref = {ref_gt0_1[3], ref_gt0_1[2], ref_gt0_0[3], ref_gt0_0[2]};
+
+  // REF_IDX ABOVE 1
+  // Block 0 is on neither outgoing edge.
+  reg [3:1] ref_gt1_0;
+  reg [3:1] ref_gt1_1;
+  integer b8;
+
+  always @(*) begin
+    for (b8 = 1; b8 < 4; b8 = b8 + 1) begin
+      ref_gt1_0[b8] = b8_uses0[b8] && (ref0_reg[5*b8_part[2*b8+:2]+:5] > 5'd1);
+      ref_gt1_1[b8] = b8_uses1[b8] && (ref1_reg[5*b8_part[2*b8+:2]+:5] > 5'd1);
+    end
+  end
+
+  assign right_ref_gt1  = {ref_gt1_1[3], ref_gt1_1[1], ref_gt1_0[3], ref_gt1_0[1]};
+  assign bottom_ref_gt1 = {ref_gt1_1[3], ref_gt1_1[2], ref_gt1_0[3], ref_gt1_0[2]};
 
 endmodule

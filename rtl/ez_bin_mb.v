@@ -7,6 +7,8 @@ module ez_bin_mb (
     job_t8x8_mode,
     job_slice_type,
     job_direct_8x8,
+    job_field_pic,
+    job_mbaff,
     rb_valid,
     rb_ready,
     rb_data,
@@ -16,17 +18,25 @@ module ez_bin_mb (
     req_valid,
     req_ready,
     req_mb_addr,
+    req_field,
+    req_infer,
     rsp_valid,
     rsp_ready,
     rsp_left_avail,
     rsp_top_avail,
     rsp_left,
     rsp_top,
+    rsp_field,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
     upd_valid,
     upd_ready,
     upd_mb_addr,
     upd_right,
     upd_bottom,
+    upd_field,
+    field_mb,
+    mbaff_field_mb,
     rs_flush,
     rs_start,
     rs_present,
@@ -51,6 +61,8 @@ module ez_bin_mb (
     in_bottom_ref,
     in_right_mvd,
     in_bottom_mvd,
+    in_right_ref_gt1,
+    in_bottom_ref_gt1,
     wr_room,
     wr_count,
     wr_entries,
@@ -74,6 +86,8 @@ module ez_bin_mb (
   input wire job_t8x8_mode;
   input wire [1:0] job_slice_type;
   input wire job_direct_8x8;
+  input wire job_field_pic;
+  input wire job_mbaff;
   input wire rb_valid;
   output reg rb_ready;
   input wire [EZ_DATA_W-1:0] rb_data;
@@ -83,17 +97,25 @@ module ez_bin_mb (
   output wire req_valid;
   input wire req_ready;
   output wire [EZ_MB_ADDR_W-1:0] req_mb_addr;
+  output wire req_field;
+  output wire req_infer;
   input wire rsp_valid;
   output wire rsp_ready;
   input wire rsp_left_avail;
   input wire rsp_top_avail;
   input wire [EZ_NBR_W-1:0] rsp_left;
   input wire [EZ_NBR_W-1:0] rsp_top;
+  input wire rsp_field;
+  input wire rsp_left_pair_field;
+  input wire rsp_top_pair_field;
   output wire upd_valid;
   input wire upd_ready;
   output wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
   output wire [EZ_NBR_W-1:0] upd_right;
   output wire [EZ_NBR_W-1:0] upd_bottom;
+  output wire upd_field;
+  output wire field_mb;  // field MB, of a field picture or an MBAFF field pair
+  output wire mbaff_field_mb;  // field MB of an MBAFF frame
   output wire rs_flush;
   output wire rs_start;
   output wire rs_present;
@@ -118,6 +140,8 @@ module ez_bin_mb (
   input wire [3:0] in_bottom_ref;
   input wire [4*2*2*EZ_N_MVD_W-1:0] in_right_mvd;
   input wire [4*2*2*EZ_N_MVD_W-1:0] in_bottom_mvd;
+  input wire [3:0] in_right_ref_gt1;
+  input wire [3:0] in_bottom_ref_gt1;
   input wire wr_room;
   output reg [2:0] wr_count;
   output reg [EZ_E_LANES*EZ_E_W-1:0] wr_entries;
@@ -161,6 +185,7 @@ module ez_bin_mb (
   localparam [8:0] CTX_SKIP_P = 9'd11;
   localparam [8:0] CTX_SKIP_B = 9'd24;
   localparam [8:0] CTX_TYPE_B = 9'd27;
+  localparam [8:0] CTX_FIELD = 9'd70;
 
   // STATE
   reg [STATE_W-1:0] state_reg;
@@ -177,6 +202,17 @@ module ez_bin_mb (
   reg [1:0] slice_type_reg;
   reg direct_8x8_reg;
   reg skip_reg;
+
+  // MB PAIRS
+  reg field_pic_reg;
+  reg mbaff_reg;
+  reg pair_field_reg;  // mb_field_decoding_flag of the top record
+  reg top_skipped_reg;  // the top MB of the pair was skipped
+  reg second_reg;  // the MB's request with the pair's own flag
+  reg infer_used_reg;  // the MB's first request asked for the inferred flag
+  reg rsp_field_reg;
+  reg left_pair_field_reg;
+  reg top_pair_field_reg;
 
   // MB HEADER
   reg [EZ_MB_ADDR_W-1:0] mb_addr_reg;
@@ -223,6 +259,19 @@ module ez_bin_mb (
   wire [5:0] qp_mapped = qp_delta_reg[6] ? {~qp_delta_reg[4:0] + 1'b1, 1'b0} :
       (qp_delta_reg == 7'd0) ? 6'd0 : {qp_delta_reg[4:0], 1'b0} - 1'b1;
   wire [4:0] pred_blocks = t8x8_reg ? 5'd4 : 5'd16;
+
+  // PAIR CONDITIONS
+  // The skip flags coded before the pair's flag take the inferred
+  // interpretation, and the MB asks again when the coded flag differs.
+  wire is_top = mbaff_reg && !mb_addr_reg[0];
+  wire flag_pending = mbaff_reg && (is_top || top_skipped_reg);
+  wire field_coded = flag_pending && !is_skip;
+  wire ask_infer = flag_pending && !slice_i && !second_reg;
+  wire ask_again = field_coded && infer_used_reg && (rsp_field_reg != pair_field_reg);
+  wire [8:0] ctx_field = CTX_FIELD + {8'd0, left_pair_field_reg} + {8'd0, top_pair_field_reg};
+
+  assign field_mb = field_pic_reg || pair_field_reg;
+  assign mbaff_field_mb = pair_field_reg;
 
   // NEIGHBOR CONDITIONS
   wire left_cbp1 = left_reg[EZ_N_CBP_LUMA+1];
@@ -387,8 +436,14 @@ module ez_bin_mb (
         element_done = (item_reg + 6'd4 >= {1'b0, type_len});
       end
       S_SKIP: begin
-        wr_entries[0+:EZ_E_W] = regular(ctx_skip, is_skip);
-        wr_count = 3'd1;
+        if (slice_i) begin
+          wr_entries[0+:EZ_E_W] = regular(ctx_field, pair_field_reg);
+          wr_count = 3'd1;
+        end else begin
+          wr_entries[0+:EZ_E_W] = regular(ctx_skip, is_skip);
+          wr_entries[EZ_E_W+:EZ_E_W] = regular(ctx_field, pair_field_reg);
+          wr_count = field_coded ? 3'd2 : 3'd1;
+        end
         element_done = 1'b1;
       end
       S_T8X8: begin
@@ -442,7 +497,7 @@ module ez_bin_mb (
         element_done = (item_reg + 6'd4 > qp_mapped);
       end
       S_EOS: begin
-        wr_entries[0+:EZ_E_W] = terminate(slice_last_reg, 1'b1);
+        wr_entries[0+:EZ_E_W] = is_top ? mb_marker(1'b1) : terminate(slice_last_reg, 1'b1);
         wr_count = upd_ready ? 3'd1 : 3'd0;
         element_done = upd_ready;
       end
@@ -459,35 +514,40 @@ module ez_bin_mb (
   // NEIGHBOR PORTS
   assign req_valid = (state_reg == S_REQ);
   assign req_mb_addr = mb_addr_reg;
+  assign req_infer = ask_infer;
+  assign req_field = pair_field_reg && !ask_infer;
   assign rsp_ready = (state_reg == S_RSP);
   assign upd_valid = (state_reg == S_EOS) && wr_room;
   assign upd_mb_addr = mb_addr_reg;
+  assign upd_field = pair_field_reg;
 
   // OUTGOING EDGES
   ez_bin_edge u_edge (
-      .is_skip       (is_skip),
-      .is_intra      (is_intra),
-      .is_pcm        (is_pcm),
-      .is_nxn        (is_nxn),
-      .is_i16        (is_i16),
-      .b_skip_direct (slice_b && (is_skip || is_direct16)),
-      .inter_pred    (inter_pred),
-      .t8x8          (t8x8_reg),
-      .chroma_pred_nz(is_intra && !is_pcm && chroma_reg && (chroma_pred_reg != 2'd0)),
-      .cbp_luma      (cbp_luma),
-      .cbp_chroma    (is_pcm ? 2'd2 : cbp_chroma),
-      .luma_dc_cbf   (luma_dc_cbf),
-      .luma_cbf      (luma_cbf),
-      .chroma_dc_cbf (chroma_dc_cbf),
-      .chroma_ac_cbf (chroma_ac_cbf),
-      .luma_tc       (luma_tc),
-      .chroma_tc     (chroma_tc),
-      .in_right_ref  (in_right_ref),
-      .in_bottom_ref (in_bottom_ref),
-      .in_right_mvd  (in_right_mvd),
-      .in_bottom_mvd (in_bottom_mvd),
-      .right_edge    (upd_right),
-      .bottom_edge   (upd_bottom)
+      .is_skip          (is_skip),
+      .is_intra         (is_intra),
+      .is_pcm           (is_pcm),
+      .is_nxn           (is_nxn),
+      .is_i16           (is_i16),
+      .b_skip_direct    (slice_b && (is_skip || is_direct16)),
+      .inter_pred       (inter_pred),
+      .t8x8             (t8x8_reg),
+      .chroma_pred_nz   (is_intra && !is_pcm && chroma_reg && (chroma_pred_reg != 2'd0)),
+      .cbp_luma         (cbp_luma),
+      .cbp_chroma       (is_pcm ? 2'd2 : cbp_chroma),
+      .luma_dc_cbf      (luma_dc_cbf),
+      .luma_cbf         (luma_cbf),
+      .chroma_dc_cbf    (chroma_dc_cbf),
+      .chroma_ac_cbf    (chroma_ac_cbf),
+      .luma_tc          (luma_tc),
+      .chroma_tc        (chroma_tc),
+      .in_right_ref     (in_right_ref),
+      .in_bottom_ref    (in_bottom_ref),
+      .in_right_mvd     (in_right_mvd),
+      .in_bottom_mvd    (in_bottom_mvd),
+      .in_right_ref_gt1 (in_right_ref_gt1),
+      .in_bottom_ref_gt1(in_bottom_ref_gt1),
+      .right_edge       (upd_right),
+      .bottom_edge      (upd_bottom)
   );
 
   // RECORD BEATS
@@ -555,10 +615,11 @@ module ez_bin_mb (
     state_next = state_reg;
     case (state_reg)
       S_HDR: if (hdr_take) state_next = S_REQ;
-      S_REQ: if (req_ready) state_next = is_nxn ? S_INTRA : S_RSP;
+      S_REQ: if (req_ready) state_next = (is_nxn && !second_reg) ? S_INTRA : S_RSP;
       S_INTRA: if (intra_take) state_next = S_RSP;
-      S_RSP: if (rsp_valid) state_next = slice_i ? S_MB_TYPE : S_SKIP;
-      S_SKIP: if (element_done) state_next = is_skip ? S_EOS : S_MB_TYPE;
+      S_RSP:
+      if (rsp_valid) state_next = (second_reg || (slice_i && !field_coded)) ? S_MB_TYPE : S_SKIP;
+      S_SKIP: if (element_done) state_next = is_skip ? S_EOS : ask_again ? S_REQ : S_MB_TYPE;
       S_MB_TYPE:
       if (element_done) begin
         if (is_pcm) state_next = S_PCM_ALIGN;
@@ -579,7 +640,7 @@ module ez_bin_mb (
       S_RESID: if (slots_reg == {SLOTS{1'b0}} && !rs_busy) state_next = S_EOS;
       S_PCM_ALIGN: if (sp_ready) state_next = S_PCM;
       S_PCM: if (pcm_take && pcm_beats_reg + 1'b1 == pcm_beats) state_next = S_EOS;
-      S_EOS: if (element_done) state_next = slice_last_reg ? S_IDLE : S_HDR;
+      S_EOS: if (element_done) state_next = (slice_last_reg && !is_top) ? S_IDLE : S_HDR;
       S_FAIL: if (sp_ready) state_next = S_IDLE;
       default: state_next = S_IDLE;
     endcase
@@ -612,6 +673,15 @@ module ez_bin_mb (
       pcm_align_reg <= 7'd0;
       left_avail_reg <= 1'b0;
       top_avail_reg <= 1'b0;
+      field_pic_reg <= 1'b0;
+      mbaff_reg <= 1'b0;
+      pair_field_reg <= 1'b0;
+      top_skipped_reg <= 1'b0;
+      second_reg <= 1'b0;
+      infer_used_reg <= 1'b0;
+      rsp_field_reg <= 1'b0;
+      left_pair_field_reg <= 1'b0;
+      top_pair_field_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
 
@@ -621,6 +691,10 @@ module ez_bin_mb (
         slice_type_reg <= job_slice_type;
         direct_8x8_reg <= job_direct_8x8;
         prev_qp_nz_reg <= 1'b0;
+        field_pic_reg <= job_field_pic;
+        mbaff_reg <= job_mbaff;
+        pair_field_reg <= 1'b0;
+        top_skipped_reg <= 1'b0;
       end
 
       if (state_next != state_reg) item_reg <= 6'd0;
@@ -644,11 +718,22 @@ module ez_bin_mb (
         pcm_align_reg <= rb_data[EZ_R_PCM_ALIGN+:7];
         pred_reg <= 5'd0;
         pcm_beats_reg <= 5'd0;
+        second_reg <= 1'b0;
+        if (mbaff_reg && !rb_data[EZ_R_MB_ADDR]) begin
+          pair_field_reg  <= rb_data[EZ_R_FIELD];
+          top_skipped_reg <= rb_data[EZ_R_SKIP] && !slice_i;
+        end
       end
+
+      if (state_reg == S_REQ && req_ready) infer_used_reg <= ask_infer;
+      if (state_reg == S_SKIP && element_done && ask_again) second_reg <= 1'b1;
 
       if (state_reg == S_RSP && rsp_valid) begin
         left_avail_reg <= rsp_left_avail;
-        top_avail_reg  <= rsp_top_avail;
+        top_avail_reg <= rsp_top_avail;
+        rsp_field_reg <= rsp_field;
+        left_pair_field_reg <= rsp_left_pair_field;
+        top_pair_field_reg <= rsp_top_pair_field;
       end
 
       if (state_reg == S_PRED && element_done == 1'b0 && wr_count != 3'd0)

@@ -10,6 +10,7 @@ module ez_bin_resid (
     start_last,
     start_levels,
     start_cbf_ctx,
+    start_field,
     busy,
     closing,
     lv_valid,
@@ -37,6 +38,7 @@ module ez_bin_resid (
   input wire [5:0] start_last;  // last set bit of start_sig
   input wire [6:0] start_levels;  // set bits of start_sig
   input wire [EZ_CTX_IDX_W-1:0] start_cbf_ctx;
+  input wire start_field;  // field MB
   output wire busy;
   output wire closing;  // the block's last entries are written this cycle
   input wire lv_valid;
@@ -124,6 +126,78 @@ module ez_bin_resid (
     end
   endfunction
 
+  // Table 9-43, field coded.
+  function [3:0] sig_8x8_field_inc;
+    input [5:0] pos;
+    begin
+      case (pos)
+        6'd0: sig_8x8_field_inc = 4'd0;
+        6'd1: sig_8x8_field_inc = 4'd1;
+        6'd2: sig_8x8_field_inc = 4'd1;
+        6'd3: sig_8x8_field_inc = 4'd2;
+        6'd4: sig_8x8_field_inc = 4'd2;
+        6'd5: sig_8x8_field_inc = 4'd3;
+        6'd6: sig_8x8_field_inc = 4'd3;
+        6'd7: sig_8x8_field_inc = 4'd4;
+        6'd8: sig_8x8_field_inc = 4'd5;
+        6'd9: sig_8x8_field_inc = 4'd6;
+        6'd10: sig_8x8_field_inc = 4'd7;
+        6'd11: sig_8x8_field_inc = 4'd7;
+        6'd12: sig_8x8_field_inc = 4'd7;
+        6'd13: sig_8x8_field_inc = 4'd8;
+        6'd14: sig_8x8_field_inc = 4'd4;
+        6'd15: sig_8x8_field_inc = 4'd5;
+        6'd16: sig_8x8_field_inc = 4'd6;
+        6'd17: sig_8x8_field_inc = 4'd9;
+        6'd18: sig_8x8_field_inc = 4'd10;
+        6'd19: sig_8x8_field_inc = 4'd10;
+        6'd20: sig_8x8_field_inc = 4'd8;
+        6'd21: sig_8x8_field_inc = 4'd11;
+        6'd22: sig_8x8_field_inc = 4'd12;
+        6'd23: sig_8x8_field_inc = 4'd11;
+        6'd24: sig_8x8_field_inc = 4'd9;
+        6'd25: sig_8x8_field_inc = 4'd9;
+        6'd26: sig_8x8_field_inc = 4'd10;
+        6'd27: sig_8x8_field_inc = 4'd10;
+        6'd28: sig_8x8_field_inc = 4'd8;
+        6'd29: sig_8x8_field_inc = 4'd11;
+        6'd30: sig_8x8_field_inc = 4'd12;
+        6'd31: sig_8x8_field_inc = 4'd11;
+        6'd32: sig_8x8_field_inc = 4'd9;
+        6'd33: sig_8x8_field_inc = 4'd9;
+        6'd34: sig_8x8_field_inc = 4'd10;
+        6'd35: sig_8x8_field_inc = 4'd10;
+        6'd36: sig_8x8_field_inc = 4'd8;
+        6'd37: sig_8x8_field_inc = 4'd11;
+        6'd38: sig_8x8_field_inc = 4'd12;
+        6'd39: sig_8x8_field_inc = 4'd11;
+        6'd40: sig_8x8_field_inc = 4'd9;
+        6'd41: sig_8x8_field_inc = 4'd9;
+        6'd42: sig_8x8_field_inc = 4'd10;
+        6'd43: sig_8x8_field_inc = 4'd10;
+        6'd44: sig_8x8_field_inc = 4'd8;
+        6'd45: sig_8x8_field_inc = 4'd13;
+        6'd46: sig_8x8_field_inc = 4'd13;
+        6'd47: sig_8x8_field_inc = 4'd9;
+        6'd48: sig_8x8_field_inc = 4'd9;
+        6'd49: sig_8x8_field_inc = 4'd10;
+        6'd50: sig_8x8_field_inc = 4'd10;
+        6'd51: sig_8x8_field_inc = 4'd8;
+        6'd52: sig_8x8_field_inc = 4'd13;
+        6'd53: sig_8x8_field_inc = 4'd13;
+        6'd54: sig_8x8_field_inc = 4'd9;
+        6'd55: sig_8x8_field_inc = 4'd9;
+        6'd56: sig_8x8_field_inc = 4'd10;
+        6'd57: sig_8x8_field_inc = 4'd10;
+        6'd58: sig_8x8_field_inc = 4'd14;
+        6'd59: sig_8x8_field_inc = 4'd14;
+        6'd60: sig_8x8_field_inc = 4'd14;
+        6'd61: sig_8x8_field_inc = 4'd14;
+        default: sig_8x8_field_inc = 4'd14;
+      endcase
+    end
+  endfunction
+
   function [3:0] last_8x8_inc;
     input [5:0] pos;
     begin
@@ -158,13 +232,17 @@ module ez_bin_resid (
     input [3:0] cat;
     input [5:0] pos;
     input is_last;
+    input field;
     reg [5:0] inc;
     begin
       if (cat == EZ_CAT_LUMA_8X8) begin
-        map_ctx = is_last ? 9'd417 + {5'd0, last_8x8_inc(pos)} : 9'd402 + {5'd0, sig_8x8_inc(pos)};
+        if (is_last) map_ctx = (field ? 9'd451 : 9'd417) + {5'd0, last_8x8_inc(pos)};
+        else if (field) map_ctx = 9'd436 + {5'd0, sig_8x8_field_inc(pos)};
+        else map_ctx = 9'd402 + {5'd0, sig_8x8_inc(pos)};
       end else begin
         inc = (cat == EZ_CAT_CHROMA_DC && pos > 6'd2) ? 6'd2 : pos;
-        map_ctx = (is_last ? 9'd166 : 9'd105) + block_offset(cat, 1'b0) + {3'd0, inc};
+        map_ctx = (is_last ? (field ? 9'd338 : 9'd166) : (field ? 9'd277 : 9'd105)) +
+            block_offset(cat, 1'b0) + {3'd0, inc};
       end
     end
   endfunction
@@ -172,6 +250,7 @@ module ez_bin_resid (
   // BLOCK STATE
   reg [1:0] phase_reg;
   reg [3:0] cat_reg;
+  reg field_reg;
   reg [63:0] sig_reg;
   reg [5:0] last_reg;  // scan position of the last nonzero coefficient
   reg [5:0] stop_reg;  // last position whose flag is coded
@@ -219,10 +298,14 @@ module ez_bin_resid (
   wire sig0 = sig_reg[pos_reg];
   wire sig1 = sig_reg[pos_next];
   wire second = (pos_next <= stop_reg);
-  wire [EZ_E_W-1:0] sig0_entry = regular(map_ctx(cat_reg, pos_reg, 1'b0), sig0);
-  wire [EZ_E_W-1:0] last0_entry = regular(map_ctx(cat_reg, pos_reg, 1'b1), pos_reg == last_reg);
-  wire [EZ_E_W-1:0] sig1_entry = regular(map_ctx(cat_reg, pos_next, 1'b0), sig1);
-  wire [EZ_E_W-1:0] last1_entry = regular(map_ctx(cat_reg, pos_next, 1'b1), pos_next == last_reg);
+  wire [EZ_E_W-1:0] sig0_entry = regular(map_ctx(cat_reg, pos_reg, 1'b0, field_reg), sig0);
+  wire [EZ_E_W-1:0] last0_entry = regular(
+      map_ctx(cat_reg, pos_reg, 1'b1, field_reg), pos_reg == last_reg
+  );
+  wire [EZ_E_W-1:0] sig1_entry = regular(map_ctx(cat_reg, pos_next, 1'b0, field_reg), sig1);
+  wire [EZ_E_W-1:0] last1_entry = regular(
+      map_ctx(cat_reg, pos_next, 1'b1, field_reg), pos_next == last_reg
+  );
   wire map_done = ({1'b0, pos_reg} + 7'd2 > {1'b0, stop_reg}) || (pos_next == 6'd63);
 
   // LEVEL OF THE CURRENT COEFFICIENT
@@ -377,6 +460,7 @@ module ez_bin_resid (
     if (!aresetn) begin
       phase_reg <= PH_IDLE;
       cat_reg <= 4'd0;
+      field_reg <= 1'b0;
       last_reg <= 6'd0;
       stop_reg <= 6'd0;
       pos_reg <= 6'd0;
@@ -393,6 +477,7 @@ module ez_bin_resid (
     end else if (start) begin
       phase_reg <= (start_cat == EZ_CAT_LUMA_8X8) ? PH_SIG : PH_CBF;
       cat_reg <= start_cat;
+      field_reg <= start_field;
       last_reg <= start_present ? start_last : 6'd0;
       stop_reg <= start_present ? map_stop : 6'd0;
       pos_reg <= 6'd0;

@@ -79,6 +79,7 @@ module ez_enc_bin (
 
   // JOB FIELDS
   wire mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+  wire field_pic = ej_job[EZ_J_DESC+EZ_D_FIELD_PIC];
   wire [EZ_MB_ADDR_W-1:0] first_mb_field = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
   wire [EZ_MB_ADDR_W-1:0] first_mb = mbaff ? {first_mb_field[EZ_MB_ADDR_W-2:0], 1'b0} : first_mb_field;
   wire [EZ_WIDTH_MBS_W-1:0] width_mbs = ej_job[EZ_J_DESC+EZ_D_WIDTH+:EZ_WIDTH_MBS_W];
@@ -241,11 +242,6 @@ module ez_enc_bin (
   assign cv_nbr_rsp_top_pair_field = rsp_top_pair_field;
   assign cv_nbr_rsp_inferred_field = rsp_inferred_field;
 
-  // The CABAC side asks for frame neighbors until its MBAFF sequencing is in.
-  assign req_field = 1'b0;
-  assign req_infer = 1'b0;
-  assign upd_field = 1'b0;
-  wire unused_pair = &{1'b0, rsp_field, rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field};
   assign cv_nbr_upd_ready = store_upd_ready && !cabac_reg;
 
   // SEQUENCER
@@ -280,70 +276,86 @@ module ez_enc_bin (
   wire [3:0] in_bottom_ref;
   wire [4*2*2*EZ_N_MVD_W-1:0] in_right_mvd;
   wire [4*2*2*EZ_N_MVD_W-1:0] in_bottom_mvd;
+  wire [3:0] in_right_ref_gt1;
+  wire [3:0] in_bottom_ref_gt1;
+  wire field_mb;
+  wire mbaff_field_mb;
   wire [2:0] in_count;
   wire [EZ_E_LANES*EZ_E_W-1:0] in_entries;
   wire sp_ready;
   wire [EZ_BND_W-1:0] sp_bundle;
 
   ez_bin_mb u_mb (
-      .clk           (clk),
-      .aresetn       (aresetn),
-      .job_start     (ej_start),
-      .job_chroma    (chroma),
-      .job_t8x8_mode (t8x8_mode),
-      .job_slice_type(slice_type),
-      .job_direct_8x8(direct_8x8),
-      .rb_valid      (beat_valid),
-      .rb_ready      (beat_ready),
-      .rb_data       (beat_data),
-      .rb_kind       (beat_kind),
-      .rb_mb_last    (beat_mb_last),
-      .rb_slice_last (beat_slice_last),
-      .req_valid     (req_valid),
-      .req_ready     (req_ready),
-      .req_mb_addr   (req_mb_addr),
-      .rsp_valid     (rsp_valid),
-      .rsp_ready     (rsp_ready),
-      .rsp_left_avail(rsp_left_avail),
-      .rsp_top_avail (rsp_top_avail),
-      .rsp_left      (rsp_left),
-      .rsp_top       (rsp_top),
-      .upd_valid     (upd_valid),
-      .upd_ready     (upd_ready),
-      .upd_mb_addr   (upd_mb_addr),
-      .upd_right     (upd_right),
-      .upd_bottom    (upd_bottom),
-      .rs_flush      (rs_flush),
-      .rs_start      (rs_start),
-      .rs_present    (rs_present),
-      .rs_cat        (rs_cat),
-      .rs_sig        (rs_sig),
-      .rs_cbf_ctx    (rs_cbf_ctx),
-      .rs_busy       (rs_busy),
-      .rs_closing    (rs_closing),
-      .rs_lv_ready   (rs_lv_ready),
-      .in_start      (in_start),
-      .mb_type       (mb_type),
-      .nb_left_avail (nb_left_avail),
-      .nb_top_avail  (nb_top_avail),
-      .nb_left_ref   (nb_left_ref),
-      .nb_top_ref    (nb_top_ref),
-      .nb_left_mvd   (nb_left_mvd),
-      .nb_top_mvd    (nb_top_mvd),
-      .in_rb_ready   (in_rb_ready),
-      .in_busy       (in_busy),
-      .in_no_small   (in_no_small),
-      .in_right_ref  (in_right_ref),
-      .in_bottom_ref (in_bottom_ref),
-      .in_right_mvd  (in_right_mvd),
-      .in_bottom_mvd (in_bottom_mvd),
-      .wr_room       (wr_room),
-      .wr_count      (mb_count),
-      .wr_entries    (mb_entries),
-      .sp_valid      (sp_valid),
-      .sp_ready      (sp_ready),
-      .sp_bundle     (sp_bundle),
-      .sp_state      (sp_state)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .job_start          (ej_start),
+      .job_chroma         (chroma),
+      .job_t8x8_mode      (t8x8_mode),
+      .job_slice_type     (slice_type),
+      .job_direct_8x8     (direct_8x8),
+      .job_field_pic      (field_pic),
+      .job_mbaff          (mbaff),
+      .rb_valid           (beat_valid),
+      .rb_ready           (beat_ready),
+      .rb_data            (beat_data),
+      .rb_kind            (beat_kind),
+      .rb_mb_last         (beat_mb_last),
+      .rb_slice_last      (beat_slice_last),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_mb_addr        (req_mb_addr),
+      .req_field          (req_field),
+      .req_infer          (req_infer),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_mb_addr        (upd_mb_addr),
+      .upd_right          (upd_right),
+      .upd_bottom         (upd_bottom),
+      .upd_field          (upd_field),
+      .field_mb           (field_mb),
+      .mbaff_field_mb     (mbaff_field_mb),
+      .rs_flush           (rs_flush),
+      .rs_start           (rs_start),
+      .rs_present         (rs_present),
+      .rs_cat             (rs_cat),
+      .rs_sig             (rs_sig),
+      .rs_cbf_ctx         (rs_cbf_ctx),
+      .rs_busy            (rs_busy),
+      .rs_closing         (rs_closing),
+      .rs_lv_ready        (rs_lv_ready),
+      .in_start           (in_start),
+      .mb_type            (mb_type),
+      .nb_left_avail      (nb_left_avail),
+      .nb_top_avail       (nb_top_avail),
+      .nb_left_ref        (nb_left_ref),
+      .nb_top_ref         (nb_top_ref),
+      .nb_left_mvd        (nb_left_mvd),
+      .nb_top_mvd         (nb_top_mvd),
+      .in_rb_ready        (in_rb_ready),
+      .in_busy            (in_busy),
+      .in_no_small        (in_no_small),
+      .in_right_ref       (in_right_ref),
+      .in_bottom_ref      (in_bottom_ref),
+      .in_right_mvd       (in_right_mvd),
+      .in_bottom_mvd      (in_bottom_mvd),
+      .in_right_ref_gt1   (in_right_ref_gt1),
+      .in_bottom_ref_gt1  (in_bottom_ref_gt1),
+      .wr_room            (wr_room),
+      .wr_count           (mb_count),
+      .wr_entries         (mb_entries),
+      .sp_valid           (sp_valid),
+      .sp_ready           (sp_ready),
+      .sp_bundle          (sp_bundle),
+      .sp_state           (sp_state)
   );
 
   // RESIDUAL BLOCKS
@@ -358,6 +370,7 @@ module ez_enc_bin (
       .start_last   (beat_map_last),
       .start_levels (beat_map_levels),
       .start_cbf_ctx(rs_cbf_ctx),
+      .start_field  (field_mb),
       .busy         (rs_busy),
       .closing      (rs_closing),
       .lv_valid     (beat_valid && (beat_kind == EZ_RB_LEVEL)),
@@ -370,34 +383,36 @@ module ez_enc_bin (
 
   // INTER PREDICTION
   ez_bin_inter u_inter (
-      .clk        (clk),
-      .aresetn    (aresetn),
-      .flush      (rs_flush),
-      .start      (in_start),
-      .slice_b    (slice_type == EZ_SLICE_B),
-      .direct_8x8 (direct_8x8),
-      .ref0_coded (ref0_coded),
-      .ref1_coded (ref1_coded),
-      .mb_type    (mb_type),
-      .busy       (in_busy),
-      .no_small   (in_no_small),
-      .rb_valid   (beat_valid),
-      .rb_ready   (in_rb_ready),
-      .rb_kind    (beat_kind),
-      .rb_data    (beat_data),
-      .left_avail (nb_left_avail),
-      .top_avail  (nb_top_avail),
-      .left_ref   (nb_left_ref),
-      .top_ref    (nb_top_ref),
-      .left_mvd   (nb_left_mvd),
-      .top_mvd    (nb_top_mvd),
-      .room       (wr_room),
-      .out_count  (in_count),
-      .out_entries(in_entries),
-      .right_ref  (in_right_ref),
-      .bottom_ref (in_bottom_ref),
-      .right_mvd  (in_right_mvd),
-      .bottom_mvd (in_bottom_mvd)
+      .clk           (clk),
+      .aresetn       (aresetn),
+      .flush         (rs_flush),
+      .start         (in_start),
+      .slice_b       (slice_type == EZ_SLICE_B),
+      .direct_8x8    (direct_8x8),
+      .ref0_coded    (ref0_coded || mbaff_field_mb),
+      .ref1_coded    (ref1_coded || mbaff_field_mb),
+      .mb_type       (mb_type),
+      .busy          (in_busy),
+      .no_small      (in_no_small),
+      .rb_valid      (beat_valid),
+      .rb_ready      (in_rb_ready),
+      .rb_kind       (beat_kind),
+      .rb_data       (beat_data),
+      .left_avail    (nb_left_avail),
+      .top_avail     (nb_top_avail),
+      .left_ref      (nb_left_ref),
+      .top_ref       (nb_top_ref),
+      .left_mvd      (nb_left_mvd),
+      .top_mvd       (nb_top_mvd),
+      .room          (wr_room),
+      .out_count     (in_count),
+      .out_entries   (in_entries),
+      .right_ref     (in_right_ref),
+      .bottom_ref    (in_bottom_ref),
+      .right_mvd     (in_right_mvd),
+      .bottom_mvd    (in_bottom_mvd),
+      .right_ref_gt1 (in_right_ref_gt1),
+      .bottom_ref_gt1(in_bottom_ref_gt1)
   );
 
   // LANE SKID

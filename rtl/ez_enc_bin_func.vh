@@ -34,6 +34,17 @@ function [EZ_E_W-1:0] bypass;
   end
 endfunction
 
+// An empty bypass group that closes an MB without a bin, used for the top MB
+// of an MBAFF pair, which has no end_of_slice_flag.
+function [EZ_E_W-1:0] mb_marker;
+  input mb_end;
+  begin
+    mb_marker = {EZ_E_W{1'b0}};
+    mb_marker[EZ_E_BYP] = 1'b1;
+    mb_marker[EZ_E_MB_END] = mb_end;
+  end
+endfunction
+
 // luma4x4BlkIdx from the 4x4 column and row in the MB
 function [3:0] blk_at;
   input [1:0] x;

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
-"""Encode records and the expected bin sequence of I slices for tb_encbin.
+"""Encode records and the expected bin sequence of I, P and B slices for tb_encbin.
 
 The bins follow ITU-T H.264 clauses 9.3.2 and 9.3.3.1. Neighbors are found
-from the MB geometry (clause 6.4), independently of the neighbor store's
-edge fields.
+from the MB geometry (clause 6.4, with Table 6-4 in MBAFF frames),
+independently of the neighbor store's edge fields.
 """
 import argparse
 import random
@@ -19,6 +19,11 @@ SIG_8X8 = [0, 1, 2, 3, 4, 5, 5, 4, 4, 3, 3, 4, 4, 4, 5, 5,
            4, 4, 4, 4, 3, 3, 6, 7, 7, 7, 8, 9, 10, 9, 8, 7,
            7, 6, 11, 12, 13, 11, 6, 7, 8, 9, 14, 10, 9, 8, 6, 11,
            12, 13, 11, 6, 9, 14, 10, 9, 11, 12, 13, 11, 14, 10, 12]
+# Table 9-43, field coded
+SIG_8X8_FIELD = [0, 1, 1, 2, 2, 3, 3, 4, 5, 6, 7, 7, 7, 8, 4, 5,
+                 6, 9, 10, 10, 8, 11, 12, 11, 9, 9, 10, 10, 8, 11, 12, 11,
+                 9, 9, 10, 10, 8, 11, 12, 11, 9, 9, 10, 10, 8, 13, 13, 9,
+                 9, 10, 10, 8, 13, 13, 9, 9, 10, 10, 14, 14, 14, 14, 14]
 LAST_8X8 = [0] + [1] * 15 + [2] * 16 + [3] * 8 + [4] * 8 + [5] * 4 + [6] * 4 + [7] * 4 + [8] * 3
 
 ST_OK, ST_ABORTED, ST_RECORD, ST_SHORT = 0x00, 0x01, 0x10, 0x11
@@ -74,6 +79,8 @@ class Mb:
         self.mvds = []
         self.parts = []
         self.ref_gt0 = [{}, {}]
+        self.ref_gt1 = [{}, {}]
+        self.field = False  # mb_field_decoding_flag of the pair
         self.absmvd = [[{}, {}], [{}, {}]]
 
     def b_skip_direct(self):
@@ -122,6 +129,7 @@ class Mb:
                 for x in range(x0, x0 + w):
                     for y in range(y0, y0 + h):
                         self.ref_gt0[lst][(x, y)] = bool(u[lst] and part['ref'][lst] > 0)
+                        self.ref_gt1[lst][(x, y)] = bool(u[lst] and part['ref'][lst] > 1)
 
     def mb_type(self):
         if self.kind == 'nxn':
@@ -146,9 +154,12 @@ class Mb:
 
 class Slice:
     def __init__(self, width, first, chroma, t8x8_mode, slice_type='I', nref=(0, 0),
-                 direct8=True):
+                 direct8=True, field_pic=False, mbaff=False):
         self.width = width
-        self.first = first
+        self.first = first  # address of the first MB
+        self.field_pic = field_pic
+        self.mbaff = mbaff
+        self.cur_field = False  # interpretation of the current MB for its neighbors
         self.chroma = chroma
         self.t8x8_mode = t8x8_mode
         self.slice_type = slice_type
@@ -157,14 +168,71 @@ class Slice:
         self.mbs = {}
         self.bins = []
 
+    def in_slice(self, addr):
+        return addr >= self.first and addr in self.mbs
+
+    def loc(self, mb, xn, yn, maxw=16, maxh=16):
+        """MB and location holding (xn, yn) of mb, clause 6.4.12."""
+        if xn >= 0 and yn >= 0:
+            return mb, xn, yn
+        if not self.mbaff:
+            if xn < 0:
+                n = mb.addr - 1 if mb.addr % self.width else -1
+                return (self.mbs[n] if self.in_slice(n) else None), xn + maxw, yn
+            n = mb.addr - self.width
+            return (self.mbs[n] if self.in_slice(n) else None), xn, yn + maxh
+        pair = mb.addr // 2
+        top = mb.addr % 2 == 0
+        cur_frame = not self.cur_field
+        if xn < 0:
+            # Table 6-4, xN below 0 and yN inside the MB
+            a = 2 * (pair - 1)
+            if pair % self.width == 0 or not self.in_slice(a):
+                return None, 0, 0
+            x_frame = not self.mbs[a].field
+            if cur_frame and x_frame:
+                n, ym = (a if top else a + 1), yn
+            elif cur_frame:
+                n = a + (yn % 2)
+                ym = yn >> 1 if top else (yn + maxh) >> 1
+            elif x_frame:
+                base = 0 if top else 1
+                if yn < maxh // 2:
+                    n, ym = a, (yn << 1) + base
+                else:
+                    n, ym = a + 1, (yn << 1) + base - maxh
+            else:
+                n, ym = (a if top else a + 1), yn
+            return self.mbs[n], xn + maxw, ym
+        # Table 6-4, xN inside the MB and yN below 0
+        if cur_frame and not top:
+            return self.mbs[mb.addr - 1], xn, yn + maxh
+        b = 2 * (pair - self.width)
+        if pair < self.width or not self.in_slice(b):
+            return None, 0, 0
+        if not cur_frame and top and self.mbs[b].field:
+            return self.mbs[b], xn, yn + maxh
+        if not cur_frame and top:
+            return self.mbs[b + 1], xn, 2 * yn + maxh
+        return self.mbs[b + 1], xn, yn + maxh
+
     def neighbor(self, addr, side):
-        if side == 'A':
-            if addr % self.width == 0:
-                return None
-            n = addr - 1
-        else:
-            n = addr - self.width
-        return self.mbs.get(n) if n >= self.first else None
+        mb = self.mbs[addr]
+        return self.loc(mb, -1, 0)[0] if side == 'A' else self.loc(mb, 0, -1)[0]
+
+    def field_mb(self, mb):
+        return self.field_pic or (self.mbaff and mb.field)
+
+    def inferred_field(self, addr):
+        """mb_field_decoding_flag of a pair that codes none, clause 7.4.4."""
+        pair = addr // 2
+        a = 2 * (pair - 1)
+        b = 2 * (pair - self.width)
+        if pair % self.width and self.in_slice(a):
+            return self.mbs[a].field
+        if pair >= self.width and self.in_slice(b):
+            return self.mbs[b].field
+        return False
 
     def reg(self, ctx, val):
         self.bins.append(('R', ctx, int(val)))
@@ -178,6 +246,9 @@ class Slice:
     # MB-LEVEL ELEMENTS
     def code_mb(self, mb, last, prev):
         self.mbs[mb.addr] = mb
+        top = mb.addr % 2 == 0
+        pending = self.mbaff and (top or self.mbs[mb.addr - 1].kind == 'skip')
+        self.cur_field = self.inferred_field(mb.addr) if pending else mb.field
         a = self.neighbor(mb.addr, 'A')
         b = self.neighbor(mb.addr, 'B')
         if self.slice_type != 'I':
@@ -187,6 +258,17 @@ class Slice:
                 mb.qp_coded = False
                 self.end_mb(mb, last)
                 return
+        if pending:
+            pair = mb.addr // 2
+            inc = 0
+            if pair % self.width and self.in_slice(2 * (pair - 1)):
+                inc += int(self.mbs[2 * (pair - 1)].field)
+            if pair >= self.width and self.in_slice(2 * (pair - self.width)):
+                inc += int(self.mbs[2 * (pair - self.width)].field)
+            self.reg(70 + inc, mb.field)
+            self.cur_field = mb.field
+            a = self.neighbor(mb.addr, 'A')
+            b = self.neighbor(mb.addr, 'B')
         if mb.kind == 'inter':
             self.code_inter(mb, a, b, last, prev)
             return
@@ -255,7 +337,11 @@ class Slice:
                     if inside:
                         conds.append(0 if (mb.cbp_luma >> other) & 1 else 1)
                     else:
-                        n = self.neighbor(mb.addr, side)
+                        if side == 'A':
+                            n, xw, yw = self.loc(mb, -1, 8 * y)
+                        else:
+                            n, xw, yw = self.loc(mb, 8 * x, -1)
+                        other = (xw >> 3) + 2 * (yw >> 3)
                         if n is None or n.kind == 'pcm':
                             conds.append(0)
                         elif n.kind == 'skip':
@@ -290,6 +376,9 @@ class Slice:
     def end_mb(self, mb, last):
         if not hasattr(mb, 'qp_coded'):
             mb.qp_coded = False
+        if self.mbaff and mb.addr % 2 == 0:
+            self.bins.append(('M', 0, mb.addr))
+            return
         self.term(last)
         self.bins.append(('M', 0, mb.addr))
         if last:
@@ -343,7 +432,7 @@ class Slice:
                             ctx = 36 + i if i < 2 else (38 if i == 2 and bins[1] else 39)
                             self.reg(ctx, v)
             for lst in range(2):
-                if self.nref[lst] == 0:
+                if self.nref[lst] == 0 and not (self.mbaff and mb.field):
                     continue
                 for part in mb.parts:
                     if not part['uses'][lst]:
@@ -367,15 +456,15 @@ class Slice:
         self.code_rest(mb, a, b, last, prev)
 
     def at(self, mb, x, y):
-        if x >= 0 and y >= 0:
-            return mb, x, y
-        n = self.neighbor(mb.addr, 'A' if x < 0 else 'B')
-        return n, x & 3, y & 3
+        n, xw, yw = self.loc(mb, 4 * x if x >= 0 else -1, 4 * y if y >= 0 else -1)
+        return n, xw >> 2, yw >> 2
 
     def ref_cond(self, mb, lst, x, y):
         n, x, y = self.at(mb, x, y)
         if n is None or n.kind != 'inter':
             return 0
+        if self.mbaff and not self.cur_field and n.field:
+            return int(n.ref_gt1[lst].get((x, y), False))
         return int(n.ref_gt0[lst].get((x, y), False))
 
     def code_mvd(self, mb, lst, comp, rect, value):
@@ -384,7 +473,10 @@ class Slice:
         for nx, ny in ((x - 1, y), (x, y - 1)):
             n, nx, ny = self.at(mb, nx, ny)
             if n is not None and n.kind == 'inter':
-                total += n.absmvd[lst][comp].get((nx, ny), 0)
+                part_abs = n.absmvd[lst][comp].get((nx, ny), 0)
+                if comp and n is not mb and self.mbaff and n.field != self.cur_field:
+                    part_abs = part_abs // 2 if self.cur_field else part_abs * 2
+                total += part_abs
         base = 47 if comp else 40
         inc = 0 if total < 3 else (2 if total > 32 else 1)
         mag = abs(value)
@@ -457,12 +549,12 @@ class Slice:
             y -= 1
         if x >= 0 and y >= 0:
             return int(mb.cbf(CAT_CAC, 4 * c + 2 * y + x))
-        n = self.neighbor(mb.addr, side)
+        n, xw, yw = self.loc(mb, 4 * x if x >= 0 else -1, 4 * y if y >= 0 else -1, 8, 8)
         if n is None:
             return int(mb.kind != 'inter')
         if n.kind == 'pcm':
             return 1
-        return int(n.cbp_chroma == 2 and n.cbf(CAT_CAC, 4 * c + 2 * (y & 1) + (x & 1)))
+        return int(n.cbp_chroma == 2 and n.cbf(CAT_CAC, 4 * c + 2 * (yw >> 2) + (xw >> 2)))
 
     def block(self, mb, cat, idx):
         coeffs = mb.blocks.get((cat, idx), [0] * NUM_COEFF[cat])
@@ -474,13 +566,16 @@ class Slice:
             return
         num = NUM_COEFF[cat]
         last = max(i for i, v in enumerate(coeffs) if v)
+        field = self.field_mb(mb)
         for i in range(num - 1):
-            if cat == CAT_8X8:
+            if cat == CAT_8X8 and field:
+                sig_ctx, last_ctx = 436 + SIG_8X8_FIELD[i], 451 + LAST_8X8[i]
+            elif cat == CAT_8X8:
                 sig_ctx, last_ctx = 402 + SIG_8X8[i], 417 + LAST_8X8[i]
             else:
                 inc = min(i, 2) if cat == CAT_CDC else i
-                sig_ctx = 105 + MAP_OFFSET[cat] + inc
-                last_ctx = 166 + MAP_OFFSET[cat] + inc
+                sig_ctx = (277 if field else 105) + MAP_OFFSET[cat] + inc
+                last_ctx = (338 if field else 166) + MAP_OFFSET[cat] + inc
             self.reg(sig_ctx, coeffs[i] != 0)
             if coeffs[i]:
                 self.reg(last_ctx, i == last)
@@ -520,7 +615,7 @@ def tagged(tag, fields):
 
 def mb_beats(mb, chroma, slice_type='I'):
     if mb.kind == 'skip':
-        return [tagged(1, mb.addr | 1 << 24)]
+        return [tagged(1, mb.addr | 1 << 24 | int(mb.field) << 54)]
     blocks = [(c, i) for (c, i), v in sorted(mb.blocks.items(), key=lambda kv: order(kv[0])) if any(v)]
     cbp = 0 if mb.kind not in ('nxn', 'inter') else mb.cbp_luma | (mb.cbp_chroma << 4)
     if mb.kind == 'inter':
@@ -534,6 +629,7 @@ def mb_beats(mb, chroma, slice_type='I'):
     if mb.kind == 'pcm':
         hdr |= mb.pcm_align << 41
     hdr |= len(blocks) << 48
+    hdr |= int(mb.field) << 54
     beats = [tagged(1, hdr)]
     if mb.kind == 'nxn':
         word = 0
@@ -650,8 +746,11 @@ def random_mvd(rng):
     return rng.choice([-8192, -2049, 2047, 8191, rng.randint(-5000, 5000)])
 
 
-def random_inter_mb(rng, addr, sl, density):
+def random_inter_mb(rng, addr, sl, density, field=False):
     mb = Mb(addr, 'inter')
+    mb.field = field
+    # a field MB of an MBAFF frame has twice the references of the slice
+    nref = [2 * n + 1 if sl.mbaff and field else n for n in sl.nref]
     if sl.slice_type == 'P':
         mb.itype = rng.randint(0, 3)
         mb.subs = [rng.randint(0, 3) for _ in range(4)]
@@ -668,7 +767,7 @@ def random_inter_mb(rng, addr, sl, density):
     for i in range(parts):
         for lst in range(2):
             if mb.parts[i]['uses'][lst]:
-                mb.refs[lst][i] = rng.randint(0, sl.nref[lst])
+                mb.refs[lst][i] = rng.randint(0, nref[lst])
     mb.setup_motion(sl.slice_type)
     mb.absmvd = [[{}, {}], [{}, {}]]
     for lst in range(2):
@@ -725,6 +824,44 @@ def inter_job(rng, slice_type, chroma, t8x8, width, first, count, nref, direct8,
                 size=first + count + 3, first=first, beats=beats, bins=sl.bins, status=ST_OK,
                 count=count, err=0, slice_type={'P': 0, 'B': 1}[slice_type], nref=nref,
                 direct8=int(direct8))
+
+
+def interlaced_job(rng, slice_type, chroma, t8x8, width, first, count, nref, direct8, stream,
+                   mbaff):
+    """A field slice, or an MBAFF slice of count pairs from pair first."""
+    first_mb = 2 * first if mbaff else first
+    sl = Slice(width, first_mb, chroma, t8x8, slice_type, nref, direct8, not mbaff, mbaff)
+    total = 2 * count if mbaff else count
+    mbs = []
+    for i in range(total):
+        addr = first_mb + i
+        if mbaff and i % 2:
+            field = mbs[-1].field
+        else:
+            field = mbaff and rng.random() < 0.5
+        r = rng.random()
+        if slice_type == 'I' or 0.25 <= r < 0.45:
+            mb = random_mb(rng, addr, chroma, t8x8, 0.3, 0.02)
+        elif r < 0.25:
+            mb = Mb(addr, 'skip')
+        else:
+            mb = random_inter_mb(rng, addr, sl, 0.3, field)
+        mb.field = field
+        mbs.append(mb)
+    prev = None
+    beats = []
+    for i, mb in enumerate(mbs):
+        if mbaff and i % 2 == 0 and mb.kind == 'skip' and mbs[i + 1].kind == 'skip':
+            mb.field = mbs[i + 1].field = sl.inferred_field(mb.addr)
+        sl.code_mb(mb, i == total - 1, prev)
+        beats.extend(mb_beats(mb, chroma, slice_type))
+        prev = mb
+    rows = (first + count + width - 1) // width + 1
+    size = (2 if mbaff else 1) * width * rows
+    return dict(stream=stream, chroma=int(chroma), t8x8=int(t8x8), width=width, size=size,
+                first=first, beats=beats, bins=sl.bins, status=ST_OK, count=total,
+                err=0, slice_type={'P': 0, 'B': 1, 'I': 2}[slice_type], nref=nref,
+                direct8=int(direct8), field_pic=int(not mbaff), mbaff=int(mbaff))
 
 
 def hand_mbs(first):
@@ -797,6 +934,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', required=True)
+    parser.add_argument('--no-mbaff', action='store_true',
+                        help='leave out the MBAFF slices')
     parser.add_argument('--heavy', action='store_true',
                         help='one coefficient-heavy slice for the bin rate')
     args = parser.parse_args()
@@ -1031,6 +1170,24 @@ def main():
         jobs.append(dict(stream=stream, chroma=1, t8x8=0, width=3, size=6, first=0, beats=beats,
                          bins=bins, status=ST_OK, count=3, err=0))
 
+    # field pictures, with one reference or up to 32
+    for j in range(6):
+        slice_type = 'IPB'[j % 3]
+        width = rng.choice([1, 2, 3, 5])
+        nref = (rng.choice([0, 0, 2, 31]), rng.choice([0, 5]))
+        jobs.append(interlaced_job(rng, slice_type, j % 4 != 3, j % 2 == 0, width,
+                                   rng.randint(0, 2 * width), rng.randint(4, 14), nref,
+                                   True, j % 2, False))
+
+    # MBAFF frames: mixed pair flags, skipped pairs and inferred flags
+    if not args.no_mbaff:
+        for j in range(9):
+            slice_type = 'IPB'[j % 3]
+            width = rng.choice([1, 2, 3, 4])
+            nref = (rng.choice([0, 0, 1, 15]), rng.choice([0, 3]))
+            jobs.append(interlaced_job(rng, slice_type, j % 4 != 3, j % 2 == 0, width, 0,
+                                       rng.randint(3, 3 * width + 2), nref, True, j % 2, True))
+
     write_jobs(args.out, jobs)
 
 
@@ -1038,12 +1195,13 @@ def write_jobs(path, jobs):
     with open(path, 'w') as f:
         for job in jobs:
             nref = job.get('nref', (0, 0))
-            f.write('JOB %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
+            f.write('JOB %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
                 job['stream'], job['chroma'], job['t8x8'], job['width'], job['size'],
                 job['first'], len(job['beats']), len(job['bins']), job['status'], job['count'],
                 job['err'], int(job.get('prefix', False)), job.get('abort', 0),
                 job.get('slice_type', 2), nref[0], nref[1], job.get('direct8', 1),
-                job.get('event', 0), job.get('at', 0), job.get('overflow', 0)))
+                job.get('event', 0), job.get('at', 0), job.get('overflow', 0),
+                job.get('field_pic', 0), job.get('mbaff', 0)))
             for i, beat in enumerate(job['beats']):
                 f.write('BEAT %d %032x\n' % (int(i == len(job['beats']) - 1), beat))
             for kind, a, b in job['bins']:

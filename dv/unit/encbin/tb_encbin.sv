@@ -8,56 +8,56 @@ module tb_encbin;
   logic aresetn = 1'b0;
   always #1 clk = ~clk;
 
-  int                      errors = 0;
+  int errors = 0;
 
   // DUT
-  logic                    job_valid = 1'b0;
-  logic                    job_ready;
-  logic [    EZ_JOB_W-1:0] job = '0;
-  logic                    abort = 1'b0;
-  logic                    abort_on_pass = 1'b0;  // abort in the cycle the last beat passes
+  logic job_valid = 1'b0;
+  logic job_ready;
+  logic [EZ_JOB_W-1:0] job = '0;
+  logic abort = 1'b0;
+  logic abort_on_pass = 1'b0;  // abort in the cycle the last beat passes
   wire                     abort_in = abort || (abort_on_pass && rb_valid && rb_ready &&
       rb_slice_last && rb_kind != EZ_RB_FAIL);
-  logic                    done_valid;
-  logic [             7:0] done_status;
+  logic done_valid;
+  logic [7:0] done_status;
   logic [EZ_MB_ADDR_W-1:0] done_mb_count;
   logic [EZ_MB_ADDR_W-1:0] done_err_mb;
-  logic [            31:0] done_out_bytes;
-  logic [            31:0] done_est;
-  logic [            31:0] done_bins;
-  logic [            31:0] done_cycles;
-  logic                    sx_valid = 1'b0;
-  logic                    sx_ready;
-  logic [           127:0] sx_data = '0;
-  logic                    sx_last = 1'b0;
-  logic                    sx_cut = 1'b0;
-  logic                    sx_active;
-  logic                    rd_valid = 1'b0;
-  logic                    rd_ready;
-  logic [           127:0] rd_data = '0;
-  logic                    rd_last = 1'b0;
-  logic [             4:0] rd_bytes = 5'd16;
-  logic                    rd_err = 1'b0;
-  logic                    rd_flush;
-  logic                    ej_start;
-  logic [    EZ_JOB_W-1:0] ej_job;
-  logic                    ej_ctx_init_start;
-  logic                    ej_ctx_init_islice;
-  logic [             1:0] ej_ctx_init_idc;
-  logic [             5:0] ej_ctx_init_qp;
-  logic                    pk_done_valid = 1'b0;
-  logic                    pk_overflow = 1'b0;
-  logic                    bae_done_valid = 1'b0;
-  logic                    est_done_valid = 1'b0;
-  logic                    rb_valid;
-  logic                    rb_ready;
-  logic [           127:0] rb_data;
-  logic [             2:0] rb_kind;
-  logic                    rb_mb_last;
-  logic                    rb_slice_last;
-  logic                    bnd_valid;
-  logic                    bnd_ready = 1'b0;
-  logic [    EZ_BND_W-1:0] bnd;
+  logic [31:0] done_out_bytes;
+  logic [31:0] done_est;
+  logic [31:0] done_bins;
+  logic [31:0] done_cycles;
+  logic sx_valid = 1'b0;
+  logic sx_ready;
+  logic [127:0] sx_data = '0;
+  logic sx_last = 1'b0;
+  logic sx_cut = 1'b0;
+  logic sx_active;
+  logic rd_valid = 1'b0;
+  logic rd_ready;
+  logic [127:0] rd_data = '0;
+  logic rd_last = 1'b0;
+  logic [4:0] rd_bytes = 5'd16;
+  logic rd_err = 1'b0;
+  logic rd_flush;
+  logic ej_start;
+  logic [EZ_JOB_W-1:0] ej_job;
+  logic ej_ctx_init_start;
+  logic ej_ctx_init_islice;
+  logic [1:0] ej_ctx_init_idc;
+  logic [5:0] ej_ctx_init_qp;
+  logic pk_done_valid = 1'b0;
+  logic pk_overflow = 1'b0;
+  logic bae_done_valid = 1'b0;
+  logic est_done_valid = 1'b0;
+  logic rb_valid;
+  logic rb_ready;
+  logic [127:0] rb_data;
+  logic [2:0] rb_kind;
+  logic rb_mb_last;
+  logic rb_slice_last;
+  logic bnd_valid;
+  logic bnd_ready = 1'b0;
+  logic [EZ_BND_W-1:0] bnd;
 
   ez_enc_rec u_rec (
       .clk               (clk),
@@ -191,10 +191,10 @@ module tb_encbin;
   logic sx_take = 1'b0;
   logic rd_take = 1'b0;
   logic job_take = 1'b0;
-  int slices_passed = 0;  // record beats with rb_slice_last taken by the binarizer
+  int   slices_passed = 0;  // record beats with rb_slice_last taken by the binarizer
 
   always @(negedge clk) begin
-    sx_take  <= sx_valid && sx_ready;
+    sx_take <= sx_valid && sx_ready;
     if (rb_valid && rb_ready && rb_slice_last && rb_kind != EZ_RB_FAIL) slices_passed++;
     rd_take  <= rd_valid && rd_ready;
     job_take <= job_valid && job_ready;
@@ -221,15 +221,16 @@ module tb_encbin;
   localparam int EV_LATE_ABORT = 5;
   localparam int EV_PASS_ABORT = 6;
 
-  task automatic feed(bit stream, ref logic [127:0] beats[$], input int event_kind,
-                      input int at);
+  task automatic feed(bit stream, ref logic [127:0] beats[$], input int event_kind, input int at);
     int count;
     int passed;
     passed = slices_passed;
-    count = (event_kind == EV_CUT) ? at + 1 : beats.size();
+    count  = (event_kind == EV_CUT) ? at + 1 : beats.size();
     abort_on_pass <= (event_kind == EV_PASS_ABORT);
     for (int i = 0; i < count; i++) begin
-      while ($urandom_range(99, 0) < stall) begin
+      while ($urandom_range(
+          99, 0
+      ) < stall) begin
         sx_valid <= 1'b0;
         rd_valid <= 1'b0;
         @(posedge clk);
@@ -302,7 +303,7 @@ module tb_encbin;
         err,
         prefix,
         aborted;
-    int slice_type, nref0, nref1, direct8, event_kind, event_at, overflow;
+    int slice_type, nref0, nref1, direct8, event_kind, event_at, overflow, field_pic, mbaff;
     int item_kind, item_a, item_b, last;
     static int jobs = 0;
     int exp_kind[$];
@@ -326,7 +327,7 @@ module tb_encbin;
         line, fd
     ) > 0 && $sscanf(
         line,
-        "JOB %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "JOB %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         stream,
         chroma,
         t8x8,
@@ -346,8 +347,10 @@ module tb_encbin;
         direct8,
         event_kind,
         event_at,
-        overflow
-    ) == 20) begin
+        overflow,
+        field_pic,
+        mbaff
+    ) == 22) begin
       beats.delete();
       exp_kind.delete();
       exp_a.delete();
@@ -374,6 +377,8 @@ module tb_encbin;
       job[EZ_J_DESC+EZ_D_NREF0+:5] = nref0[4:0];
       job[EZ_J_DESC+EZ_D_NREF1+:5] = nref1[4:0];
       job[EZ_J_DESC+EZ_D_DIRECT8X8] = direct8[0];
+      job[EZ_J_DESC+EZ_D_FIELD_PIC] = field_pic[0];
+      job[EZ_J_DESC+EZ_D_MBAFF] = mbaff[0];
       job[EZ_J_DESC+EZ_D_SLICE_QP+:6] = 6'd26;
       job[EZ_J_DESC+EZ_D_CHROMA+:2] = chroma[1:0];
       job[EZ_J_DESC+EZ_D_T8X8] = t8x8[0];
@@ -383,7 +388,7 @@ module tb_encbin;
       job[EZ_J_STREAM] = stream[0];
       job[EZ_J_ABORT] = aborted[0];
       pk_overflow <= overflow[0];
-      job_valid <= 1'b1;
+      job_valid   <= 1'b1;
       do @(posedge clk); while (!job_take);
       job_valid <= 1'b0;
       in_job <= 1'b1;
