@@ -19,6 +19,8 @@ module ez_dec_edge (
     total_chroma,
     inter_right_ref,
     inter_bottom_ref,
+    inter_right_ref_gt1,
+    inter_bottom_ref_gt1,
     inter_right_mvd,
     inter_bottom_mvd,
     right_edge,
@@ -54,6 +56,8 @@ module ez_dec_edge (
   input wire [8*EZ_N_TC_W-1:0] total_chroma;
   input wire [3:0] inter_right_ref;
   input wire [3:0] inter_bottom_ref;
+  input wire [3:0] inter_right_ref_gt1;
+  input wire [3:0] inter_bottom_ref_gt1;
   input wire [MVD_EDGE_W-1:0] inter_right_mvd;
   input wire [MVD_EDGE_W-1:0] inter_bottom_mvd;
   output reg [EZ_NBR_W-1:0] right_edge;
@@ -94,6 +98,8 @@ module ez_dec_edge (
     if (inter_pred) begin
       right_edge[EZ_N_REF_GT0_L0+:4] = inter_right_ref;
       bottom_edge[EZ_N_REF_GT0_L0+:4] = inter_bottom_ref;
+      right_edge[EZ_N_REF_GT1_L0+:4] = inter_right_ref_gt1;
+      bottom_edge[EZ_N_REF_GT1_L0+:4] = inter_bottom_ref_gt1;
       right_edge[EZ_N_MVD+:MVD_EDGE_W] = inter_right_mvd;
       bottom_edge[EZ_N_MVD+:MVD_EDGE_W] = inter_bottom_mvd;
     end

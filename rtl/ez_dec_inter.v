@@ -45,6 +45,8 @@ module ez_dec_inter (
     no_small,
     right_ref,
     bottom_ref,
+    right_ref_gt1,
+    bottom_ref_gt1,
     right_mvd,
     bottom_mvd
 );
@@ -105,6 +107,8 @@ module ez_dec_inter (
   output wire no_small;  // no sub-macroblock partition below 8x8
   output wire [3:0] right_ref;
   output wire [3:0] bottom_ref;
+  output wire [3:0] right_ref_gt1;  // ref_idx above 1, same layout
+  output wire [3:0] bottom_ref_gt1;
   output wire [MVD_EDGE_W-1:0] right_mvd;
   output wire [MVD_EDGE_W-1:0] bottom_mvd;
 
@@ -196,6 +200,9 @@ module ez_dec_inter (
   wire [7:0] sub_shape;
   wire [3:0] ref_gt0_0;
   wire [3:0] ref_gt0_1;
+  wire [7:0] b8_part;
+  wire [3:0] b8_uses0;
+  wire [3:0] b8_uses1;
   wire [7:0] ref_plan;
   wire [31:0] mvd_plan;
 
@@ -214,9 +221,9 @@ module ez_dec_inter (
       .sub_shape (sub_shape),
       .sub_direct(),
       .no_small  (no_small),
-      .b8_part   (),
-      .b8_uses0  (),
-      .b8_uses1  (),
+      .b8_part   (b8_part),
+      .b8_uses0  (b8_uses0),
+      .b8_uses1  (b8_uses1),
       .ref_gt0_0 (ref_gt0_0),
       .ref_gt0_1 (ref_gt0_1),
       .ref_plan  (ref_plan),
@@ -666,5 +673,22 @@ module ez_dec_inter (
   assign bottom_mvd = bottom_word;
   assign right_ref  = {ref_gt0_1[3], ref_gt0_1[1], ref_gt0_0[3], ref_gt0_0[1]};
   assign bottom_ref = {ref_gt0_1[3], ref_gt0_1[2], ref_gt0_0[3], ref_gt0_0[2]};
+
+  // REF_IDX ABOVE 1 OF EACH 8X8 BLOCK
+  // Block 0 touches neither outgoing edge.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [3:0] ref_gt1_0;
+  reg [3:0] ref_gt1_1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer b8;
+  always @(*) begin
+    for (b8 = 0; b8 < 4; b8 = b8 + 1) begin
+      ref_gt1_0[b8] = b8_uses0[b8] && (ref0_reg[5*b8_part[2*b8+:2]+:5] > 5'd1);
+      ref_gt1_1[b8] = b8_uses1[b8] && (ref1_reg[5*b8_part[2*b8+:2]+:5] > 5'd1);
+    end
+  end
+
+  assign right_ref_gt1  = {ref_gt1_1[3], ref_gt1_1[1], ref_gt1_0[3], ref_gt1_0[1]};
+  assign bottom_ref_gt1 = {ref_gt1_1[3], ref_gt1_1[2], ref_gt1_0[3], ref_gt1_0[2]};
 
 endmodule

@@ -5,6 +5,7 @@ module ez_dec_mb_resid (
     kill,
     clear,
     start,
+    field,
     mb_intra,
     is_i16,
     t8x8,
@@ -65,6 +66,7 @@ module ez_dec_mb_resid (
   input wire kill;
   input wire clear;  // a new MB starts
   input wire start;  // its residual starts
+  input wire field;  // field MB
   input wire mb_intra;
   input wire is_i16;
   input wire t8x8;
@@ -174,6 +176,7 @@ module ez_dec_mb_resid (
       .aresetn       (aresetn),
       .kill          (kill),
       .start         (block_start),
+      .field         (field),
       .cat           (cat),
       .index         (index),
       .cbf_coded     (cat != EZ_CAT_LUMA_8X8),

@@ -167,6 +167,9 @@ module ez_dec_parse (
   reg direct8x8_reg;
   reg [4:0] nref0_reg;
   reg [4:0] nref1_reg;
+  reg field_pic_reg;
+  reg mbaff_reg;
+  reg [PAIR_W-1:0] pair_reg;
 
   // NEIGHBORS
   reg [EZ_NBR_W-1:0] left_reg;
@@ -206,6 +209,15 @@ module ez_dec_parse (
   wire inter_pred = !mb_intra_reg && !mb_skip_reg && !is_direct16;
   wire [5:0] intra_base = slice_i ? 6'd0 : slice_b ? 6'd23 : 6'd5;
 
+  // FIELD STATUS OF THE MB
+  // A field MB of an MBAFF frame codes ref_idx over twice the slice's
+  // references, so its ranges are 2 * num_ref_idx_active_minus1 + 1.
+  wire mbaff_field = mbaff_reg && pair_reg[PAIR_FIELD];
+  wire field_mb = field_pic_reg || mbaff_field;
+  wire [4:0] mb_nref0 = mbaff_field ? {nref0_reg[3:0], 1'b1} : nref0_reg;
+  wire [4:0] mb_nref1 = mbaff_field ? {nref1_reg[3:0], 1'b1} : nref1_reg;
+  wire top_held = mbaff_reg && pair_reg[PAIR_TOP_SKIP];
+
   // RESIDUAL OF THE MB
   wire resid_start;
   wire resid_eng_valid;
@@ -240,6 +252,7 @@ module ez_dec_parse (
       .kill          (kill),
       .clear         (state_reg == P_NBR_RSP && rsp_valid),
       .start         (resid_start),
+      .field         (field_mb),
       .mb_intra      (mb_intra_reg),
       .is_i16        (is_i16),
       .t8x8          (t8x8_reg),
@@ -310,6 +323,8 @@ module ez_dec_parse (
   wire                        inter_no_small;
   wire [                 3:0] inter_right_ref;
   wire [                 3:0] inter_bottom_ref;
+  wire [                 3:0] inter_right_ref_gt1;
+  wire [                 3:0] inter_bottom_ref_gt1;
   wire [4*2*2*EZ_N_MVD_W-1:0] inter_right_mvd;
   wire [4*2*2*EZ_N_MVD_W-1:0] inter_bottom_mvd;
 
@@ -321,8 +336,8 @@ module ez_dec_parse (
       .slice_b       (slice_b),
       .direct_8x8    (direct8x8_reg),
       .mb_type       (inter_type_reg),
-      .nref0         (nref0_reg),
-      .nref1         (nref1_reg),
+      .nref0         (mb_nref0),
+      .nref1         (mb_nref1),
       .eng_valid     (inter_eng_valid),
       .eng_ready     (eng_ready),
       .eng_kind      (inter_eng_kind),
@@ -359,6 +374,8 @@ module ez_dec_parse (
       .no_small      (inter_no_small),
       .right_ref     (inter_right_ref),
       .bottom_ref    (inter_bottom_ref),
+      .right_ref_gt1 (inter_right_ref_gt1),
+      .bottom_ref_gt1(inter_bottom_ref_gt1),
       .right_mvd     (inter_right_mvd),
       .bottom_mvd    (inter_bottom_mvd)
   );
@@ -463,29 +480,31 @@ module ez_dec_parse (
 
   // NEIGHBOR EDGES OF THIS MB
   ez_dec_edge u_edge (
-      .mb_skip         (mb_skip_reg),
-      .mb_intra        (mb_intra_reg),
-      .b_skip_direct   (slice_b && (mb_skip_reg || is_direct16)),
-      .is_pcm          (is_pcm),
-      .is_nxn          (is_nxn),
-      .is_i16          (is_i16),
-      .inter_pred      (inter_pred),
-      .t8x8            (t8x8_reg),
-      .chroma_pred_nz  (!is_pcm && chroma_pred_reg != 2'd0),
-      .cbp_luma        (cbp_luma_reg),
-      .cbp_chroma      (cbp_chroma_reg),
-      .cbf_dc          (cbf_dc),
-      .cbf_luma        (cbf_luma),
-      .cbf_chroma_dc   (cbf_chroma_dc),
-      .cbf_chroma_ac   (cbf_chroma_ac),
-      .total_luma      (total_luma),
-      .total_chroma    (total_chroma),
-      .inter_right_ref (inter_right_ref),
-      .inter_bottom_ref(inter_bottom_ref),
-      .inter_right_mvd (inter_right_mvd),
-      .inter_bottom_mvd(inter_bottom_mvd),
-      .right_edge      (upd_right),
-      .bottom_edge     (upd_bottom)
+      .mb_skip             (mb_skip_reg),
+      .mb_intra            (mb_intra_reg),
+      .b_skip_direct       (slice_b && (mb_skip_reg || is_direct16)),
+      .is_pcm              (is_pcm),
+      .is_nxn              (is_nxn),
+      .is_i16              (is_i16),
+      .inter_pred          (inter_pred),
+      .t8x8                (t8x8_reg),
+      .chroma_pred_nz      (!is_pcm && chroma_pred_reg != 2'd0),
+      .cbp_luma            (cbp_luma_reg),
+      .cbp_chroma          (cbp_chroma_reg),
+      .cbf_dc              (cbf_dc),
+      .cbf_luma            (cbf_luma),
+      .cbf_chroma_dc       (cbf_chroma_dc),
+      .cbf_chroma_ac       (cbf_chroma_ac),
+      .total_luma          (total_luma),
+      .total_chroma        (total_chroma),
+      .inter_right_ref     (inter_right_ref),
+      .inter_bottom_ref    (inter_bottom_ref),
+      .inter_right_ref_gt1 (inter_right_ref_gt1),
+      .inter_bottom_ref_gt1(inter_bottom_ref_gt1),
+      .inter_right_mvd     (inter_right_mvd),
+      .inter_bottom_mvd    (inter_bottom_mvd),
+      .right_edge          (upd_right),
+      .bottom_edge         (upd_bottom)
   );
 
   assign req_valid   = state_reg == P_NBR_REQ;
@@ -493,6 +512,12 @@ module ez_dec_parse (
   assign rsp_ready   = state_reg == P_NBR_RSP;
   assign upd_valid   = state_reg == P_MB_END;
   assign upd_mb_addr = mb_addr_reg;
+
+  // The first request of a pair, and the bottom MB's after a skipped top,
+  // take the inferred flag. The rest name the pair's flag.
+  assign req_infer   = mbaff_reg && !pair_reg[PAIR_REFETCH] && (!mb_addr_reg[0] || top_held);
+  assign req_field   = mbaff_reg && pair_reg[PAIR_FIELD];
+  assign upd_field   = mbaff_reg && pair_reg[PAIR_FIELD];
 
   // RECORD BEATS
   always @(*) begin
@@ -528,7 +553,17 @@ module ez_dec_parse (
           beat_data[EZ_R_CHROMA_PRED+:2] = chroma_pred_reg;
           beat_data[EZ_R_PCM_ALIGN+:7] = pcm_align_reg;
           beat_data[EZ_R_BLOCKS+:6] = block_count;
+          beat_data[EZ_R_FIELD] = mbaff_field;
           beat_data[EZ_R_TAG+:4] = EZ_TAG_MB;
+        end
+        P_TOP_COMMIT: begin
+          beat_valid = 1'b1;
+          beat_kind = KIND_HEADER;
+          beat_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg - 18'd1;
+          beat_data[EZ_R_SKIP] = 1'b1;
+          beat_data[EZ_R_FIELD] = mbaff_field;
+          beat_data[EZ_R_TAG+:4] = EZ_TAG_MB;
+          beat_data[EZ_DEC_HOLD] = 1'b1;
         end
         default: ;
       endcase
@@ -541,7 +576,9 @@ module ez_dec_parse (
   wire own_beat_taken = beat_ready && !resid_emitting && !inter_beat_valid;
 
   // The MB being released this cycle no longer counts as the current one.
-  assign mb_addr = mb_addr_reg + {17'd0, state_reg == P_MB_COMMIT && own_beat_taken};
+  // A held top MB fails with its bottom MB.
+  wire commit_taken = state_reg == P_MB_COMMIT && own_beat_taken;
+  assign mb_addr = commit_taken ? mb_addr_reg + 18'd1 : mb_addr_reg - {17'd0, top_held};
   assign idle = state_reg == P_IDLE && !resid_busy && !resid_emitting && !inter_busy &&
       !inter_beat_valid;
 
@@ -571,6 +608,7 @@ module ez_dec_parse (
   wire pcm_full_next;
   wire [4:0] pcm_count_next;
   wire end_of_slice_next;
+  wire [PAIR_W-1:0] pair_next;
   wire slice_end_next;
   wire syntax_error_next;
   wire overrun_next;
@@ -580,95 +618,101 @@ module ez_dec_parse (
   wire [PARSE_REQ_W-1:0] request_next;
 
   ez_dec_parse_next u_next (
-      .start            (start),
-      .kill             (kill),
-      .pending          (pending),
-      .chroma           (chroma_reg),
-      .t8x8_mode        (t8x8_mode_reg),
-      .slice_type       (slice_type_reg),
-      .direct8x8        (direct8x8_reg),
-      .mb_addr          (mb_addr_reg),
-      .pic_size         (pic_size_reg),
-      .state            (state_reg),
-      .prev_qp_nz       (prev_qp_nz_reg),
-      .left             (left_reg),
-      .top              (top_reg),
-      .left_avail       (left_avail_reg),
-      .top_avail        (top_avail_reg),
-      .mb_type          (mb_type_reg),
-      .mb_intra         (mb_intra_reg),
-      .mb_skip          (mb_skip_reg),
-      .type_code        (type_code_reg),
-      .t8x8             (t8x8_reg),
-      .cbp_luma         (cbp_luma_reg),
-      .cbp_chroma       (cbp_chroma_reg),
-      .qp_delta         (qp_delta_reg),
-      .chroma_pred      (chroma_pred_reg),
-      .pcm_align        (pcm_align_reg),
-      .pred             (pred_reg),
-      .bin_index        (bin_index_reg),
-      .block            (block_reg),
-      .rem              (rem_reg),
-      .word             (word_reg),
-      .pcm_beat         (pcm_beat_reg),
-      .pcm_full         (pcm_full_reg),
-      .pcm_count        (pcm_count_reg),
-      .end_of_slice     (end_of_slice_reg),
-      .req_ready        (req_ready),
-      .rsp_valid        (rsp_valid),
-      .rsp_left_avail   (rsp_left_avail),
-      .rsp_top_avail    (rsp_top_avail),
-      .rsp_left         (rsp_left),
-      .rsp_top          (rsp_top),
-      .upd_ready        (upd_ready),
-      .own_beat_taken   (own_beat_taken),
-      .bit_phase        (bit_phase),
-      .eng_raw          (eng_raw),
-      .resid_done       (resid_done),
-      .resid_error      (resid_error),
-      .inter_start      (inter_start_reg),
-      .inter_busy       (inter_busy),
-      .inter_error      (inter_error),
-      .inter_no_small   (inter_no_small),
-      .fire             (fire),
-      .eng_bin          (eng_bin),
-      .eng_bank_bin     (eng_bank_bin),
-      .paired           (paired),
-      .pair_bin         (pair_bin),
-      .own_local_a      (own_local_a_reg),
-      .pair_done        (pair_done),
-      .state_next       (state_next),
-      .prev_qp_nz_next  (prev_qp_nz_next),
-      .left_next        (left_next),
-      .top_next         (top_next),
-      .left_avail_next  (left_avail_next),
-      .top_avail_next   (top_avail_next),
-      .mb_type_next     (mb_type_next),
-      .mb_intra_next    (mb_intra_next),
-      .mb_skip_next     (mb_skip_next),
-      .type_code_next   (type_code_next),
-      .t8x8_next        (t8x8_next),
-      .cbp_luma_next    (cbp_luma_next),
-      .cbp_chroma_next  (cbp_chroma_next),
-      .qp_delta_next    (qp_delta_next),
-      .chroma_pred_next (chroma_pred_next),
-      .pcm_align_next   (pcm_align_next),
-      .pred_next        (pred_next),
-      .bin_index_next   (bin_index_next),
-      .block_next       (block_next),
-      .rem_next         (rem_next),
-      .word_next        (word_next),
-      .pcm_beat_next    (pcm_beat_next),
-      .pcm_full_next    (pcm_full_next),
-      .pcm_count_next   (pcm_count_next),
-      .end_of_slice_next(end_of_slice_next),
-      .slice_end_next   (slice_end_next),
-      .syntax_error_next(syntax_error_next),
-      .overrun_next     (overrun_next),
-      .resid_start      (resid_start),
-      .inter_begin      (inter_begin),
-      .inter_type       (inter_type),
-      .request_next     (request_next)
+      .start              (start),
+      .kill               (kill),
+      .pending            (pending),
+      .chroma             (chroma_reg),
+      .t8x8_mode          (t8x8_mode_reg),
+      .slice_type         (slice_type_reg),
+      .direct8x8          (direct8x8_reg),
+      .mbaff              (mbaff_reg),
+      .mb_addr            (mb_addr_reg),
+      .pic_size           (pic_size_reg),
+      .state              (state_reg),
+      .prev_qp_nz         (prev_qp_nz_reg),
+      .left               (left_reg),
+      .top                (top_reg),
+      .left_avail         (left_avail_reg),
+      .top_avail          (top_avail_reg),
+      .mb_type            (mb_type_reg),
+      .mb_intra           (mb_intra_reg),
+      .mb_skip            (mb_skip_reg),
+      .type_code          (type_code_reg),
+      .t8x8               (t8x8_reg),
+      .cbp_luma           (cbp_luma_reg),
+      .cbp_chroma         (cbp_chroma_reg),
+      .qp_delta           (qp_delta_reg),
+      .chroma_pred        (chroma_pred_reg),
+      .pcm_align          (pcm_align_reg),
+      .pred               (pred_reg),
+      .bin_index          (bin_index_reg),
+      .block              (block_reg),
+      .rem                (rem_reg),
+      .word               (word_reg),
+      .pcm_beat           (pcm_beat_reg),
+      .pcm_full           (pcm_full_reg),
+      .pcm_count          (pcm_count_reg),
+      .end_of_slice       (end_of_slice_reg),
+      .pair               (pair_reg),
+      .req_ready          (req_ready),
+      .rsp_valid          (rsp_valid),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_ready          (upd_ready),
+      .own_beat_taken     (own_beat_taken),
+      .bit_phase          (bit_phase),
+      .eng_raw            (eng_raw),
+      .resid_done         (resid_done),
+      .resid_error        (resid_error),
+      .inter_start        (inter_start_reg),
+      .inter_busy         (inter_busy),
+      .inter_error        (inter_error),
+      .inter_no_small     (inter_no_small),
+      .fire               (fire),
+      .eng_bin            (eng_bin),
+      .eng_bank_bin       (eng_bank_bin),
+      .paired             (paired),
+      .pair_bin           (pair_bin),
+      .own_local_a        (own_local_a_reg),
+      .pair_done          (pair_done),
+      .state_next         (state_next),
+      .prev_qp_nz_next    (prev_qp_nz_next),
+      .left_next          (left_next),
+      .top_next           (top_next),
+      .left_avail_next    (left_avail_next),
+      .top_avail_next     (top_avail_next),
+      .mb_type_next       (mb_type_next),
+      .mb_intra_next      (mb_intra_next),
+      .mb_skip_next       (mb_skip_next),
+      .type_code_next     (type_code_next),
+      .t8x8_next          (t8x8_next),
+      .cbp_luma_next      (cbp_luma_next),
+      .cbp_chroma_next    (cbp_chroma_next),
+      .qp_delta_next      (qp_delta_next),
+      .chroma_pred_next   (chroma_pred_next),
+      .pcm_align_next     (pcm_align_next),
+      .pred_next          (pred_next),
+      .bin_index_next     (bin_index_next),
+      .block_next         (block_next),
+      .rem_next           (rem_next),
+      .word_next          (word_next),
+      .pcm_beat_next      (pcm_beat_next),
+      .pcm_full_next      (pcm_full_next),
+      .pcm_count_next     (pcm_count_next),
+      .end_of_slice_next  (end_of_slice_next),
+      .pair_next          (pair_next),
+      .slice_end_next     (slice_end_next),
+      .syntax_error_next  (syntax_error_next),
+      .overrun_next       (overrun_next),
+      .resid_start        (resid_start),
+      .inter_begin        (inter_begin),
+      .inter_type         (inter_type),
+      .request_next       (request_next)
   );
 
   always @(posedge clk) begin
@@ -710,6 +754,9 @@ module ez_dec_parse (
       direct8x8_reg <= 1'b0;
       nref0_reg <= 5'd0;
       nref1_reg <= 5'd0;
+      field_pic_reg <= 1'b0;
+      mbaff_reg <= 1'b0;
+      pair_reg <= {PAIR_W{1'b0}};
       prev_qp_nz_reg <= 1'b0;
       left_reg <= {EZ_NBR_W{1'b0}};
       top_reg <= {EZ_NBR_W{1'b0}};
@@ -764,6 +811,7 @@ module ez_dec_parse (
       pcm_full_reg <= pcm_full_next;
       pcm_count_reg <= pcm_count_next;
       end_of_slice_reg <= end_of_slice_next;
+      pair_reg <= pair_next;
       slice_end <= slice_end_next;
       syntax_error <= syntax_error_next;
       overrun <= overrun_next;
@@ -778,17 +826,15 @@ module ez_dec_parse (
         direct8x8_reg <= direct8x8;
         nref0_reg <= nref0;
         nref1_reg <= nref1;
+        field_pic_reg <= field_pic;
+        mbaff_reg <= mbaff;
       end
-      if (!kill && state_reg == P_MB_COMMIT && own_beat_taken) mb_addr_reg <= mb_addr_reg + 18'd1;
+      if (!kill && (commit_taken || (state_reg == P_MB_END && state_next == P_NBR_REQ)))
+        mb_addr_reg <= mb_addr_reg + 18'd1;
     end
   end
 
-  // MBAFF neighbor requests
-  assign req_field = 1'b0;
-  assign req_infer = 1'b0;
-  assign upd_field = 1'b0;
-  wire unused_pair = &{
-    1'b0, field_pic, mbaff, rsp_field, rsp_left_pair_field, rsp_top_pair_field, rsp_inferred_field
-  };
+  // The store answers with the interpretation asked for.
+  wire unused_rsp_field = rsp_field;
 
 endmodule

@@ -22,6 +22,7 @@ localparam [4:0] P_CBP_LUMA = 5'd13;
 localparam [4:0] P_CBP_CHROMA = 5'd14;
 localparam [4:0] P_QP_DELTA = 5'd15;
 localparam [4:0] P_RESID = 5'd16;
+localparam [4:0] P_FIELD = 5'd17;
 localparam [4:0] P_MB_END = 5'd18;
 localparam [4:0] P_END_OF_SLICE = 5'd19;
 localparam [4:0] P_HALT = 5'd20;
@@ -29,6 +30,22 @@ localparam [4:0] P_MB_COMMIT = 5'd21;
 localparam [4:0] P_SKIP = 5'd22;
 localparam [4:0] P_TYPE_PREFIX = 5'd23;
 localparam [4:0] P_INTER = 5'd24;
+localparam [4:0] P_TOP_COMMIT = 5'd25;
+
+// MBAFF pair state: {top pair field, left pair field, second request due,
+// top MB skipped, inferred flag, flag in force}
+localparam integer PAIR_W = 6;
+localparam integer PAIR_FIELD = 0;
+localparam integer PAIR_INFER = 1;
+localparam integer PAIR_TOP_SKIP = 2;
+localparam integer PAIR_REFETCH = 3;
+localparam integer PAIR_LEFT_FIELD = 4;
+localparam integer PAIR_TOP_FIELD = 5;
+
+// A header beat with this reserved bit set is held by the record emitter
+// until the next header beat releases it or a drop discards it. The bit is
+// cleared before the beat is stored.
+localparam integer EZ_DEC_HOLD = 120;
 
 localparam [5:0] MB_I_NXN = 6'd0;
 localparam [5:0] MB_I_PCM = 6'd25;

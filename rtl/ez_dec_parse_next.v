@@ -7,6 +7,7 @@ module ez_dec_parse_next (
     t8x8_mode,
     slice_type,
     direct8x8,
+    mbaff,
     mb_addr,
     pic_size,
     state,
@@ -34,12 +35,16 @@ module ez_dec_parse_next (
     pcm_full,
     pcm_count,
     end_of_slice,
+    pair,
     req_ready,
     rsp_valid,
     rsp_left_avail,
     rsp_top_avail,
     rsp_left,
     rsp_top,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
     upd_ready,
     own_beat_taken,
     bit_phase,
@@ -82,6 +87,7 @@ module ez_dec_parse_next (
     pcm_full_next,
     pcm_count_next,
     end_of_slice_next,
+    pair_next,
     slice_end_next,
     syntax_error_next,
     overrun_next,
@@ -104,6 +110,7 @@ module ez_dec_parse_next (
   input wire t8x8_mode;
   input wire [1:0] slice_type;
   input wire direct8x8;
+  input wire mbaff;
   input wire [EZ_MB_ADDR_W-1:0] mb_addr;
   input wire [EZ_MB_ADDR_W-1:0] pic_size;
   input wire [4:0] state;
@@ -131,12 +138,16 @@ module ez_dec_parse_next (
   input wire pcm_full;
   input wire [4:0] pcm_count;
   input wire end_of_slice;
+  input wire [PAIR_W-1:0] pair;
   input wire req_ready;
   input wire rsp_valid;
   input wire rsp_left_avail;
   input wire rsp_top_avail;
   input wire [EZ_NBR_W-1:0] rsp_left;
   input wire [EZ_NBR_W-1:0] rsp_top;
+  input wire rsp_left_pair_field;
+  input wire rsp_top_pair_field;
+  input wire rsp_inferred_field;
   input wire upd_ready;
   input wire own_beat_taken;
   input wire [2:0] bit_phase;
@@ -179,6 +190,7 @@ module ez_dec_parse_next (
   output wire pcm_full_next;
   output wire [4:0] pcm_count_next;
   output wire end_of_slice_next;
+  output wire [PAIR_W-1:0] pair_next;
   output wire slice_end_next;
   output wire syntax_error_next;
   output wire overrun_next;
@@ -222,6 +234,7 @@ module ez_dec_parse_next (
   wire pcm_full_next_of[0:SEEN];
   wire [4:0] pcm_count_next_of[0:SEEN];
   wire end_of_slice_next_of[0:SEEN];
+  wire [PAIR_W-1:0] pair_next_of[0:SEEN];
   wire slice_end_next_of[0:SEEN];
   wire syntax_error_next_of[0:SEEN];
   wire overrun_next_of[0:SEEN];
@@ -240,93 +253,99 @@ module ez_dec_parse_next (
       localparam [0:0] OUTCOME_BIN_B = (outcome == 4) || (outcome == 6);
 
       ez_dec_parse_step u_step (
-          .start            (start),
-          .kill             (kill),
-          .pending          (pending),
-          .chroma           (chroma),
-          .t8x8_mode        (t8x8_mode),
-          .slice_type       (slice_type),
-          .direct8x8        (direct8x8),
-          .mb_addr          (mb_addr),
-          .pic_size         (pic_size),
-          .state            (state),
-          .prev_qp_nz       (prev_qp_nz),
-          .left             (left),
-          .top              (top),
-          .left_avail       (left_avail),
-          .top_avail        (top_avail),
-          .mb_type          (mb_type),
-          .mb_intra         (mb_intra),
-          .mb_skip          (mb_skip),
-          .type_code        (type_code),
-          .t8x8             (t8x8),
-          .cbp_luma         (cbp_luma),
-          .cbp_chroma       (cbp_chroma),
-          .qp_delta         (qp_delta),
-          .chroma_pred      (chroma_pred),
-          .pcm_align        (pcm_align),
-          .pred             (pred),
-          .bin_index        (bin_index),
-          .block            (block),
-          .rem              (rem),
-          .word             (word),
-          .pcm_beat         (pcm_beat),
-          .pcm_full         (pcm_full),
-          .pcm_count        (pcm_count),
-          .end_of_slice     (end_of_slice),
-          .req_ready        (req_ready),
-          .rsp_valid        (rsp_valid),
-          .rsp_left_avail   (rsp_left_avail),
-          .rsp_top_avail    (rsp_top_avail),
-          .rsp_left         (rsp_left),
-          .rsp_top          (rsp_top),
-          .upd_ready        (upd_ready),
-          .own_beat_taken   (own_beat_taken),
-          .bit_phase        (bit_phase),
-          .eng_raw          (eng_raw),
-          .resid_done       (resid_done),
-          .resid_error      (OUTCOME_SEEN ? resid_error : 1'b0),
-          .inter_start      (inter_start),
-          .inter_busy       (inter_busy),
-          .inter_error      (OUTCOME_SEEN ? inter_error : 1'b0),
-          .inter_no_small   (inter_no_small),
-          .fire             (OUTCOME_SEEN ? fire : OUTCOME_FIRE),
-          .eng_bin          (OUTCOME_SEEN ? eng_bin : OUTCOME_BIN_A),
-          .eng_bank_bin     (OUTCOME_SEEN ? eng_bank_bin : OUTCOME_BIN_A),
-          .paired           (OUTCOME_SEEN ? paired : OUTCOME_PAIRED),
-          .pair_bin         (OUTCOME_SEEN ? pair_bin : OUTCOME_BIN_B),
-          .state_next       (state_next_of[outcome]),
-          .prev_qp_nz_next  (prev_qp_nz_next_of[outcome]),
-          .left_next        (left_next_of[outcome]),
-          .top_next         (top_next_of[outcome]),
-          .left_avail_next  (left_avail_next_of[outcome]),
-          .top_avail_next   (top_avail_next_of[outcome]),
-          .mb_type_next     (mb_type_next_of[outcome]),
-          .mb_intra_next    (mb_intra_next_of[outcome]),
-          .mb_skip_next     (mb_skip_next_of[outcome]),
-          .type_code_next   (type_code_next_of[outcome]),
-          .t8x8_next        (t8x8_next_of[outcome]),
-          .cbp_luma_next    (cbp_luma_next_of[outcome]),
-          .cbp_chroma_next  (cbp_chroma_next_of[outcome]),
-          .qp_delta_next    (qp_delta_next_of[outcome]),
-          .chroma_pred_next (chroma_pred_next_of[outcome]),
-          .pcm_align_next   (pcm_align_next_of[outcome]),
-          .pred_next        (pred_next_of[outcome]),
-          .bin_index_next   (bin_index_next_of[outcome]),
-          .block_next       (block_next_of[outcome]),
-          .rem_next         (rem_next_of[outcome]),
-          .word_next        (word_next_of[outcome]),
-          .pcm_beat_next    (pcm_beat_next_of[outcome]),
-          .pcm_full_next    (pcm_full_next_of[outcome]),
-          .pcm_count_next   (pcm_count_next_of[outcome]),
-          .end_of_slice_next(end_of_slice_next_of[outcome]),
-          .slice_end_next   (slice_end_next_of[outcome]),
-          .syntax_error_next(syntax_error_next_of[outcome]),
-          .overrun_next     (overrun_next_of[outcome]),
-          .resid_start      (resid_start_of[outcome]),
-          .inter_begin      (inter_begin_of[outcome]),
-          .inter_type       (inter_type_of[outcome]),
-          .request          (request_of[outcome])
+          .start              (start),
+          .kill               (kill),
+          .pending            (pending),
+          .chroma             (chroma),
+          .t8x8_mode          (t8x8_mode),
+          .slice_type         (slice_type),
+          .direct8x8          (direct8x8),
+          .mbaff              (mbaff),
+          .mb_addr            (mb_addr),
+          .pic_size           (pic_size),
+          .state              (state),
+          .prev_qp_nz         (prev_qp_nz),
+          .left               (left),
+          .top                (top),
+          .left_avail         (left_avail),
+          .top_avail          (top_avail),
+          .mb_type            (mb_type),
+          .mb_intra           (mb_intra),
+          .mb_skip            (mb_skip),
+          .type_code          (type_code),
+          .t8x8               (t8x8),
+          .cbp_luma           (cbp_luma),
+          .cbp_chroma         (cbp_chroma),
+          .qp_delta           (qp_delta),
+          .chroma_pred        (chroma_pred),
+          .pcm_align          (pcm_align),
+          .pred               (pred),
+          .bin_index          (bin_index),
+          .block              (block),
+          .rem                (rem),
+          .word               (word),
+          .pcm_beat           (pcm_beat),
+          .pcm_full           (pcm_full),
+          .pcm_count          (pcm_count),
+          .end_of_slice       (end_of_slice),
+          .pair               (pair),
+          .req_ready          (req_ready),
+          .rsp_valid          (rsp_valid),
+          .rsp_left_avail     (rsp_left_avail),
+          .rsp_top_avail      (rsp_top_avail),
+          .rsp_left           (rsp_left),
+          .rsp_top            (rsp_top),
+          .rsp_left_pair_field(rsp_left_pair_field),
+          .rsp_top_pair_field (rsp_top_pair_field),
+          .rsp_inferred_field (rsp_inferred_field),
+          .upd_ready          (upd_ready),
+          .own_beat_taken     (own_beat_taken),
+          .bit_phase          (bit_phase),
+          .eng_raw            (eng_raw),
+          .resid_done         (resid_done),
+          .resid_error        (OUTCOME_SEEN ? resid_error : 1'b0),
+          .inter_start        (inter_start),
+          .inter_busy         (inter_busy),
+          .inter_error        (OUTCOME_SEEN ? inter_error : 1'b0),
+          .inter_no_small     (inter_no_small),
+          .fire               (OUTCOME_SEEN ? fire : OUTCOME_FIRE),
+          .eng_bin            (OUTCOME_SEEN ? eng_bin : OUTCOME_BIN_A),
+          .eng_bank_bin       (OUTCOME_SEEN ? eng_bank_bin : OUTCOME_BIN_A),
+          .paired             (OUTCOME_SEEN ? paired : OUTCOME_PAIRED),
+          .pair_bin           (OUTCOME_SEEN ? pair_bin : OUTCOME_BIN_B),
+          .state_next         (state_next_of[outcome]),
+          .prev_qp_nz_next    (prev_qp_nz_next_of[outcome]),
+          .left_next          (left_next_of[outcome]),
+          .top_next           (top_next_of[outcome]),
+          .left_avail_next    (left_avail_next_of[outcome]),
+          .top_avail_next     (top_avail_next_of[outcome]),
+          .mb_type_next       (mb_type_next_of[outcome]),
+          .mb_intra_next      (mb_intra_next_of[outcome]),
+          .mb_skip_next       (mb_skip_next_of[outcome]),
+          .type_code_next     (type_code_next_of[outcome]),
+          .t8x8_next          (t8x8_next_of[outcome]),
+          .cbp_luma_next      (cbp_luma_next_of[outcome]),
+          .cbp_chroma_next    (cbp_chroma_next_of[outcome]),
+          .qp_delta_next      (qp_delta_next_of[outcome]),
+          .chroma_pred_next   (chroma_pred_next_of[outcome]),
+          .pcm_align_next     (pcm_align_next_of[outcome]),
+          .pred_next          (pred_next_of[outcome]),
+          .bin_index_next     (bin_index_next_of[outcome]),
+          .block_next         (block_next_of[outcome]),
+          .rem_next           (rem_next_of[outcome]),
+          .word_next          (word_next_of[outcome]),
+          .pcm_beat_next      (pcm_beat_next_of[outcome]),
+          .pcm_full_next      (pcm_full_next_of[outcome]),
+          .pcm_count_next     (pcm_count_next_of[outcome]),
+          .end_of_slice_next  (end_of_slice_next_of[outcome]),
+          .pair_next          (pair_next_of[outcome]),
+          .slice_end_next     (slice_end_next_of[outcome]),
+          .syntax_error_next  (syntax_error_next_of[outcome]),
+          .overrun_next       (overrun_next_of[outcome]),
+          .resid_start        (resid_start_of[outcome]),
+          .inter_begin        (inter_begin_of[outcome]),
+          .inter_type         (inter_type_of[outcome]),
+          .request            (request_of[outcome])
       );
     end
   endgenerate
@@ -356,6 +375,7 @@ module ez_dec_parse_next (
   assign pcm_full_next = pcm_full_next_of[SEEN];
   assign pcm_count_next = pcm_count_next_of[SEEN];
   assign end_of_slice_next = end_of_slice_next_of[SEEN];
+  assign pair_next = pair_next_of[SEEN];
   assign slice_end_next = slice_end_next_of[SEEN];
   assign syntax_error_next = syntax_error_next_of[SEEN];
   assign overrun_next = overrun_next_of[SEEN];

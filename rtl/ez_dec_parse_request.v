@@ -11,6 +11,8 @@ module ez_dec_parse_request (
     cbp_luma_next,
     bin_index_next,
     pcm_full_next,
+    skip_alone,
+    pair_next,
     request
 );
 
@@ -31,6 +33,8 @@ module ez_dec_parse_request (
   input wire [3:0] cbp_luma_next;
   input wire [6:0] bin_index_next;
   input wire pcm_full_next;
+  input wire skip_alone;  // mb_field_decoding_flag follows a zero mb_skip_flag
+  input wire [PAIR_W-1:0] pair_next;
   output reg [PARSE_REQ_W-1:0] request;
 
   wire slice_i = slice_type == EZ_SLICE_I;
@@ -149,7 +153,7 @@ module ez_dec_parse_request (
       P_SKIP: begin
         own_valid = 1'b1;
         own_ctx = skip_ctx;
-        own_pair_valid = 2'b01;
+        own_pair_valid = skip_alone ? 2'b00 : 2'b01;
         own_pair_ctx0 = type_first_ctx;
         own_pair_ctx1 = type_first_ctx;
         own_local_a = 1'b1;
@@ -174,6 +178,10 @@ module ez_dec_parse_request (
       P_PCM_DATA: begin
         own_valid = !pcm_full_next;
         own_kind  = EZ_BAD_RAW;
+      end
+      P_FIELD: begin
+        own_valid = 1'b1;
+        own_ctx   = 9'd70 + {8'd0, pair_next[PAIR_LEFT_FIELD]} + {8'd0, pair_next[PAIR_TOP_FIELD]};
       end
       P_T8X8: begin
         own_valid = 1'b1;

@@ -7,6 +7,7 @@ module ez_dec_parse_step (
     t8x8_mode,
     slice_type,
     direct8x8,
+    mbaff,
     mb_addr,
     pic_size,
     state,
@@ -34,12 +35,16 @@ module ez_dec_parse_step (
     pcm_full,
     pcm_count,
     end_of_slice,
+    pair,
     req_ready,
     rsp_valid,
     rsp_left_avail,
     rsp_top_avail,
     rsp_left,
     rsp_top,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
     upd_ready,
     own_beat_taken,
     bit_phase,
@@ -80,6 +85,7 @@ module ez_dec_parse_step (
     pcm_full_next,
     pcm_count_next,
     end_of_slice_next,
+    pair_next,
     slice_end_next,
     syntax_error_next,
     overrun_next,
@@ -102,6 +108,7 @@ module ez_dec_parse_step (
   input wire t8x8_mode;
   input wire [1:0] slice_type;
   input wire direct8x8;
+  input wire mbaff;
   input wire [EZ_MB_ADDR_W-1:0] mb_addr;
   input wire [EZ_MB_ADDR_W-1:0] pic_size;
   input wire [4:0] state;
@@ -129,12 +136,16 @@ module ez_dec_parse_step (
   input wire pcm_full;
   input wire [4:0] pcm_count;
   input wire end_of_slice;
+  input wire [PAIR_W-1:0] pair;
   input wire req_ready;
   input wire rsp_valid;
   input wire rsp_left_avail;
   input wire rsp_top_avail;
   input wire [EZ_NBR_W-1:0] rsp_left;
   input wire [EZ_NBR_W-1:0] rsp_top;
+  input wire rsp_left_pair_field;
+  input wire rsp_top_pair_field;
+  input wire rsp_inferred_field;
   input wire upd_ready;
   input wire own_beat_taken;
   input wire [2:0] bit_phase;
@@ -175,6 +186,7 @@ module ez_dec_parse_step (
   output reg pcm_full_next;
   output reg [4:0] pcm_count_next;
   output reg end_of_slice_next;
+  output reg [PAIR_W-1:0] pair_next;
   output reg slice_end_next;
   output reg syntax_error_next;
   output reg overrun_next;
@@ -261,6 +273,13 @@ module ez_dec_parse_step (
   wire [31:0] raw_swapped = {eng_raw[7:0], eng_raw[15:8], eng_raw[23:16], eng_raw[31:24]};
   wire [4:0] pcm_beats = chroma ? EZ_PCM_BEATS_420[4:0] : EZ_PCM_BEATS_400[4:0];
 
+  // MBAFF PAIR
+  wire mb_top = mbaff && !mb_addr[0];
+  wire mb_bottom = mbaff && mb_addr[0];
+  wire top_skipped = pair[PAIR_TOP_SKIP];
+  wire field_follows = mb_top || (mb_bottom && top_skipped);
+  wire [4:0] after_field = slice_i ? P_MB_TYPE : P_TYPE_PREFIX;
+
   // SEQUENCE
   always @(*) begin
     state_next = state;
@@ -288,6 +307,7 @@ module ez_dec_parse_step (
     pcm_full_next = pcm_full;
     pcm_count_next = pcm_count;
     end_of_slice_next = end_of_slice;
+    pair_next = pair;
     slice_end_next = 1'b0;
     syntax_error_next = 1'b0;
     overrun_next = 1'b0;
@@ -298,6 +318,7 @@ module ez_dec_parse_step (
         P_IDLE: begin
           if (start) begin
             prev_qp_nz_next = 1'b0;
+            pair_next = {PAIR_W{1'b0}};
             state_next = P_ENGINE_INIT;
           end
         end
@@ -331,6 +352,17 @@ module ez_dec_parse_step (
             mb_skip_next = 1'b0;
             type_code_next = 4'd0;
             state_next = slice_i ? P_MB_TYPE : P_SKIP;
+            if (pair[PAIR_REFETCH]) begin
+              pair_next[PAIR_REFETCH] = 1'b0;
+              state_next = after_field;
+            end else if (mb_top) begin
+              pair_next[PAIR_FIELD] = rsp_inferred_field;
+              pair_next[PAIR_INFER] = rsp_inferred_field;
+              pair_next[PAIR_TOP_SKIP] = 1'b0;
+              pair_next[PAIR_LEFT_FIELD] = rsp_left_pair_field;
+              pair_next[PAIR_TOP_FIELD] = rsp_top_pair_field;
+              if (slice_i) state_next = P_FIELD;
+            end
           end
         end
 
@@ -339,7 +371,9 @@ module ez_dec_parse_step (
           if (fire) begin
             if (eng_bin) begin
               mb_skip_next = 1'b1;
-              state_next   = P_MB_END;
+              state_next   = (mb_bottom && top_skipped) ? P_TOP_COMMIT : P_MB_END;
+            end else if (field_follows) begin
+              state_next = P_FIELD;
             end else if (!paired) begin
               state_next = P_TYPE_PREFIX;
             end else begin
@@ -353,6 +387,36 @@ module ez_dec_parse_step (
               end else begin
                 state_next = P_TYPE_PREFIX;
               end
+            end
+          end
+        end
+
+        // MB_FIELD_DECODING_FLAG
+        // After a skipped top MB the top's record goes out first. A flag
+        // that differs from the inferred one asks the store again.
+        P_FIELD: begin
+          if (fire) begin
+            pair_next[PAIR_FIELD] = eng_bank_bin;
+            if (mb_bottom) begin
+              state_next = P_TOP_COMMIT;
+            end else if (eng_bank_bin != pair[PAIR_INFER]) begin
+              pair_next[PAIR_REFETCH] = 1'b1;
+              state_next = P_NBR_REQ;
+            end else begin
+              state_next = after_field;
+            end
+          end
+        end
+
+        P_TOP_COMMIT: begin
+          if (own_beat_taken) begin
+            if (mb_skip) begin
+              state_next = P_MB_END;
+            end else if (pair[PAIR_FIELD] != pair[PAIR_INFER]) begin
+              pair_next[PAIR_REFETCH] = 1'b1;
+              state_next = P_NBR_REQ;
+            end else begin
+              state_next = after_field;
             end
           end
         end
@@ -578,6 +642,12 @@ module ez_dec_parse_step (
           if (upd_ready) begin
             prev_qp_nz_next = qp_delta != 7'd0;
             state_next = P_END_OF_SLICE;
+            if (mb_top) begin
+              // No end_of_slice_flag follows a top MB, and a skipped one
+              // waits for the pair's flag.
+              pair_next[PAIR_TOP_SKIP] = mb_skip;
+              state_next = mb_skip ? P_NBR_REQ : P_MB_COMMIT;
+            end
           end
         end
 
@@ -590,6 +660,7 @@ module ez_dec_parse_step (
 
         P_MB_COMMIT: begin
           if (own_beat_taken) begin
+            pair_next[PAIR_TOP_SKIP] = 1'b0;
             if (end_of_slice) begin
               slice_end_next = 1'b1;
               state_next = P_IDLE;
@@ -624,6 +695,8 @@ module ez_dec_parse_step (
       .cbp_luma_next(cbp_luma_next),
       .bin_index_next(bin_index_next),
       .pcm_full_next(pcm_full_next),
+      .skip_alone(field_follows),
+      .pair_next(pair_next),
       .request(request)
   );
 

@@ -30,6 +30,7 @@ module ez_dec_rec (
   // Only part of the shared definitions is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ez_defs.vh"
+  `include "ez_dec_parse_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -99,6 +100,12 @@ module ez_dec_rec (
   reg [1:0] trailer_wait_reg;  // slots of the trailer's own job
   reg [EZ_DATA_W-1:0] trailer_reg;
 
+  // HELD MB
+  // The skipped top MB of an MBAFF pair waits in its own slot until the
+  // bottom MB's header releases it, or a drop discards it with the bottom.
+  reg held_reg;
+  reg held_slot_reg;
+
   // READ SIDE
   reg read_slot_reg;
   reg [SLOT_W:0] read_index_reg;
@@ -127,6 +134,11 @@ module ez_dec_rec (
   wire store_body = rec_fire && rec_kind == KIND_BODY && !overflow_reg &&
       write_count_reg != {SLOT_W{1'b1}};
   wire store_header = rec_fire && rec_kind == KIND_HEADER && !overflow_reg;
+  wire hold_header = rec_data[EZ_DEC_HOLD];
+  wire drop_held = rec_fire && rec_kind == KIND_DROP && held_reg;
+  wire [EZ_DATA_W-1:0] hold_clear = {
+    {(EZ_DATA_W - EZ_DEC_HOLD - 1) {1'b1}}, 1'b0, {EZ_DEC_HOLD{1'b1}}
+  };
 
   // MB BUFFER
   wire ram_wr_en = store_body || store_header;
@@ -144,7 +156,7 @@ module ez_dec_rec (
       .clk    (clk),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
-      .wr_data(rec_data),
+      .wr_data(store_header ? rec_data & hold_clear : rec_data),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
@@ -166,6 +178,7 @@ module ez_dec_rec (
   wire room = occupancy < OUT_LIMIT;
   // MBs of the next job wait behind a pending trailer.
   wire slot_ready = slot_full_reg[read_slot_reg] &&
+      !(held_reg && held_slot_reg == read_slot_reg) &&
       (!trailer_pending_reg || trailer_wait_reg[read_slot_reg]);
   assign ram_rd_en = slot_ready && room;
   wire read_last = read_index_reg + 1'b1 == slot_beats_reg[read_slot_reg];
@@ -226,8 +239,12 @@ module ez_dec_rec (
           mb_count_reg <= mb_count_reg + 1'b1;
         end else begin
           overflow_reg <= 1'b1;
-          overflow_mb_reg <= rec_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W];
+          overflow_mb_reg <= rec_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] - {{(EZ_MB_ADDR_W - 1) {1'b0}}, held_reg};
         end
+      end
+      if (drop_held) begin
+        room_reg <= room_reg + 1'b1;
+        mb_count_reg <= mb_count_reg - 1'b1;
       end
     end
   end
@@ -247,12 +264,21 @@ module ez_dec_rec (
       trailer_empty_reg <= 1'b0;
       trailer_wait_reg <= 2'b00;
       trailer_reg <= {EZ_DATA_W{1'b0}};
+      held_reg <= 1'b0;
+      held_slot_reg <= 1'b0;
     end else begin
-      slot_full_reg <= (slot_full_reg & ~slot_release) |
+      slot_full_reg <= (slot_full_reg & ~slot_release & ~(drop_held ? (2'b01 << held_slot_reg) : 2'b00)) |
           (release_mb ? (2'b01 << write_slot_reg) : 2'b00);
       if (release_mb) begin
         slot_beats_reg[write_slot_reg] <= mb_beats;
         write_slot_reg <= !write_slot_reg;
+      end
+      if (drop_held) write_slot_reg <= held_slot_reg;
+      if (release_mb && hold_header) begin
+        held_reg <= 1'b1;
+        held_slot_reg <= write_slot_reg;
+      end else if (release_mb || drop_held) begin
+        held_reg <= 1'b0;
       end
       trailer_wait_reg <= trailer_wait_reg & ~slot_release;
       if (take_trailer) begin

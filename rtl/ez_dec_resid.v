@@ -4,6 +4,7 @@ module ez_dec_resid (
     aresetn,
     kill,
     start,
+    field,
     cat,
     index,
     cbf_coded,
@@ -53,6 +54,7 @@ module ez_dec_resid (
   input wire aresetn;
   input wire kill;
   input wire start;
+  input wire field;  // field MB
   input wire [3:0] cat;
   input wire [3:0] index;
   input wire cbf_coded;
@@ -145,44 +147,46 @@ module ez_dec_resid (
     case (cat)
       EZ_CAT_LUMA_DC: begin
         start_last_pos  = 6'd15;
-        start_sig_base  = 9'd105;
-        start_last_base = 9'd166;
+        start_sig_base  = field ? 9'd277 : 9'd105;
+        start_last_base = field ? 9'd338 : 9'd166;
         start_abs_base  = 9'd227;
       end
       EZ_CAT_LUMA_AC: begin
         start_last_pos  = 6'd14;
-        start_sig_base  = 9'd120;
-        start_last_base = 9'd181;
+        start_sig_base  = field ? 9'd292 : 9'd120;
+        start_last_base = field ? 9'd353 : 9'd181;
         start_abs_base  = 9'd237;
       end
       EZ_CAT_LUMA_4X4: begin
         start_last_pos  = 6'd15;
-        start_sig_base  = 9'd134;
-        start_last_base = 9'd195;
+        start_sig_base  = field ? 9'd306 : 9'd134;
+        start_last_base = field ? 9'd367 : 9'd195;
         start_abs_base  = 9'd247;
       end
       EZ_CAT_CHROMA_DC: begin
         start_last_pos  = 6'd3;
-        start_sig_base  = 9'd149;
-        start_last_base = 9'd210;
+        start_sig_base  = field ? 9'd321 : 9'd149;
+        start_last_base = field ? 9'd382 : 9'd210;
         start_abs_base  = 9'd257;
       end
       EZ_CAT_CHROMA_AC: begin
         start_last_pos  = 6'd14;
-        start_sig_base  = 9'd152;
-        start_last_base = 9'd213;
+        start_sig_base  = field ? 9'd324 : 9'd152;
+        start_last_base = field ? 9'd385 : 9'd213;
         start_abs_base  = 9'd266;
       end
       default: begin
         start_last_pos  = 6'd63;
-        start_sig_base  = 9'd402;
-        start_last_base = 9'd417;
+        start_sig_base  = field ? 9'd436 : 9'd402;
+        start_last_base = field ? 9'd451 : 9'd417;
         start_abs_base  = 9'd426;
       end
     endcase
   end
 
+
   reg [5:0] last_pos_reg;
+  reg field_reg;
   reg [EZ_CTX_IDX_W-1:0] sig_base_reg;
   reg [EZ_CTX_IDX_W-1:0] last_base_reg;
 
@@ -275,6 +279,7 @@ module ez_dec_resid (
 
   ez_dec_resid_sig u_sig (
       .block_cat      (cat_reg),
+      .block_field    (field_reg),
       .sig_base       (sig_base_reg),
       .last_base      (last_base_reg),
       .block_pos      (pos_reg),
@@ -794,6 +799,7 @@ module ez_dec_resid (
   always @(posedge clk) begin
     if (!aresetn) begin
       cat_reg <= 4'd0;
+      field_reg <= 1'b0;
       last_pos_reg <= 6'd0;
       sig_base_reg <= {EZ_CTX_IDX_W{1'b0}};
       last_base_reg <= {EZ_CTX_IDX_W{1'b0}};
@@ -819,6 +825,7 @@ module ez_dec_resid (
     end else begin
       if (state_reg == R_IDLE && start) begin
         cat_reg <= cat;
+        field_reg <= field;
         last_pos_reg <= start_last_pos;
         sig_base_reg <= start_sig_base;
         last_base_reg <= start_last_base;
@@ -874,6 +881,7 @@ module ez_dec_resid (
       .aresetn     (aresetn),
       .load        (block_start),
       .load_cat    (cat),
+      .load_field  (field),
       .load_cbf_ctx(cbf_ctx),
       .dec_state   (dec_state),
       .wr_en       (wr_en),

@@ -1,6 +1,7 @@
 // Significance and last contexts of the next positions of a residual block, from registers.
 module ez_dec_resid_sig (
     block_cat,
+    block_field,
     sig_base,
     last_base,
     block_pos,
@@ -20,6 +21,7 @@ module ez_dec_resid_sig (
   localparam [5:0] LAST_SLOT = 6'd15;
 
   input wire [3:0] block_cat;
+  input wire block_field;  // field MB, ITU-T Rec. H.264 Table 9-43 field column
   input wire [EZ_CTX_IDX_W-1:0] sig_base;
   input wire [EZ_CTX_IDX_W-1:0] last_base;
   input wire [5:0] block_pos;
@@ -87,6 +89,55 @@ module ez_dec_resid_sig (
     end
   endfunction
 
+  function [3:0] sig_inc_8x8_field;
+    input [5:0] pos;
+    begin
+      case (pos)
+        6'd0: sig_inc_8x8_field = 4'd0;
+        6'd1, 6'd2: sig_inc_8x8_field = 4'd1;
+        6'd3, 6'd4: sig_inc_8x8_field = 4'd2;
+        6'd5, 6'd6: sig_inc_8x8_field = 4'd3;
+        6'd7: sig_inc_8x8_field = 4'd4;
+        6'd8: sig_inc_8x8_field = 4'd5;
+        6'd9: sig_inc_8x8_field = 4'd6;
+        6'd10, 6'd11, 6'd12: sig_inc_8x8_field = 4'd7;
+        6'd13: sig_inc_8x8_field = 4'd8;
+        6'd14: sig_inc_8x8_field = 4'd4;
+        6'd15: sig_inc_8x8_field = 4'd5;
+        6'd16: sig_inc_8x8_field = 4'd6;
+        6'd17: sig_inc_8x8_field = 4'd9;
+        6'd18, 6'd19: sig_inc_8x8_field = 4'd10;
+        6'd20: sig_inc_8x8_field = 4'd8;
+        6'd21: sig_inc_8x8_field = 4'd11;
+        6'd22: sig_inc_8x8_field = 4'd12;
+        6'd23: sig_inc_8x8_field = 4'd11;
+        6'd24, 6'd25: sig_inc_8x8_field = 4'd9;
+        6'd26, 6'd27: sig_inc_8x8_field = 4'd10;
+        6'd28: sig_inc_8x8_field = 4'd8;
+        6'd29: sig_inc_8x8_field = 4'd11;
+        6'd30: sig_inc_8x8_field = 4'd12;
+        6'd31: sig_inc_8x8_field = 4'd11;
+        6'd32, 6'd33: sig_inc_8x8_field = 4'd9;
+        6'd34, 6'd35: sig_inc_8x8_field = 4'd10;
+        6'd36: sig_inc_8x8_field = 4'd8;
+        6'd37: sig_inc_8x8_field = 4'd11;
+        6'd38: sig_inc_8x8_field = 4'd12;
+        6'd39: sig_inc_8x8_field = 4'd11;
+        6'd40, 6'd41: sig_inc_8x8_field = 4'd9;
+        6'd42, 6'd43: sig_inc_8x8_field = 4'd10;
+        6'd44: sig_inc_8x8_field = 4'd8;
+        6'd45, 6'd46: sig_inc_8x8_field = 4'd13;
+        6'd47, 6'd48: sig_inc_8x8_field = 4'd9;
+        6'd49, 6'd50: sig_inc_8x8_field = 4'd10;
+        6'd51: sig_inc_8x8_field = 4'd8;
+        6'd52, 6'd53: sig_inc_8x8_field = 4'd13;
+        6'd54, 6'd55: sig_inc_8x8_field = 4'd9;
+        6'd56, 6'd57: sig_inc_8x8_field = 4'd10;
+        default: sig_inc_8x8_field = 4'd14;
+      endcase
+    end
+  endfunction
+
   function [3:0] last_inc_8x8;
     input [5:0] pos;
     begin
@@ -105,10 +156,12 @@ module ez_dec_resid_sig (
   // CONTEXT INDICES
   function [EZ_CTX_IDX_W-1:0] sig_ctx;
     input [3:0] category;
+    input field;
     input [EZ_CTX_IDX_W-1:0] base;
     input [5:0] pos;
     begin
-      if (category == EZ_CAT_LUMA_8X8) sig_ctx = base + {5'd0, sig_inc_8x8(pos)};
+      if (category == EZ_CAT_LUMA_8X8)
+        sig_ctx = base + {5'd0, field ? sig_inc_8x8_field(pos) : sig_inc_8x8(pos)};
       else if (category == EZ_CAT_CHROMA_DC) sig_ctx = base + ((pos > 6'd2) ? 9'd2 : {3'd0, pos});
       else sig_ctx = base + {3'd0, pos};
     end
@@ -128,9 +181,11 @@ module ez_dec_resid_sig (
   // WINDOW SLOTS
   function [5:0] sig_slot;
     input [3:0] category;
+    input field;
     input [5:0] pos;
     begin
-      if (category == EZ_CAT_LUMA_8X8) sig_slot = {2'd0, sig_inc_8x8(pos)};
+      if (category == EZ_CAT_LUMA_8X8)
+        sig_slot = {2'd0, field ? sig_inc_8x8_field(pos) : sig_inc_8x8(pos)};
       else if (category == EZ_CAT_CHROMA_DC) sig_slot = (pos > 6'd2) ? 6'd2 : pos;
       else sig_slot = pos;
     end
@@ -151,8 +206,8 @@ module ez_dec_resid_sig (
   always @(*) begin
     for (ahead = 0; ahead < SIG_AHEAD; ahead = ahead + 1) begin
       sig_ctx_ahead[ahead*EZ_CTX_IDX_W+:EZ_CTX_IDX_W] =
-          sig_ctx(block_cat, sig_base, block_pos + 6'd1 + ahead[5:0]);
-      sig_slot_ahead[ahead*6+:6] = sig_slot(block_cat, block_pos + 6'd1 + ahead[5:0]);
+          sig_ctx(block_cat, block_field, sig_base, block_pos + 6'd1 + ahead[5:0]);
+      sig_slot_ahead[ahead*6+:6] = sig_slot(block_cat, block_field, block_pos + 6'd1 + ahead[5:0]);
     end
     for (ahead = 0; ahead < LAST_AHEAD; ahead = ahead + 1) begin
       last_ctx_ahead[ahead*EZ_CTX_IDX_W+:EZ_CTX_IDX_W] =

@@ -4,6 +4,7 @@ module ez_dec_resid_window (
     aresetn,
     load,
     load_cat,
+    load_field,
     load_cbf_ctx,
     dec_state,
     wr_en,
@@ -30,7 +31,7 @@ module ez_dec_resid_window (
 
   localparam integer SLOTS = 64;
   localparam integer USED_SLOTS = 41;
-  localparam integer GROUPS = 6;
+  localparam integer GROUPS = 12;  // six categories, frame and field
   localparam integer SIG_SLOT = 0;
   localparam integer LAST_SLOT = 15;
   localparam integer LEVEL_SLOT = 30;
@@ -45,6 +46,7 @@ module ez_dec_resid_window (
   input wire aresetn;
   input wire load;  // a block starts
   input wire [3:0] load_cat;
+  input wire load_field;
   input wire [EZ_CTX_IDX_W-1:0] load_cbf_ctx;
   // Only the residual and coded_block_flag contexts are read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -67,8 +69,9 @@ module ez_dec_resid_window (
   output wire [SLOTS*EZ_CTX_STATE_W-1:0] loaded;  // the slots as a load sets them
 
   // GROUP MAP
-  // Slot s of category c always holds the same context, so a load is a
-  // choice among six constant bank fields. Slots 0 to 14 hold significance,
+  // Slot s of group g always holds the same context, so a load is a choice
+  // among twelve constant bank fields. Groups 6 to 11 are the field
+  // significance and last contexts of groups 0 to 5. Slots 0 to 14 hold significance,
   // 15 to 29 last and 30 to 39 level contexts. A slot past the category's
   // own contexts holds whatever context follows and is never written.
   function integer group_ctx;
@@ -78,35 +81,35 @@ module ez_dec_resid_window (
     integer last_base;
     integer level_base;
     begin
-      case (category)
+      case (category % 6)
         0: begin
-          sig_base   = 105;
-          last_base  = 166;
+          sig_base   = (category < 6) ? 105 : 277;
+          last_base  = (category < 6) ? 166 : 338;
           level_base = 227;
         end
         1: begin
-          sig_base   = 120;
-          last_base  = 181;
+          sig_base   = (category < 6) ? 120 : 292;
+          last_base  = (category < 6) ? 181 : 353;
           level_base = 237;
         end
         2: begin
-          sig_base   = 134;
-          last_base  = 195;
+          sig_base   = (category < 6) ? 134 : 306;
+          last_base  = (category < 6) ? 195 : 367;
           level_base = 247;
         end
         3: begin
-          sig_base   = 149;
-          last_base  = 210;
+          sig_base   = (category < 6) ? 149 : 321;
+          last_base  = (category < 6) ? 210 : 382;
           level_base = 257;
         end
         4: begin
-          sig_base   = 152;
-          last_base  = 213;
+          sig_base   = (category < 6) ? 152 : 324;
+          last_base  = (category < 6) ? 213 : 385;
           level_base = 266;
         end
         default: begin
-          sig_base   = 402;
-          last_base  = 417;
+          sig_base   = (category < 6) ? 402 : 436;
+          last_base  = (category < 6) ? 417 : 451;
           level_base = 426;
         end
       endcase
@@ -117,17 +120,18 @@ module ez_dec_resid_window (
   endfunction
 
   // Categories past 8x8 luma decode with the 8x8 group, as the parser does.
-  reg [2:0] group;
+  reg [2:0] category_group;
   always @(*) begin
     case (load_cat)
-      EZ_CAT_LUMA_DC:   group = 3'd0;
-      EZ_CAT_LUMA_AC:   group = 3'd1;
-      EZ_CAT_LUMA_4X4:  group = 3'd2;
-      EZ_CAT_CHROMA_DC: group = 3'd3;
-      EZ_CAT_CHROMA_AC: group = 3'd4;
-      default:          group = 3'd5;
+      EZ_CAT_LUMA_DC:   category_group = 3'd0;
+      EZ_CAT_LUMA_AC:   category_group = 3'd1;
+      EZ_CAT_LUMA_4X4:  category_group = 3'd2;
+      EZ_CAT_CHROMA_DC: category_group = 3'd3;
+      EZ_CAT_CHROMA_AC: category_group = 3'd4;
+      default:          category_group = 3'd5;
     endcase
   end
+  wire [3:0] group = {1'b0, category_group} + (load_field ? 4'd6 : 4'd0);
 
   // CODED_BLOCK_FLAG READ
   // Only the twenty flag contexts are read, from a field padded to a power
@@ -159,19 +163,23 @@ module ez_dec_resid_window (
   generate
     for (slot = 0; slot < USED_SLOTS; slot = slot + 1) begin : g_slot
       localparam [5:0] INDEX = slot;
-      reg  [       EZ_CTX_STATE_W-1:0] state_reg;
-      reg  [         EZ_CTX_IDX_W-1:0] load_ctx;
-      reg  [       EZ_CTX_STATE_W-1:0] bank_value;
-      reg  [       EZ_CTX_STATE_W-1:0] load_value;
-      wire [  GROUPS*EZ_CTX_IDX_W-1:0] group_ctxs;
-      wire [GROUPS*EZ_CTX_STATE_W-1:0] group_states;
+      reg     [       EZ_CTX_STATE_W-1:0] state_reg;
+      reg     [         EZ_CTX_IDX_W-1:0] load_ctx;
+      reg     [       EZ_CTX_STATE_W-1:0] bank_value;
+      reg     [       EZ_CTX_STATE_W-1:0] load_value;
+      wire    [  GROUPS*EZ_CTX_IDX_W-1:0] group_ctxs;
+      wire    [GROUPS*EZ_CTX_STATE_W-1:0] group_states;
+      integer                             pick;
 
       if (slot == CBF_SLOT) begin : g_cbf
         assign group_ctxs   = {GROUPS{load_cbf_ctx}};
         assign group_states = {GROUPS{cbf_bank}};
       end else begin : g_group
         for (candidate = 0; candidate < GROUPS; candidate = candidate + 1) begin : g_candidate
-          localparam integer CTX = group_ctx(candidate, slot);
+          // The last slots of the field 8x8 group run past the bank and are
+          // never used, so they read the group's first context instead.
+          localparam integer WANTED = group_ctx(candidate, slot);
+          localparam integer CTX = (WANTED < EZ_CTX_COUNT) ? WANTED : group_ctx(candidate, 0);
           assign group_ctxs[candidate*EZ_CTX_IDX_W+:EZ_CTX_IDX_W] = CTX[EZ_CTX_IDX_W-1:0];
           assign group_states[candidate*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] =
               dec_state[CTX*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
@@ -179,32 +187,14 @@ module ez_dec_resid_window (
       end
 
       always @(*) begin
-        case (group)
-          3'd0: begin
-            load_ctx   = group_ctxs[0*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
-            bank_value = group_states[0*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
+        load_ctx   = group_ctxs[0+:EZ_CTX_IDX_W];
+        bank_value = group_states[0+:EZ_CTX_STATE_W];
+        for (pick = 1; pick < GROUPS; pick = pick + 1) begin
+          if (group == pick[3:0]) begin
+            load_ctx   = group_ctxs[pick*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
+            bank_value = group_states[pick*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
           end
-          3'd1: begin
-            load_ctx   = group_ctxs[1*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
-            bank_value = group_states[1*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-          end
-          3'd2: begin
-            load_ctx   = group_ctxs[2*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
-            bank_value = group_states[2*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-          end
-          3'd3: begin
-            load_ctx   = group_ctxs[3*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
-            bank_value = group_states[3*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-          end
-          3'd4: begin
-            load_ctx   = group_ctxs[4*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
-            bank_value = group_states[4*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-          end
-          default: begin
-            load_ctx   = group_ctxs[5*EZ_CTX_IDX_W+:EZ_CTX_IDX_W];
-            bank_value = group_states[5*EZ_CTX_STATE_W+:EZ_CTX_STATE_W];
-          end
-        endcase
+        end
 
         // writes that have not reached the bank
         if (wr_en[1] && wr_addr1 == load_ctx) load_value = wr_data1;

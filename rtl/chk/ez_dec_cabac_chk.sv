@@ -34,6 +34,9 @@ module ez_dec_cabac_chk (
     input wire         nbr_req_valid,
     input wire         nbr_req_ready,
     input wire [ 17:0] nbr_req_mb_addr,
+    input wire         nbr_req_field,
+    input wire         nbr_req_infer,
+    input wire         mbaff,
     input wire         nbr_upd_valid,
     input wire         nbr_upd_ready,
     input wire [ 17:0] nbr_upd_mb_addr,
@@ -152,6 +155,25 @@ module ez_dec_cabac_chk (
   assert property (@(posedge clk) disable iff (!aresetn) in_end |-> !(rbsp_valid && rbsp_ready))
   else $error("RBSP word taken after the last one");
 
+  // MBAFF
+  // Bit 54 of a header beat is mb_field_decoding_flag and bit 120 the hold
+  // of a skipped top MB, which only the MBAFF parser sets.
+  wire header_beat = rec_valid && rec_kind == 2'd1;
+
+  interpretation_in_mbaff :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      nbr_req_valid && !mbaff |-> !nbr_req_field && !nbr_req_infer)
+  else $error("field interpretation requested outside MBAFF");
+
+  field_flag_in_mbaff :
+  assert property (@(posedge clk) disable iff (!aresetn) header_beat && !mbaff |-> !rec_data[54])
+  else $error("mb_field_decoding_flag set outside MBAFF");
+
+  hold_skipped_top :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      header_beat && rec_data[120] |-> mbaff && rec_data[24] && !rec_data[0])
+  else $error("held header that is not a skipped top MB of an MBAFF slice");
+
   // STREAMS
   ez_hs_chk #(
       .WIDTH(130)
@@ -164,13 +186,13 @@ module ez_dec_cabac_chk (
   );
 
   ez_hs_chk #(
-      .WIDTH(18)
+      .WIDTH(20)
   ) u_req_hs (
       .clk    (clk),
       .aresetn(aresetn),
       .valid  (nbr_req_valid),
       .ready  (nbr_req_ready),
-      .data   (nbr_req_mb_addr)
+      .data   ({nbr_req_field, nbr_req_infer, nbr_req_mb_addr})
   );
 
   ez_hs_chk #(
@@ -220,6 +242,9 @@ bind ez_dec_cabac ez_dec_cabac_chk u_dec_cabac_chk (
     .nbr_req_valid  (nbr_req_valid),
     .nbr_req_ready  (nbr_req_ready),
     .nbr_req_mb_addr(nbr_req_mb_addr),
+    .nbr_req_field  (nbr_req_field),
+    .nbr_req_infer  (nbr_req_infer),
+    .mbaff          (mbaff),
     .nbr_upd_valid  (nbr_upd_valid),
     .nbr_upd_ready  (nbr_upd_ready),
     .nbr_upd_mb_addr(nbr_upd_mb_addr),

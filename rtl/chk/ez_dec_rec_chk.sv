@@ -8,8 +8,12 @@ module ez_dec_rec_chk (
     input wire         rec_valid,
     input wire         rec_ready,
     input wire [  1:0] rec_kind,
+    input wire         rec_hold,
     input wire [  6:0] write_count,
     input wire [  1:0] slot_full,
+    input wire         held,
+    input wire         held_slot,
+    input wire         read_slot,
     input wire         ram_rd_en,
     input wire         out_in_valid,
     input wire         out_in_ready,
@@ -37,6 +41,21 @@ module ez_dec_rec_chk (
   read_only_full_slots :
   assert property (@(posedge clk) disable iff (!aresetn) ram_rd_en |-> slot_full != 2'b00)
   else $error("buffer read with no MB released");
+
+  // HELD MB
+  held_slot_full :
+  assert property (@(posedge clk) disable iff (!aresetn) held |-> slot_full[held_slot])
+  else $error("held MB without a full slot");
+
+  held_slot_not_read :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      held && ram_rd_en |-> read_slot != held_slot)
+  else $error("held MB read before its bottom MB");
+
+  held_one_header :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      held && rec_valid && rec_ready && rec_kind == 2'd1 |-> !rec_hold)
+  else $error("second MB held before the first was released");
 
   queue_has_room :
   assert property (@(posedge clk) disable iff (!aresetn) out_in_valid |-> out_in_ready)
@@ -102,8 +121,12 @@ bind ez_dec_rec ez_dec_rec_chk u_dec_rec_chk (
     .rec_valid    (rec_valid),
     .rec_ready    (rec_ready),
     .rec_kind     (rec_kind),
+    .rec_hold     (hold_header),
     .write_count  (write_count_reg),
     .slot_full    (slot_full_reg),
+    .held         (held_reg),
+    .held_slot    (held_slot_reg),
+    .read_slot    (read_slot_reg),
     .ram_rd_en    (ram_rd_en),
     .out_in_valid (out_in_valid),
     .out_in_ready (out_in_ready),
