@@ -330,7 +330,12 @@ class ez_ctx_check;
       enc_running = 0;
       return;
     end
-    foreach (still[i]) still[i].seen.push_back(bank);
+    // A job still to run may have matched the first banks of another job's run, and those banks
+    // are dropped when a run starts, so that seen holds the job's own run.
+    foreach (still[i]) begin
+      if (k == 0) still[i].seen.delete();
+      still[i].seen.push_back(bank);
+    end
     encode_compared++;
     enc_candidates = still;
   endfunction
