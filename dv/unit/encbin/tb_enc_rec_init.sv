@@ -4,6 +4,7 @@ module tb_enc_rec_init;
 
   `include "ez_defs.vh"
   `include "ez_enc_bin_defs.vh"
+  `include "ez_model_dpi.svh"
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -340,12 +341,16 @@ module tb_enc_rec_init;
     end
     rd_valid <= 1'b0;
     rd_last  <= 1'b1;
+    // a CABAC job ends only after its context init, as the coder waits for it
     repeat (4) @(posedge clk);
-    pk_done_valid <= 1'b1;
-    cv_done_valid <= 1'b1;
+    while (init_busy || ej_ctx_init_start) @(posedge clk);
+    pk_done_valid  <= 1'b1;
+    cv_done_valid  <= 1'b1;
+    est_done_valid <= 1'b1;
     @(posedge clk);
-    pk_done_valid <= 1'b0;
-    cv_done_valid <= 1'b0;
+    pk_done_valid  <= 1'b0;
+    cv_done_valid  <= 1'b0;
+    est_done_valid <= 1'b0;
     while (!done_valid) @(posedge clk);
     @(negedge clk);
     rec_jobs++;
@@ -460,6 +465,91 @@ module tb_enc_rec_init;
                 EZ_ST_ENC_RECORD, 2003, 3);
   endtask
 
+  // MODEL SLICES
+  // Random field and MBAFF slices from the reference model, some of them changed at one place:
+  // a bottom MB's flag, both flags of a pair, the last MB dropped, a ref_idx, or a flag set in a
+  // field picture. The model's record check gives the expected status, err_mb and mb_count.
+  int model_fails = 0;
+
+  task automatic model_checks(int count);
+    logic [511:0] desc;
+    logic [127:0] beat;
+    logic [EZ_JOB_W-1:0] word;
+    for (int i = 0; i < count; i++) begin
+      bit mbaff = (i % 3) != 2;
+      int width = $urandom_range(1, 6);
+      int rows = mbaff ? 2 * $urandom_range(1, 3) : $urandom_range(1, 4);
+      int size = width * rows;
+      int field_max = mbaff ? 15 : 31;
+      int mbs;
+      int change = $urandom_range(5);
+      int status;
+      ez_model_init();
+      void'(ez_model_set(EZ_P_ENTROPY, $urandom_range(1)));
+      void'(ez_model_set(EZ_P_SLICE_TYPE, $urandom_range(1)));
+      void'(ez_model_set(EZ_P_CHROMA, 1));
+      void'(ez_model_set(EZ_P_T8X8, $urandom_range(1)));
+      void'(ez_model_set(EZ_P_DIRECT8X8, 1));
+      void'(ez_model_set(EZ_P_NREF0, $urandom_range(2) == 0 ? 0 : $urandom_range(field_max)));
+      void'(ez_model_set(EZ_P_NREF1, $urandom_range(2) == 0 ? 0 : $urandom_range(field_max)));
+      void'(ez_model_set(EZ_P_SLICE_QP, 26));
+      void'(ez_model_set(EZ_P_WIDTH, width));
+      void'(ez_model_set(EZ_P_PIC_SIZE, size));
+      void'(ez_model_set(EZ_P_FIRST_MB, $urandom_range((mbaff ? size / 2 : size) - 1)));
+      void'(ez_model_set(EZ_P_FIELD_PIC, !mbaff));
+      void'(ez_model_set(EZ_P_MBAFF, mbaff));
+      void'(ez_model_set(EZ_P_BOTTOM_FIELD, $urandom_range(1)));
+      void'(ez_model_set(EZ_G_FIELD_PCT, 50));
+      void'(ez_model_set(EZ_G_SKIP_PCT, 60));
+      void'(ez_model_set(EZ_G_MB_COUNT, 0));
+      mbs = ez_model_gen_slice(1000 + i);
+      for (int j = 0; j < ez_model_buf_len(EZ_BUF_REC); j++) begin
+        ez_model_buf_beat(EZ_BUF_REC, j, beat);
+        beats.push_back(beat);
+      end
+      case (change)
+        1:
+        if (mbaff && mbs >= 2) begin
+          int k = 2 * $urandom_range(mbs / 2 - 1) + 1;
+          int at = ez_model_rec_start(EZ_BUF_REC, k);
+          beats[at][EZ_R_FIELD] = !beats[at][EZ_R_FIELD];
+        end
+        2:
+        if (mbaff && mbs >= 2) begin
+          int k = 2 * $urandom_range(mbs / 2 - 1);
+          int top = ez_model_rec_start(EZ_BUF_REC, k);
+          int bottom = ez_model_rec_start(EZ_BUF_REC, k + 1);
+          beats[top][EZ_R_FIELD] = !beats[top][EZ_R_FIELD];
+          beats[bottom][EZ_R_FIELD] = !beats[bottom][EZ_R_FIELD];
+        end
+        3: if (mbs >= 2) beats = beats[0:ez_model_rec_start(EZ_BUF_REC, mbs-1)-1];
+        4: begin
+          int inters[$];
+          foreach (beats[j]) if (beats[j][EZ_R_TAG+:4] == EZ_TAG_INTER) inters.push_back(j);
+          if (inters.size() != 0) begin
+            int at = inters[$urandom_range(inters.size()-1)];
+            beats[at][EZ_R_REF_L0+5*$urandom_range(3)+:5] = 5'($urandom_range(31));
+            beats[at][EZ_R_REF_L1+5*$urandom_range(3)+:5] = 5'($urandom_range(31));
+          end
+        end
+        5:
+        if (!mbaff) beats[ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs-1))][EZ_R_FIELD] = 1'b1;
+        default: ;
+      endcase
+      ez_model_buf_clear(EZ_BUF_REC);
+      foreach (beats[j]) ez_model_buf_push_beat(EZ_BUF_REC, beats[j]);
+      status = ez_model_check_records();
+      if (status != EZ_ST_OK) model_fails++;
+      ez_model_get_desc(desc);
+      word = '0;
+      word[EZ_J_DESC+:512] = desc;
+      run_records(
+          $sformatf(
+          "model slice %0d (%0s, change %0d, %0d MBs)", i, mbaff ? "MBAFF" : "field", change, mbs),
+          word, 8'(status), ez_model_get(EZ_RES_ERR_MB), ez_model_get(EZ_RES_MB_COUNT));
+    end
+  endtask
+
   initial begin : main
     logic [EZ_JOB_W-1:0] jobs[$];
     logic [EZ_JOB_W-1:0] looks[$];
@@ -517,10 +607,12 @@ module tb_enc_rec_init;
     run_job(jobs[i], looks[i], leads[i], drains[i], reuses[i]);
     repeat (50) @(posedge clk);
     record_checks();
-    if (rec_jobs != 21) begin
+    model_checks(120);
+    if (rec_jobs != 141 || model_fails < 20 || model_fails > 100) begin
       errors++;
-      $error("%0d record check jobs ran, 21 expected", rec_jobs);
+      $error("%0d record check jobs ran, 141 expected, %0d of them refused", rec_jobs, model_fails);
     end
+    $display("%0d record check jobs, %0d model slices refused", rec_jobs, model_fails);
     repeat (10) @(posedge clk);
 
     if (errors == 0) $display("TEST PASSED");
