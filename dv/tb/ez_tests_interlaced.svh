@@ -9,7 +9,6 @@ class ez_test_interlaced extends ez_test;
 
   // SLICES CHECKED
   int encodes_checked;
-  int decodes_checked;
   int loops_checked;
   int again_checked;
   int field_parity[2];
@@ -354,15 +353,11 @@ class ez_test_interlaced_errors extends ez_test_interlaced;
   endfunction
 
   function void expect_model(ez_job job, bit [7:0] status, int err_mb, string what);
+    string seen = $sformatf("status %h at MB %0d", job.status, job.err_mb);
     if (job.status != status || (status != EZ_ST_OK && job.err_mb != err_mb))
-      ez_log::error($sformatf(
-                    "%s: the model gives status %h at MB %0d, the specification %h at MB %0d",
-                    what,
-                    job.status,
-                    job.err_mb,
-                    status,
-                    err_mb
-                    ));
+      ez_log::error(
+          $sformatf(
+          "%s: the model gives %s, the specification %h at MB %0d", what, seen, status, err_mb));
   endfunction
 
   // ENCODER
@@ -373,17 +368,8 @@ class ez_test_interlaced_errors extends ez_test_interlaced;
     bit [127:0] records[$];
     int count, start, stop, err_mb = -1;
     for (int draw = 0; draw < 32 && err_mb < 0; draw++) begin
-      slice = il_slice(
-          kind == 0 ? 2 : 1,
-          kind == 3 || kind == 2 ? EZ_SLICE_P : $urandom_range(
-              2
-          ),
-          entropy,
-          0,
-          0,
-          -1,
-          -1
-      );
+      int slice_type = (kind == 2 || kind == 3) ? EZ_SLICE_P : $urandom_range(2);
+      slice = il_slice(kind == 0 ? 2 : 1, slice_type, entropy);
       if (kind == 0 && $urandom_range(1)) slice.field_pic = 0;
       if (kind == 2) slice.skip_pct = 70;
       if (kind == 3) slice.nref0 = 1;

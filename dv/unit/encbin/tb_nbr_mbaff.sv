@@ -588,8 +588,8 @@ module tb_nbr_mbaff;
     $display("METRIC nbr_mbaff_rows_from_other_mb %0d", rows_from_other);
     $display("METRIC nbr_mbaff_mvd_doubled_saturated %0d", doubled_saturated);
     $display("METRIC nbr_mbaff_mvd_halved_from_max %0d", halved_from_max);
-    $display("METRIC nbr_mbaff_progressive_ref_gt1 copied %0d zeroed %0d", ref_gt1_passed,
-             ref_gt1_zeroed);
+    $display("METRIC nbr_mbaff_progressive_ref_gt1_copied %0d", ref_gt1_passed);
+    $display("METRIC nbr_mbaff_progressive_ref_gt1_zeroed %0d", ref_gt1_zeroed);
     report_cover();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
