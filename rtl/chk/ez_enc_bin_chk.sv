@@ -74,9 +74,11 @@ module ez_enc_bin_chk (
   else $error("fail item sent after the slice's last beat");
 
   // BUNDLE SHAPE
+  // A bundle without bins only closes the top MB of an MBAFF pair.
   bins_shape :
   assert property (@(posedge clk) disable iff (!aresetn) bnd_valid && kind == EZ_BND_BINS |->
-      reg_count <= 2 && byp_count <= 16 && byp_pos <= reg_count && (reg_count != 0 || byp_count != 0))
+      reg_count <= 2 && byp_count <= 16 && byp_pos <= reg_count &&
+      (reg_count != 0 || byp_count != 0 || (bnd[EZ_B_MB_END] && !bnd[EZ_B_SLICE_END])))
   else $error("malformed bins bundle");
 
   slice_end_is_terminate :

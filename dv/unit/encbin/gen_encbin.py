@@ -537,10 +537,10 @@ class Slice:
                 y -= 1
             if x >= 0 and y >= 0:
                 return mb.luma_cbf(blk_at(x, y))
-            n = self.neighbor(mb.addr, side)
+            n, x, y = self.at(mb, x, y)
             if n is None:
                 return int(mb.kind != 'inter')
-            return n.luma_cbf(blk_at(x & 3, y & 3))
+            return n.luma_cbf(blk_at(x, y))
         c, k = idx >> 2, idx & 3
         x, y = k & 1, k >> 1
         if side == 'A':
