@@ -1,4 +1,4 @@
-// Record reader and binarizer against the team's reference model on I, P and B slices.
+// Record reader and binarizer against the team's reference model on frame, field and MBAFF slices.
 module tb_encbin_model;
 
   `include "ez_defs.vh"
@@ -228,7 +228,8 @@ module tb_encbin_model;
 
   // ONE SLICE
   task automatic run_slice(int slice_type, int chroma, int t8x8, int direct8, int nref0, int nref1,
-                           int width, int height, int first, int count, int idc, int qp, int seed);
+                           int width, int height, int first, int count, int idc, int qp, int seed,
+                           int field_pic = 0, int mbaff = 0);
     int beats;
     int mbs;
     int status;
@@ -249,6 +250,9 @@ module tb_encbin_model;
     void'(ez_model_set(EZ_P_PIC_SIZE, width * height));
     void'(ez_model_set(EZ_P_FIRST_MB, first));
     void'(ez_model_set(EZ_G_MB_COUNT, count));
+    void'(ez_model_set(EZ_P_FIELD_PIC, field_pic));
+    void'(ez_model_set(EZ_P_MBAFF, mbaff));
+    void'(ez_model_set(EZ_P_BOTTOM_FIELD, field_pic && seed % 2));
     void'(ez_model_set(EZ_G_PCM_PCT, 10));
     void'(ez_model_set(EZ_G_LEVEL_LIMIT_PCT, 5));
     void'(ez_model_set(EZ_G_MVD_LIMIT_PCT, 10));
@@ -316,16 +320,24 @@ module tb_encbin_model;
     repeat (4) @(posedge clk);
     aresetn <= 1'b1;
     @(posedge clk);
-    if (!$value$plusargs("SLICES=%d", slices)) slices = 18;
+    if (!$value$plusargs("SLICES=%d", slices)) slices = 36;
     base = $urandom_range(10000, 0);
     for (int s = 0; s < slices; s++) begin
-      case (s % 6)
+      case (s % 12)
         0: run_slice(2, 1, 1, 1, 0, 0, 5, 4, $urandom_range(3, 0), 16, 0, 26, base + s);
         1: run_slice(2, 0, 1, 1, 0, 0, 3, 6, 0, 18, 0, 40, base + s);
         2: run_slice(0, 1, 1, 1, 0, 0, 4, 4, 1, 15, 1, 30, base + s);
         3: run_slice(0, 1, 0, 1, 3, 0, 2, 8, 0, 16, 2, 22, base + s);
         4: run_slice(1, 1, 1, 1, 2, 1, 4, 4, 0, 16, 0, 28, base + s);
-        default: run_slice(1, s % 4 == 1, 1, 0, 1, 3, 3, 5, 2, 13, 1, 34, base + s);
+        5: run_slice(1, s % 4 == 1, 1, 0, 1, 3, 3, 5, 2, 13, 1, 34, base + s);
+        // field pictures, one with a single reference and one with 32
+        6: run_slice(2, 1, 1, 1, 0, 0, 4, 3, 1, 10, 0, 30, base + s, 1, 0);
+        7: run_slice(0, 1, 1, 1, 0, 0, 3, 4, 0, 12, 1, 26, base + s, 1, 0);
+        8: run_slice(1, 1, 1, 1, 31, 2, 2, 5, 1, 9, 2, 32, base + s, 1, 0);
+        // MBAFF frames, from pair 0
+        9: run_slice(2, 1, 1, 1, 0, 0, 4, 4, 0, 16, 0, 28, base + s, 0, 1);
+        10: run_slice(0, 1, 1, 1, 0, 0, 3, 6, 0, 18, 1, 24, base + s, 0, 1);
+        default: run_slice(1, 1, 1, 1, 2, 1, 2, 8, 0, 16, 2, 34, base + s, 0, 1);
       endcase
     end
     $display("METRIC encbin_model_mbs %0d", states_checked);
