@@ -11,7 +11,21 @@ module ez_enc_bin_chk (
     rb_slice_last,
     bnd_valid,
     bnd_ready,
-    bnd
+    bnd,
+    mbaff,
+    cabac_reg,
+    req_valid,
+    req_ready,
+    req_mb_addr,
+    req_field,
+    req_infer,
+    rsp_valid,
+    rsp_ready,
+    rsp_field,
+    upd_valid,
+    upd_ready,
+    upd_mb_addr,
+    upd_field
 );
 
   `include "ez_defs.vh"
@@ -29,6 +43,20 @@ module ez_enc_bin_chk (
   input wire bnd_valid;
   input wire bnd_ready;
   input wire [EZ_BND_W-1:0] bnd;
+  input wire mbaff;
+  input wire cabac_reg;
+  input wire req_valid;
+  input wire req_ready;
+  input wire [EZ_MB_ADDR_W-1:0] req_mb_addr;
+  input wire req_field;
+  input wire req_infer;
+  input wire rsp_valid;
+  input wire rsp_ready;
+  input wire rsp_field;
+  input wire upd_valid;
+  input wire upd_ready;
+  input wire [EZ_MB_ADDR_W-1:0] upd_mb_addr;
+  input wire upd_field;
 
   wire [1:0] kind = bnd[EZ_BND_KIND+:2];
   wire [1:0] reg_count = bnd[EZ_B_REG_COUNT+:2];
@@ -56,6 +84,65 @@ module ez_enc_bin_chk (
       bnd
   ))
   else $error("bundle changed before it was taken");
+
+  // NEIGHBOR REQUESTS OF MB PAIRS
+  wire req_fire = cabac_reg && req_valid && req_ready;
+  wire rsp_fire = cabac_reg && rsp_valid && rsp_ready;
+  wire upd_fire = cabac_reg && upd_valid && upd_ready;
+
+  req_held :
+  assert property (@(posedge clk) disable iff (!aresetn) cabac_reg && req_valid && !req_ready |=>
+      req_valid && $stable(
+      {req_mb_addr, req_field, req_infer}
+  ))
+  else $error("neighbor request changed before it was taken");
+
+  req_progressive :
+  assert property (@(posedge clk) disable iff (!aresetn) cabac_reg && req_valid && !mbaff |->
+      !req_field && !req_infer)
+  else $error("field or inferred neighbors asked for outside MBAFF");
+
+  req_one_interpretation :
+  assert property (@(posedge clk) disable iff (!aresetn) cabac_reg && req_valid |->
+      !(req_field && req_infer))
+  else $error("neighbor request asks for field and inferred neighbors at once");
+
+  // A second request for an MB follows an inferred one that gave the other
+  // interpretation, and asks for the pair's own flag.
+  logic [EZ_MB_ADDR_W-1:0] last_req_addr;
+  logic last_req_infer;
+  logic last_rsp_field;
+  logic any_req;
+  logic top_upd_field;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn || ej_start) begin
+      any_req <= 1'b0;
+      last_req_infer <= 1'b0;
+    end else if (req_fire) begin
+      any_req <= 1'b1;
+      last_req_addr <= req_mb_addr;
+      last_req_infer <= req_infer;
+    end
+    if (rsp_fire) last_rsp_field <= rsp_field;
+    if (upd_fire && !upd_mb_addr[0]) top_upd_field <= upd_field;
+  end
+
+  second_request :
+  assert property (@(posedge clk) disable iff (!aresetn) req_fire && any_req &&
+      req_mb_addr == last_req_addr |-> last_req_infer && !req_infer &&
+      req_field != last_rsp_field)
+  else $error("second neighbor request without an inferred one before it");
+
+  requests_in_order :
+  assert property (@(posedge clk) disable iff (!aresetn) req_fire && any_req |->
+      req_mb_addr == last_req_addr || req_mb_addr == last_req_addr + 1'b1)
+  else $error("neighbor requests out of MB order");
+
+  pair_flag_agrees :
+  assert property (@(posedge clk) disable iff (!aresetn) upd_fire && mbaff && upd_mb_addr[0] |->
+      upd_field == top_upd_field)
+  else $error("bottom MB updated with a flag that differs from its top MB's");
 
   // NO FAIL ITEM AFTER THE SLICE
   // The binarizer takes no fail item once the slice's last beat has passed, so
@@ -118,5 +205,19 @@ bind ez_enc_bin ez_enc_bin_chk u_enc_bin_chk (
     .rb_slice_last(rb_slice_last),
     .bnd_valid    (bnd_valid),
     .bnd_ready    (bnd_ready),
-    .bnd          (bnd)
+    .bnd          (bnd),
+    .mbaff        (mbaff),
+    .cabac_reg    (cabac_reg),
+    .req_valid    (req_valid),
+    .req_ready    (req_ready),
+    .req_mb_addr  (req_mb_addr),
+    .req_field    (req_field),
+    .req_infer    (req_infer),
+    .rsp_valid    (rsp_valid),
+    .rsp_ready    (rsp_ready),
+    .rsp_field    (rsp_field),
+    .upd_valid    (upd_valid),
+    .upd_ready    (upd_ready),
+    .upd_mb_addr  (upd_mb_addr),
+    .upd_field    (upd_field)
 );
