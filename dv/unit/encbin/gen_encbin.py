@@ -1185,8 +1185,9 @@ def main():
             slice_type = 'IPB'[j % 3]
             width = rng.choice([1, 2, 3, 4])
             nref = (rng.choice([0, 0, 1, 15]), rng.choice([0, 3]))
-            jobs.append(interlaced_job(rng, slice_type, j % 4 != 3, j % 2 == 0, width, 0,
-                                       rng.randint(3, 3 * width + 2), nref, True, j % 2, True))
+            jobs.append(interlaced_job(rng, slice_type, j % 4 != 3, j % 2 == 0, width,
+                                       rng.randint(0, width + 1), rng.randint(3, 3 * width + 2),
+                                       nref, True, j % 2, True))
 
     write_jobs(args.out, jobs)
 

@@ -334,10 +334,10 @@ module tb_encbin_model;
         6: run_slice(2, 1, 1, 1, 0, 0, 4, 3, 1, 10, 0, 30, base + s, 1, 0);
         7: run_slice(0, 1, 1, 1, 0, 0, 3, 4, 0, 12, 1, 26, base + s, 1, 0);
         8: run_slice(1, 1, 1, 1, 31, 2, 2, 5, 1, 9, 2, 32, base + s, 1, 0);
-        // MBAFF frames, from pair 0
-        9: run_slice(2, 1, 1, 1, 0, 0, 4, 4, 0, 16, 0, 28, base + s, 0, 1);
+        // MBAFF frames
+        9: run_slice(2, 1, 1, 1, 0, 0, 4, 4, 1, 16, 0, 28, base + s, 0, 1);
         10: run_slice(0, 1, 1, 1, 0, 0, 3, 6, 0, 18, 1, 24, base + s, 0, 1);
-        default: run_slice(1, 1, 1, 1, 2, 1, 2, 8, 0, 16, 2, 34, base + s, 0, 1);
+        default: run_slice(1, 1, 1, 1, 2, 1, 2, 8, 3, 10, 2, 34, base + s, 0, 1);
       endcase
     end
     $display("METRIC encbin_model_mbs %0d", states_checked);
