@@ -58,10 +58,10 @@ module tb_dec;
   import "DPI-C" function int dec_reencode();
 
   // SETTINGS
-  int stall_pct = 20;
-  int gap_pct = 10;
-  int failures = 0;
-  int passes = 0;
+  int   stall_pct = 20;
+  int   gap_pct = 10;
+  int   failures = 0;
+  int   passes = 0;
 
   logic clk = 1'b0;
   logic aresetn = 1'b0;
@@ -118,6 +118,14 @@ module tb_dec;
   logic [17:0] nbr_upd_mb_addr;
   logic [EZ_NBR_W-1:0] nbr_upd_right;
   logic [EZ_NBR_W-1:0] nbr_upd_bottom;
+  logic nbr_slice_mbaff;
+  logic nbr_req_field;
+  logic nbr_req_infer;
+  logic nbr_rsp_field;
+  logic nbr_rsp_left_pair_field;
+  logic nbr_rsp_top_pair_field;
+  logic nbr_rsp_inferred_field;
+  logic nbr_upd_field;
   logic rec_start;
   logic rec_stream;
   logic [31:0] rec_out_cap;
@@ -143,71 +151,79 @@ module tb_dec;
   logic [4:0] wr_bytes;
 
   ez_dec_cabac u_dec (
-      .clk                (clk),
-      .aresetn            (aresetn),
-      .job_valid          (job_valid),
-      .job_ready          (job_ready),
-      .job                (job),
-      .abort              (abort),
-      .done_valid         (done_valid),
-      .done_status        (done_status),
-      .done_mb_count      (done_mb_count),
-      .done_err_mb        (done_err_mb),
-      .done_out_bytes     (done_out_bytes),
-      .done_bins          (done_bins),
-      .done_cycles        (done_cycles),
-      .fe_job_start       (fe_job_start),
-      .fe_job             (fe_job),
-      .rbsp_valid         (rbsp_valid),
-      .rbsp_ready         (rbsp_ready),
-      .rbsp_data          (rbsp_data),
-      .rbsp_last          (rbsp_last),
-      .rbsp_bits          (rbsp_bits),
-      .fe_drain           (fe_drain),
-      .fe_err_valid       (fe_err_valid),
-      .fe_err_code        (fe_err_code),
-      .fe_done            (fe_done),
-      .dec_init_start     (dec_init_start),
-      .dec_init_islice    (dec_init_islice),
-      .dec_init_idc       (dec_init_idc),
-      .dec_init_qp        (dec_init_qp),
-      .dec_init_busy      (dec_init_busy),
-      .dec_state          (dec_state),
-      .dec_wr_en          (dec_wr_en),
-      .dec_wr_addr0       (dec_wr_addr0),
-      .dec_wr_data0       (dec_wr_data0),
-      .dec_wr_addr1       (dec_wr_addr1),
-      .dec_wr_data1       (dec_wr_data1),
-      .nbr_slice_start    (nbr_slice_start),
-      .nbr_slice_first_mb (nbr_slice_first_mb),
-      .nbr_slice_width_mbs(nbr_slice_width_mbs),
-      .nbr_req_valid      (nbr_req_valid),
-      .nbr_req_ready      (nbr_req_ready),
-      .nbr_req_mb_addr    (nbr_req_mb_addr),
-      .nbr_rsp_valid      (nbr_rsp_valid),
-      .nbr_rsp_ready      (nbr_rsp_ready),
-      .nbr_rsp_left_avail (nbr_rsp_left_avail),
-      .nbr_rsp_top_avail  (nbr_rsp_top_avail),
-      .nbr_rsp_left       (nbr_rsp_left),
-      .nbr_rsp_top        (nbr_rsp_top),
-      .nbr_upd_valid      (nbr_upd_valid),
-      .nbr_upd_ready      (nbr_upd_ready),
-      .nbr_upd_mb_addr    (nbr_upd_mb_addr),
-      .nbr_upd_right      (nbr_upd_right),
-      .nbr_upd_bottom     (nbr_upd_bottom),
-      .rec_start          (rec_start),
-      .rec_stream         (rec_stream),
-      .rec_out_cap        (rec_out_cap),
-      .rec_queue          (rec_queue),
-      .rec_valid          (rec_valid),
-      .rec_ready          (rec_ready),
-      .rec_data           (rec_data),
-      .rec_kind           (rec_kind),
-      .rec_overflow       (rec_overflow),
-      .rec_overflow_mb    (rec_overflow_mb),
-      .rec_done_valid     (rec_done_valid),
-      .rec_done_bytes     (rec_done_bytes),
-      .rec_done_mb_count  (rec_done_mb_count)
+      .clk                    (clk),
+      .aresetn                (aresetn),
+      .job_valid              (job_valid),
+      .job_ready              (job_ready),
+      .job                    (job),
+      .abort                  (abort),
+      .done_valid             (done_valid),
+      .done_status            (done_status),
+      .done_mb_count          (done_mb_count),
+      .done_err_mb            (done_err_mb),
+      .done_out_bytes         (done_out_bytes),
+      .done_bins              (done_bins),
+      .done_cycles            (done_cycles),
+      .fe_job_start           (fe_job_start),
+      .fe_job                 (fe_job),
+      .rbsp_valid             (rbsp_valid),
+      .rbsp_ready             (rbsp_ready),
+      .rbsp_data              (rbsp_data),
+      .rbsp_last              (rbsp_last),
+      .rbsp_bits              (rbsp_bits),
+      .fe_drain               (fe_drain),
+      .fe_err_valid           (fe_err_valid),
+      .fe_err_code            (fe_err_code),
+      .fe_done                (fe_done),
+      .dec_init_start         (dec_init_start),
+      .dec_init_islice        (dec_init_islice),
+      .dec_init_idc           (dec_init_idc),
+      .dec_init_qp            (dec_init_qp),
+      .dec_init_busy          (dec_init_busy),
+      .dec_state              (dec_state),
+      .dec_wr_en              (dec_wr_en),
+      .dec_wr_addr0           (dec_wr_addr0),
+      .dec_wr_data0           (dec_wr_data0),
+      .dec_wr_addr1           (dec_wr_addr1),
+      .dec_wr_data1           (dec_wr_data1),
+      .nbr_slice_start        (nbr_slice_start),
+      .nbr_slice_first_mb     (nbr_slice_first_mb),
+      .nbr_slice_width_mbs    (nbr_slice_width_mbs),
+      .nbr_req_valid          (nbr_req_valid),
+      .nbr_req_ready          (nbr_req_ready),
+      .nbr_req_mb_addr        (nbr_req_mb_addr),
+      .nbr_rsp_valid          (nbr_rsp_valid),
+      .nbr_rsp_ready          (nbr_rsp_ready),
+      .nbr_rsp_left_avail     (nbr_rsp_left_avail),
+      .nbr_rsp_top_avail      (nbr_rsp_top_avail),
+      .nbr_rsp_left           (nbr_rsp_left),
+      .nbr_rsp_top            (nbr_rsp_top),
+      .nbr_upd_valid          (nbr_upd_valid),
+      .nbr_upd_ready          (nbr_upd_ready),
+      .nbr_upd_mb_addr        (nbr_upd_mb_addr),
+      .nbr_upd_right          (nbr_upd_right),
+      .nbr_upd_bottom         (nbr_upd_bottom),
+      .nbr_slice_mbaff        (nbr_slice_mbaff),
+      .nbr_req_field          (nbr_req_field),
+      .nbr_req_infer          (nbr_req_infer),
+      .nbr_rsp_field          (nbr_rsp_field),
+      .nbr_rsp_left_pair_field(nbr_rsp_left_pair_field),
+      .nbr_rsp_top_pair_field (nbr_rsp_top_pair_field),
+      .nbr_rsp_inferred_field (nbr_rsp_inferred_field),
+      .nbr_upd_field          (nbr_upd_field),
+      .rec_start              (rec_start),
+      .rec_stream             (rec_stream),
+      .rec_out_cap            (rec_out_cap),
+      .rec_queue              (rec_queue),
+      .rec_valid              (rec_valid),
+      .rec_ready              (rec_ready),
+      .rec_data               (rec_data),
+      .rec_kind               (rec_kind),
+      .rec_overflow           (rec_overflow),
+      .rec_overflow_mb        (rec_overflow_mb),
+      .rec_done_valid         (rec_done_valid),
+      .rec_done_bytes         (rec_done_bytes),
+      .rec_done_mb_count      (rec_done_mb_count)
   );
 
   ez_dec_rec u_rec (
@@ -239,25 +255,33 @@ module tb_dec;
   );
 
   ez_nbr_store u_nbr (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .slice_start    (nbr_slice_start),
-      .slice_first_mb (nbr_slice_first_mb),
-      .slice_width_mbs(nbr_slice_width_mbs),
-      .req_valid      (nbr_req_valid),
-      .req_ready      (nbr_req_ready),
-      .req_mb_addr    (nbr_req_mb_addr),
-      .rsp_valid      (nbr_rsp_valid),
-      .rsp_ready      (nbr_rsp_ready),
-      .rsp_left_avail (nbr_rsp_left_avail),
-      .rsp_top_avail  (nbr_rsp_top_avail),
-      .rsp_left       (nbr_rsp_left),
-      .rsp_top        (nbr_rsp_top),
-      .upd_valid      (nbr_upd_valid),
-      .upd_ready      (nbr_upd_ready),
-      .upd_mb_addr    (nbr_upd_mb_addr),
-      .upd_right      (nbr_upd_right),
-      .upd_bottom     (nbr_upd_bottom)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .slice_start        (nbr_slice_start),
+      .slice_first_mb     (nbr_slice_first_mb),
+      .slice_width_mbs    (nbr_slice_width_mbs),
+      .req_valid          (nbr_req_valid),
+      .req_ready          (nbr_req_ready),
+      .req_mb_addr        (nbr_req_mb_addr),
+      .rsp_valid          (nbr_rsp_valid),
+      .rsp_ready          (nbr_rsp_ready),
+      .rsp_left_avail     (nbr_rsp_left_avail),
+      .rsp_top_avail      (nbr_rsp_top_avail),
+      .rsp_left           (nbr_rsp_left),
+      .rsp_top            (nbr_rsp_top),
+      .upd_valid          (nbr_upd_valid),
+      .upd_ready          (nbr_upd_ready),
+      .upd_mb_addr        (nbr_upd_mb_addr),
+      .upd_right          (nbr_upd_right),
+      .upd_bottom         (nbr_upd_bottom),
+      .slice_mbaff        (nbr_slice_mbaff),
+      .req_field          (nbr_req_field),
+      .req_infer          (nbr_req_infer),
+      .rsp_field          (nbr_rsp_field),
+      .rsp_left_pair_field(nbr_rsp_left_pair_field),
+      .rsp_top_pair_field (nbr_rsp_top_pair_field),
+      .rsp_inferred_field (nbr_rsp_inferred_field),
+      .upd_field          (nbr_upd_field)
   );
 
   // CONTEXT BANK MODEL
@@ -322,10 +346,12 @@ module tb_dec;
     else if (init_count != 0) begin
       init_count <= init_count - 1;
       if (init_count == 1 && pair_init_next >= 0) begin
-        for (int c = 0; c < EZ_CTX_COUNT; c++) bank[c*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] <= pair_ctx[pair_init_next][c];
+        for (int c = 0; c < EZ_CTX_COUNT; c++)
+        bank[c*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] <= pair_ctx[pair_init_next][c];
         pair_init_next = pair_init_next == 0 ? 1 : -1;
       end else if (init_count == 1) begin
-        for (int c = 0; c < EZ_CTX_COUNT; c++) bank[c*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] <= 7'(dec_ctx_init(c));
+        for (int c = 0; c < EZ_CTX_COUNT; c++)
+        bank[c*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] <= 7'(dec_ctx_init(c));
       end
     end
     if (dec_wr_en[0]) bank[dec_wr_addr0*EZ_CTX_STATE_W+:EZ_CTX_STATE_W] <= dec_wr_data0;
@@ -346,13 +372,14 @@ module tb_dec;
   always_comb begin
     word_data = '0;
     for (int i = 0; i < 4; i++)
-      if (4 * word_index + i < stream_bytes.size()) word_data[31-8*i-:8] = stream_bytes[4*word_index+i];
+    if (4 * word_index + i < stream_bytes.size())
+      word_data[31-8*i-:8] = stream_bytes[4*word_index+i];
   end
 
   assign rbsp_valid = fe_active && offer;
-  assign rbsp_data = word_data;
-  assign rbsp_last = word_index == word_count - 1;
-  assign rbsp_bits = rbsp_last ? 6'(stream_bits - 32 * (word_count - 1)) : 6'd32;
+  assign rbsp_data  = word_data;
+  assign rbsp_last  = word_index == word_count - 1;
+  assign rbsp_bits  = rbsp_last ? 6'(stream_bits - 32 * (word_count - 1)) : 6'd32;
 
   // A back-to-back job brings its own input, taken at its start. The job
   // before it starts first and keeps the current input.
@@ -372,11 +399,11 @@ module tb_dec;
         word_count = (stream_bytes.size() + 3) / 4;
         next_stream_valid = 1'b0;
       end
-      fe_active <= word_count > 0;
+      fe_active  <= word_count > 0;
       word_index <= 0;
       if (word_count == 0) fe_done <= 1'b1;
     end else if (fe_drain) begin
-      fe_active <= 1'b0;
+      fe_active   <= 1'b0;
       drain_delay <= 3;
     end else if (rbsp_valid && rbsp_ready) begin
       offer <= $urandom_range(99) >= gap_pct;
@@ -424,7 +451,7 @@ module tb_dec;
         pair_pending <= 1'b0;
         pair_split = got.size();
         out_stream <= next_out_stream;
-        out_queue <= next_out_queue;
+        out_queue  <= next_out_queue;
       end else begin
         got_last_seen <= 1'b1;
       end
@@ -445,7 +472,9 @@ module tb_dec;
 
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
-    if (done_valid) done_log.push_back('{done_status, done_mb_count, done_err_mb, done_out_bytes, done_bins, cycle_count});
+    if (done_valid)
+      done_log.push_back('{done_status, done_mb_count, done_err_mb, done_out_bytes, done_bins,
+                         cycle_count});
   end
 
   `include "ez_cycle_watchdog.svh"
@@ -454,7 +483,8 @@ module tb_dec;
   // The limit of one job is several times what it needs with the slowest
   // input and output the testbench gives, counted from its bins, input
   // bytes, output beats and MBs.
-  function automatic longint job_limit(input int bin_count, input int byte_count, input int beats, input int mbs);
+  function automatic longint job_limit(input int bin_count, input int byte_count, input int beats,
+                                       input int mbs);
     return 20000 + 8 * longint'(bin_count) + 32 * longint'(byte_count) + 16 * longint'(beats) + 400 * longint'(mbs);
   endfunction
 
@@ -509,9 +539,11 @@ module tb_dec;
           (u_dec.u_bad.pair_valid != 2'b00 && (u_dec.u_bad.pair_ctx0 == loop_b_ctx_q ||
           u_dec.u_bad.pair_ctx1 == loop_b_ctx_q))))
         cover_forward++;
-      if (loop_paired && loop_paired_q && loop_used_q + u_dec.u_bad.used >= 7'd14) cover_full_pairs++;
+      if (loop_paired && loop_paired_q && loop_used_q + u_dec.u_bad.used >= 7'd14)
+        cover_full_pairs++;
       if (loop_paired && u_dec.u_bad.avail <= 7'd20) cover_tight_pair++;
-      if (u_dec.u_bad.req_kind == 3'd2 && u_dec.u_bad.term_bin) cover_end_phase[u_dec.u_bad.bit_phase]++;
+      if (u_dec.u_bad.req_kind == 3'd2 && u_dec.u_bad.term_bin)
+        cover_end_phase[u_dec.u_bad.bit_phase]++;
     end
     if (u_dec.u_bad.req_valid && u_dec.u_bad.in_end_reg && u_dec.u_bad.pair_valid != 2'b00 &&
         u_dec.u_bad.avail < 7'd14)
@@ -525,11 +557,12 @@ module tb_dec;
   end
 
   task automatic check_loop_cover(input string name);
-    $display("bin loop: %0d pairs at an element boundary, %0d pair writes read at once, %0d full pair runs, %0d pairs on 14 to 20 bits, %0d pair requests at the input end",
-             cover_boundary, cover_forward, cover_full_pairs, cover_tight_pair, cover_end_in_pair);
+    $display(
+        "bin loop: %0d pairs at an element boundary, %0d pair writes read at once, %0d full pair runs, %0d pairs on 14 to 20 bits, %0d pair requests at the input end",
+        cover_boundary, cover_forward, cover_full_pairs, cover_tight_pair, cover_end_in_pair);
     $display("end_of_slice_flag by bit phase: %0d %0d %0d %0d %0d %0d %0d %0d", cover_end_phase[0],
-             cover_end_phase[1], cover_end_phase[2], cover_end_phase[3], cover_end_phase[4], cover_end_phase[5],
-             cover_end_phase[6], cover_end_phase[7]);
+             cover_end_phase[1], cover_end_phase[2], cover_end_phase[3], cover_end_phase[4],
+             cover_end_phase[5], cover_end_phase[6], cover_end_phase[7]);
     check(cover_boundary > 0, name, "no pair was followed at once by another element");
     check(cover_forward > 0, name, "no context written by a pair was read by the next request");
     check(cover_full_pairs > 0, name, "no pairs used 14 bits in consecutive cycles");
@@ -582,9 +615,11 @@ module tb_dec;
     int record_beats;
     logic [127:0] trailer;
     longint limit;
-    queue_id = j.seed % 16;
+    queue_id   = j.seed % 16;
     slot_index = j.seed % 65536;
-    void'(dec_gen(j.seed, j.width, j.pic_size, j.first_mb, j.nmb, j.chroma, j.t8x8, queue_id, slot_index));
+    void'(dec_gen(
+        j.seed, j.width, j.pic_size, j.first_mb, j.nmb, j.chroma, j.t8x8, queue_id, slot_index
+    ));
     nbits = dec_encode();
     expected.delete();
     record_beats = dec_beat_count();
@@ -601,7 +636,7 @@ module tb_dec;
       stream_bytes[1] = stream_bytes[1] | 8'h80;
     end
     stream_bits = stream_bytes.size() * 8;
-    word_count = (stream_bytes.size() + 3) / 4;
+    word_count  = (stream_bytes.size() + 3) / 4;
     got.delete();
     got_last_seen = 1'b0;
     got_bad_framing = 1'b0;
@@ -638,7 +673,7 @@ module tb_dec;
     if (j.fe_error_at > 0) begin
       repeat (j.fe_error_at) @(posedge clk);
       fe_err_valid <= 1'b1;
-      fe_err_code <= EZ_ST_BUS_ERR;
+      fe_err_code  <= EZ_ST_BUS_ERR;
       @(posedge clk);
       fe_err_valid <= 1'b0;
     end
@@ -648,20 +683,28 @@ module tb_dec;
     repeat (2) @(posedge clk);
 
     // RESULTS
-    check(done_status == 8'(j.expect_status), j.name, $sformatf("status %h, expected %h", done_status, 8'(j.expect_status)));
+    check(done_status == 8'(j.expect_status), j.name, $sformatf(
+          "status %h, expected %h", done_status, 8'(j.expect_status)));
     if (j.expect_status == EZ_ST_OK) begin
       check(done_mb_count == 18'(j.nmb), j.name, $sformatf("mb_count %0d", done_mb_count));
       check(done_err_mb == 0, j.name, "err_mb not zero");
-      check(done_bins == 32'(expected_bins), j.name, $sformatf("bins %0d, expected %0d", done_bins, expected_bins));
-      check(got.size() == expected.size() + 1, j.name, $sformatf("%0d beats, expected %0d", got.size(), expected.size() + 1));
+      check(done_bins == 32'(expected_bins), j.name, $sformatf(
+            "bins %0d, expected %0d", done_bins, expected_bins));
+      check(got.size() == expected.size() + 1, j.name, $sformatf(
+            "%0d beats, expected %0d", got.size(), expected.size() + 1));
       total_bins += done_bins;
       total_cycles += done_cycles;
     end else begin
-      if (j.expect_err_mb >= 0) check(done_err_mb == 18'(j.expect_err_mb), j.name, $sformatf("err_mb %0d, expected %0d", done_err_mb, j.expect_err_mb));
-      if (j.expect_mb_count >= 0) check(done_mb_count == 18'(j.expect_mb_count), j.name, $sformatf("mb_count %0d, expected %0d", done_mb_count, j.expect_mb_count));
+      if (j.expect_err_mb >= 0)
+        check(done_err_mb == 18'(j.expect_err_mb), j.name, $sformatf(
+              "err_mb %0d, expected %0d", done_err_mb, j.expect_err_mb));
+      if (j.expect_mb_count >= 0)
+        check(done_mb_count == 18'(j.expect_mb_count), j.name, $sformatf(
+              "mb_count %0d, expected %0d", done_mb_count, j.expect_mb_count));
       check(got.size() >= 1, j.name, "no trailer");
       // A failing job names the first MB it did not output.
-      check(done_err_mb == 18'(j.first_mb) + done_mb_count, j.name, "err_mb is not the first MB left out");
+      check(done_err_mb == 18'(j.first_mb) + done_mb_count, j.name,
+            "err_mb is not the first MB left out");
     end
     for (int i = 0; i + 1 < got.size() && i < expected.size(); i++)
       if (got[i] !== expected[i]) begin
@@ -678,12 +721,15 @@ module tb_dec;
       check(trailer[EZ_R_T_QUEUE+:4] == 4'(queue_id), j.name, "trailer queue_id");
       check(trailer[EZ_R_T_INDEX+:16] == 16'(slot_index), j.name, "trailer slot_index");
     end
-    if (j.stream != 0 || j.out_cap >= 16) check(done_out_bytes == 32'(16 * got.size()), j.name, "out_bytes");
+    if (j.stream != 0 || j.out_cap >= 16)
+      check(done_out_bytes == 32'(16 * got.size()), j.name, "out_bytes");
     if (j.stream == 0) check(done_out_bytes <= 32'(j.out_cap), j.name, "out_bytes above out_cap");
-    $display("%s: status %h, %0d MBs, %0d beats, %0d bins in %0d cycles", j.name, done_status, done_mb_count, got.size(), done_bins, done_cycles);
+    $display("%s: status %h, %0d MBs, %0d beats, %0d bins in %0d cycles", j.name, done_status,
+             done_mb_count, got.size(), done_bins, done_cycles);
   endtask
 
-  function automatic job_t ok_job(string name, int seed, int width, int first_mb, int nmb, int chroma, int t8x8, int stream);
+  function automatic job_t ok_job(string name, int seed, int width, int first_mb, int nmb,
+                                  int chroma, int t8x8, int stream);
     job_t j;
     j.name = name;
     j.seed = seed;
@@ -725,7 +771,9 @@ module tb_dec;
     int nbits;
     int queue_id = j.seed % 16;
     int slot_index = j.seed % 65536;
-    void'(dec_gen(j.seed, j.width, j.pic_size, j.first_mb, j.nmb, j.chroma, j.t8x8, queue_id, slot_index));
+    void'(dec_gen(
+        j.seed, j.width, j.pic_size, j.first_mb, j.nmb, j.chroma, j.t8x8, queue_id, slot_index
+    ));
     nbits = dec_encode();
     pair_expected[k].delete();
     for (int i = 0; i < dec_beat_count(); i++) begin
@@ -757,19 +805,27 @@ module tb_dec;
                                 input int beat_count);
     logic [127:0] trailer;
     string name = j.name;
-    check(d.status == 8'(j.expect_status), name, $sformatf("status %h, expected %h", d.status, 8'(j.expect_status)));
+    check(d.status == 8'(j.expect_status), name, $sformatf(
+          "status %h, expected %h", d.status, 8'(j.expect_status)));
     if (j.expect_status == EZ_ST_OK) begin
       check(d.mb_count == 18'(j.nmb), name, $sformatf("mb_count %0d", d.mb_count));
       check(d.err_mb == 0, name, "err_mb not zero");
-      check(d.bin_count == 32'(pair_bins[k]), name, $sformatf("bins %0d, expected %0d", d.bin_count, pair_bins[k]));
-      check(beat_count == pair_expected[k].size() + 1, name, $sformatf("%0d beats, expected %0d", beat_count, pair_expected[k].size() + 1));
+      check(d.bin_count == 32'(pair_bins[k]), name, $sformatf(
+            "bins %0d, expected %0d", d.bin_count, pair_bins[k]));
+      check(beat_count == pair_expected[k].size() + 1, name, $sformatf(
+            "%0d beats, expected %0d", beat_count, pair_expected[k].size() + 1));
     end else begin
-      if (j.expect_err_mb >= 0) check(d.err_mb == 18'(j.expect_err_mb), name, $sformatf("err_mb %0d, expected %0d", d.err_mb, j.expect_err_mb));
-      if (j.expect_mb_count >= 0) check(d.mb_count == 18'(j.expect_mb_count), name, $sformatf("mb_count %0d, expected %0d", d.mb_count, j.expect_mb_count));
+      if (j.expect_err_mb >= 0)
+        check(d.err_mb == 18'(j.expect_err_mb), name, $sformatf(
+              "err_mb %0d, expected %0d", d.err_mb, j.expect_err_mb));
+      if (j.expect_mb_count >= 0)
+        check(d.mb_count == 18'(j.expect_mb_count), name, $sformatf(
+              "mb_count %0d, expected %0d", d.mb_count, j.expect_mb_count));
     end
     for (int i = 0; i + 1 < beat_count && i < pair_expected[k].size(); i++)
       if (got[first_beat+i] !== pair_expected[k][i]) begin
-        check(1'b0, name, $sformatf("beat %0d is %h, expected %h", i, got[first_beat+i], pair_expected[k][i]));
+        check(1'b0, name, $sformatf(
+              "beat %0d is %h, expected %h", i, got[first_beat+i], pair_expected[k][i]));
         break;
       end
     check(beat_count >= 1, name, "no trailer");
@@ -782,9 +838,11 @@ module tb_dec;
       check(trailer[EZ_R_T_QUEUE+:4] == 4'(j.seed % 16), name, "trailer queue_id");
       check(trailer[EZ_R_T_INDEX+:16] == 16'(j.seed % 65536), name, "trailer slot_index");
     end
-    if (j.stream != 0 || j.out_cap >= 16) check(d.out_bytes == 32'(16 * beat_count), name, "out_bytes");
+    if (j.stream != 0 || j.out_cap >= 16)
+      check(d.out_bytes == 32'(16 * beat_count), name, "out_bytes");
     if (j.stream == 0) check(d.out_bytes <= 32'(j.out_cap), name, "out_bytes above out_cap");
-    $display("%s: status %h, %0d MBs, %0d beats, %0d bins", name, d.status, d.mb_count, beat_count, d.bin_count);
+    $display("%s: status %h, %0d MBs, %0d beats, %0d bins", name, d.status, d.mb_count, beat_count,
+             d.bin_count);
   endtask
 
   task automatic run_pair(input job_t a, input job_t b, input int mode);
@@ -795,7 +853,8 @@ module tb_dec;
     pair_slice(0, a);
     pair_slice(1, b);
     first_limit = job_limit(pair_bins[0], pair_bytes[0].size(), pair_expected[0].size() + 1, a.nmb);
-    second_limit = job_limit(pair_bins[1], pair_bytes[1].size(), pair_expected[1].size() + 1, b.nmb);
+    second_limit =
+        job_limit(pair_bins[1], pair_bytes[1].size(), pair_expected[1].size() + 1, b.nmb);
     if (mode == PAIR_MARKED) pair_job[1][EZ_J_ABORT] = 1'b1;
     stream_bytes = pair_bytes[0];
     stream_bits = stream_bytes.size() * 8;
@@ -870,7 +929,19 @@ module tb_dec;
       return;
     end
     real_ctx = 1'b1;
-    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", width, pic_size, first_mb, qp, chroma, t8x8, slice_type, nbytes, nmb) == 9) begin
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        width,
+        pic_size,
+        first_mb,
+        qp,
+        chroma,
+        t8x8,
+        slice_type,
+        nbytes,
+        nmb
+    ) == 9) begin
       string name = $sformatf("%s slice %0d", path, slice_count);
       int mismatch;
       stream_bytes.delete();
@@ -880,7 +951,7 @@ module tb_dec;
         stream_bytes.push_back(8'(b));
       end
       stream_bits = nbytes * 8;
-      word_count = (nbytes + 3) / 4;
+      word_count  = (nbytes + 3) / 4;
       got.delete();
       got_last_seen = 1'b0;
       got_bad_framing = 1'b0;
@@ -908,28 +979,53 @@ module tb_dec;
       do @(posedge clk); while (!done_valid);
       disarm();
       repeat (2) @(posedge clk);
-      check(done_status == EZ_ST_OK, name, $sformatf("status %h at MB %0d", done_status, done_err_mb));
-      check(done_mb_count == 18'(nmb), name, $sformatf("mb_count %0d, expected %0d", done_mb_count, nmb));
+      check(done_status == EZ_ST_OK, name, $sformatf("status %h at MB %0d", done_status, done_err_mb
+            ));
+      check(done_mb_count == 18'(nmb), name, $sformatf(
+            "mb_count %0d, expected %0d", done_mb_count, nmb));
       dec_setup(width, pic_size, first_mb, chroma, t8x8);
-      for (int c = 0; c < EZ_CTX_COUNT; c++) dec_set_init(c, int'(init_snapshot[c*EZ_CTX_STATE_W+:EZ_CTX_STATE_W]));
-      for (int i = 0; i + 1 < got.size(); i++) dec_put_beat(got[i][31:0], got[i][63:32], got[i][95:64], got[i][127:96]);
+      for (int c = 0; c < EZ_CTX_COUNT; c++)
+      dec_set_init(c, int'(init_snapshot[c*EZ_CTX_STATE_W+:EZ_CTX_STATE_W]));
+      for (int i = 0; i + 1 < got.size(); i++)
+      dec_put_beat(got[i][31:0], got[i][63:32], got[i][95:64], got[i][127:96]);
       for (int i = 0; i < nbytes; i++) dec_put_byte(int'(stream_bytes[i]));
       mismatch = dec_reencode();
       check(mismatch < 0, name, $sformatf("re-encoded slice differs at bit %0d", mismatch));
       total_bins += done_bins;
       total_cycles += done_cycles;
-      $display("%s: status %h, %0d MBs, %0d beats, %0d bins in %0d cycles", name, done_status, done_mb_count, got.size(), done_bins, done_cycles);
+      $display("%s: status %h, %0d MBs, %0d beats, %0d bins in %0d cycles", name, done_status,
+               done_mb_count, got.size(), done_bins, done_cycles);
       slice_count++;
     end
     $fclose(fd);
     real_ctx = 1'b0;
   endtask
 
+  // MBAFF PAIR COVERAGE
+  // Held skipped tops, second requests of an MB and pairs whose field flag
+  // was inferred must all be seen by the interlaced runs.
+  int held_tops = 0;
+  int second_requests = 0;
+  int skipped_pairs = 0;
+  logic [17:0] last_req_addr = '1;
+  always @(posedge clk) begin
+    if (rec_valid && rec_ready && rec_kind == 2'd1 && rec_data[120]) held_tops++;
+    if (rec_valid && rec_ready && rec_kind == 2'd1 && rec_data[24] && rec_data[0] &&
+        u_dec.u_parse.pair_reg[2])
+      skipped_pairs++;
+    if (nbr_req_valid && nbr_req_ready) begin
+      if (nbr_req_mb_addr == last_req_addr) second_requests++;
+      last_req_addr <= nbr_req_mb_addr;
+    end
+    if (nbr_slice_start) last_req_addr <= '1;
+  end
+
   // CONTEXT BANK AFTER EVERY MB
   // The bank in the cycle after an MB's neighbor update must equal the
   // model's states after that MB.
   string ctx_job_name;
   bit ctx_watch = 1'b0;
+  bit ctx_islice = 1'b0;  // contexts 11 to 59 have no I-slice initialization
   int ctx_mb = 0;
   int ctx_compared = 0;
   logic upd_taken_q = 1'b0;
@@ -942,11 +1038,16 @@ module tb_dec;
         ctx_compared++;
         if (dec_state !== expected_bank) begin
           for (int c = 0; c < EZ_CTX_COUNT; c++)
-            if (dec_state[7*c+:7] !== expected_bank[7*c+:7]) begin
-              check(1'b0, ctx_job_name, $sformatf("after MB %0d context %0d is %h, model %h", ctx_mb,
-                                                  c, dec_state[7*c+:7], expected_bank[7*c+:7]));
-              break;
-            end
+          if (dec_state[7*c+:7] !== expected_bank[7*c+:7] && !(ctx_islice && c >= 11 && c <= 59)) begin
+            check(1'b0, ctx_job_name, $sformatf(
+                  "after MB %0d context %0d is %h, model %h",
+                  ctx_mb,
+                  c,
+                  dec_state[7*c+:7],
+                  expected_bank[7*c+:7]
+                  ));
+            break;
+          end
         end
       end
       ctx_mb++;
@@ -956,12 +1057,12 @@ module tb_dec;
   // SLICES FROM THE REFERENCE MODEL
   // The model generates and encodes a slice, and its own decode gives the
   // records and trailer that must come out, beat for beat.
-  task automatic run_model(input int seed, input int width, input int pic_size, input int first_mb,
-                           input int nmb, input int chroma, input int t8x8, input int qp,
-                           input int heavy, input int pcm_pct, input int cut_pct,
-                           input int slice_type = 2, input int nref0 = 0, input int nref1 = 0,
-                           input int direct8x8 = 1, input int init_idc = 0,
-                           input int dec_nref0 = -1, input int dec_pic_size = -1);
+  task automatic run_model(
+      input int seed, input int width, input int pic_size, input int first_mb, input int nmb,
+      input int chroma, input int t8x8, input int qp, input int heavy, input int pcm_pct,
+      input int cut_pct, input int slice_type = 2, input int nref0 = 0, input int nref1 = 0,
+      input int direct8x8 = 1, input int init_idc = 0, input int dec_nref0 = -1,
+      input int dec_pic_size = -1, input int field_pic = 0, input int mbaff = 0);
     string name = $sformatf("model_%0d", seed);
     byte unsigned nal[$];
     byte unsigned rbsp[$];
@@ -983,6 +1084,9 @@ module tb_dec;
     void'(ez_model_set(EZ_P_WIDTH, width));
     void'(ez_model_set(EZ_P_PIC_SIZE, pic_size));
     void'(ez_model_set(EZ_P_FIRST_MB, first_mb));
+    void'(ez_model_set(EZ_P_FIELD_PIC, field_pic));
+    void'(ez_model_set(EZ_P_MBAFF, mbaff));
+    void'(ez_model_set(EZ_P_BOTTOM_FIELD, field_pic && seed % 2));
     void'(ez_model_set(EZ_P_STREAM, 1));
     void'(ez_model_set(EZ_P_QUEUE, seed % 16));
     void'(ez_model_set(EZ_P_INDEX, seed % 65536));
@@ -990,6 +1094,7 @@ module tb_dec;
     void'(ez_model_set(EZ_G_PCM_PCT, pcm_pct));
     void'(ez_model_set(EZ_G_HEAVY, heavy));
     void'(ez_model_set(EZ_G_PCM_ALIGN_RANDOM, 1));
+    if (mbaff) void'(ez_model_set(EZ_G_PAIR_ALT, seed % 3 == 0));
     void'(ez_model_gen_slice(seed));
     void'(ez_model_write_header());
     check(ez_model_encode() == EZ_ST_OK, name, "model encode failed");
@@ -1015,7 +1120,8 @@ module tb_dec;
     void'(ez_model_decode());
 
     // Start code, NAL header, emulation prevention, header bits and alignment.
-    for (int i = 0; i < ez_model_buf_len(EZ_BUF_NAL); i++) nal.push_back(8'(ez_model_buf_byte(EZ_BUF_NAL, i)));
+    for (int i = 0; i < ez_model_buf_len(EZ_BUF_NAL); i++)
+      nal.push_back(8'(ez_model_buf_byte(EZ_BUF_NAL, i)));
     pos = 0;
     while (pos + 2 < nal.size() && !(nal[pos] == 0 && nal[pos+1] == 0 && nal[pos+2] == 1)) pos++;
     for (int i = pos + 4; i < nal.size(); i++) begin
@@ -1030,7 +1136,7 @@ module tb_dec;
     stream_bytes.delete();
     for (int i = pos; i < rbsp.size(); i++) stream_bytes.push_back(rbsp[i]);
     stream_bits = stream_bytes.size() * 8;
-    word_count = (stream_bytes.size() + 3) / 4;
+    word_count  = (stream_bytes.size() + 3) / 4;
 
     got.delete();
     got_last_seen = 1'b0;
@@ -1050,13 +1156,17 @@ module tb_dec;
     job[EZ_J_DESC+EZ_D_WIDTH+:10] = 10'(width);
     job[EZ_J_DESC+EZ_D_PIC_SIZE+:18] = 18'(pic_size);
     job[EZ_J_DESC+EZ_D_FIRST_MB+:18] = 18'(first_mb);
+    job[EZ_J_DESC+EZ_D_FIELD_PIC] = field_pic != 0;
+    job[EZ_J_DESC+EZ_D_MBAFF] = mbaff != 0;
     job[EZ_J_QUEUE+:4] = out_queue;
     job[EZ_J_INDEX+:16] = 16'(seed % 65536);
     job[EZ_J_STREAM] = 1'b1;
     ctx_job_name = name;
+    ctx_islice = slice_type == 2;
     ctx_mb = 0;
     ctx_watch = 1'b1;
-    limit = job_limit(ez_model_get(EZ_RES_BINS), stream_bytes.size(), ez_model_buf_len(EZ_BUF_DEC), nmb);
+    limit = job_limit(ez_model_get(EZ_RES_BINS), stream_bytes.size(), ez_model_buf_len(EZ_BUF_DEC),
+                      nmb);
     arm({name, " job taken"}, limit);
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
@@ -1069,9 +1179,12 @@ module tb_dec;
     real_ctx = 1'b0;
 
     nexp = ez_model_buf_len(EZ_BUF_DEC);
-    check(done_status == 8'(ez_model_get(EZ_RES_STATUS)), name, $sformatf("status %h, model %h", done_status, ez_model_get(EZ_RES_STATUS)));
-    check(done_mb_count == 18'(ez_model_get(EZ_RES_MB_COUNT)), name, "mb_count differs from the model");
-    check(done_bins == 32'(ez_model_get(EZ_RES_BINS)), name, $sformatf("bins %0d, model %0d", done_bins, ez_model_get(EZ_RES_BINS)));
+    check(done_status == 8'(ez_model_get(EZ_RES_STATUS)), name, $sformatf(
+          "status %h, model %h", done_status, ez_model_get(EZ_RES_STATUS)));
+    check(done_mb_count == 18'(ez_model_get(EZ_RES_MB_COUNT)), name,
+          "mb_count differs from the model");
+    check(done_bins == 32'(ez_model_get(EZ_RES_BINS)), name, $sformatf(
+          "bins %0d, model %0d", done_bins, ez_model_get(EZ_RES_BINS)));
     check(got.size() == nexp, name, $sformatf("%0d beats, model %0d", got.size(), nexp));
     for (int i = 0; i < nexp && i < got.size(); i++) begin
       ez_model_buf_beat(EZ_BUF_DEC, i, expected_beat);
@@ -1082,7 +1195,8 @@ module tb_dec;
     end
     total_bins += done_bins;
     total_cycles += done_cycles;
-    $display("%s: status %h, %0d MBs, %0d beats, %0d bins in %0d cycles", name, done_status, done_mb_count, got.size(), done_bins, done_cycles);
+    $display("%s: status %h, %0d MBs, %0d beats, %0d bins in %0d cycles", name, done_status,
+             done_mb_count, got.size(), done_bins, done_cycles);
   endtask
 
   // TESTS
@@ -1100,11 +1214,17 @@ module tb_dec;
     if ($value$plusargs("model=%d", model_runs)) begin
       for (int t = 0; t < model_runs; t++) begin
         automatic int w = 1 + (base_seed + t) % 6;
-        run_model(base_seed * 100 + t, w, w * (2 + t % 3), (t % 3) * w / 2, 4 + t % 9, t % 2, (t / 2) % 2,
-                  10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 30 : 5, (t % 7) == 6 ? 1 + t % 60 : 0);
+        run_model(base_seed * 100 + t, w, w * (2 + t % 3), (t % 3) * w / 2, 4 + t % 9, t % 2,
+                  (t / 2) % 2, 10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 30 : 5,
+                  (t % 7) == 6 ? 1 + t % 60 : 0);
       end
       if (total_cycles > 0)
-        $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
+        $display(
+            "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
+            total_bins,
+            total_cycles,
+            real'(total_bins) / real'(total_cycles)
+        );
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
@@ -1122,14 +1242,59 @@ module tb_dec;
         // Every tenth slice has a starved input.
         gap_pct = (t % 10 == 9) ? 80 : 10;
         run_model(s, w, w * (2 + t % 3), (t % 3) * w / 2, 6 + t % 11, (t / 2) % 2, (t / 4) % 2,
-                  10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 20 : 3, (t % 9) == 8 ? 1 + t % 60 : 0,
-                  st, n0, n1, (t / 3) % 2, t % 3);
+                  10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 20 : 3,
+                  (t % 9) == 8 ? 1 + t % 60 : 0, st, n0, n1, (t / 3) % 2, t % 3);
       end
       if (total_cycles > 0)
-        $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
+        $display(
+            "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
+            total_bins,
+            total_cycles,
+            real'(total_bins) / real'(total_cycles)
+        );
       $display("context banks compared after %0d MBs", ctx_compared);
       check(ctx_compared > 0, "model_pb", "no context bank was compared");
       check_loop_cover("model_pb");
+      $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
+      if (failures != 0) $error("%0d checks failed", failures);
+      $finish;
+    end
+
+    // Field pictures and MBAFF frames from the model, in I, P and B slices,
+    // with pair flags and skips mixed and up to 32 references in a field.
+    if ($value$plusargs("model_il=%d", model_runs)) begin
+      int field_seen = 0;
+      int mbaff_seen = 0;
+      for (int t = 0; t < model_runs; t++) begin
+        automatic int s = base_seed * 100 + t;
+        automatic int w = 1 + s % 5;
+        automatic int rows = 2 * (1 + t % 3);
+        automatic int il_mbaff = t % 3 != 0;
+        automatic int st = (t / 3) % 3;
+        automatic int n0 = (t % 4 == 0) ? 0 : il_mbaff ? (s * 7) % 16 : (s * 7) % 32;
+        automatic int n1 = (t % 5 == 0) ? 0 : il_mbaff ? (s * 11) % 16 : (s * 11) % 32;
+        automatic int first = il_mbaff ? (t % 2) * w / 2 : (t % 3) * w / 2;
+        gap_pct = (t % 10 == 9) ? 80 : 10;
+        run_model(s, w, w * rows, first, il_mbaff ? 2 * (3 + t % 7) : 5 + t % 9, (t / 2) % 2,
+                  (t / 4) % 2, 10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 10 : 2,
+                  (t % 11) == 10 ? 1 + t % 60 : 0, st, n0, n1, 1, st == 2 ? 0 : t % 3, -1, -1,
+                  !il_mbaff, il_mbaff);
+        if (il_mbaff) mbaff_seen++;
+        else field_seen++;
+      end
+      $display(
+          "%0d field and %0d MBAFF slices, %0d held top MBs, %0d skipped pairs, %0d second requests",
+          field_seen, mbaff_seen, held_tops, skipped_pairs, second_requests);
+      check(held_tops > 0 && skipped_pairs > 0 && second_requests > 0, "model_il",
+            "a pair case was not reached");
+      if (total_cycles > 0)
+        $display(
+            "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
+            total_bins,
+            total_cycles,
+            real'(total_bins) / real'(total_cycles)
+        );
+      $display("context banks compared after %0d MBs", ctx_compared);
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
@@ -1145,14 +1310,17 @@ module tb_dec;
         automatic int w = 2 + s % 4;
         automatic int n = w * 3;
         if (t % 2 == 0)
-          run_model(s, w, n, 0, n, 1, t % 3 == 0, 20, 0, 3, 0, t % 4 == 0, 3 + t % 5, 2, 1, t % 3, 1 + t % 2);
+          run_model(s, w, n, 0, n, 1, t % 3 == 0, 20, 0, 3, 0, t % 4 == 0, 3 + t % 5, 2, 1, t % 3,
+                    1 + t % 2);
         else
-          run_model(s, w, n, 0, n, t % 4 == 1, 1, 24, 0, 3, 0, t % 4 == 3, 1, 1, 1, t % 3, -1, n - 1 - t % w);
+          run_model(s, w, n, 0, n, t % 4 == 1, 1, 24, 0, 3, 0, t % 4 == 3, 1, 1, 1, t % 3, -1,
+                    n - 1 - t % w);
         if (done_status == EZ_ST_DEC_SYNTAX) syntax_seen++;
         if (done_status == EZ_ST_DEC_OVERRUN) overrun_seen++;
       end
       $display("%0d slices ended with DEC_SYNTAX, %0d with DEC_OVERRUN", syntax_seen, overrun_seen);
-      check(syntax_seen > 0 && overrun_seen > 0, "model_pb_errors", "an error kind was not reached");
+      check(syntax_seen > 0 && overrun_seen > 0, "model_pb_errors",
+            "an error kind was not reached");
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
@@ -1161,7 +1329,12 @@ module tb_dec;
     if ($value$plusargs("slices=%s", slice_file)) begin
       run_file(slice_file);
       if (total_cycles > 0)
-        $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
+        $display(
+            "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
+            total_bins,
+            total_cycles,
+            real'(total_bins) / real'(total_cycles)
+        );
       $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
       if (failures != 0) $error("%0d checks failed", failures);
       $finish;
@@ -1171,7 +1344,8 @@ module tb_dec;
     for (int t = 0; t < 24; t++) begin
       automatic int s = base_seed * 1000 + t;
       automatic int w = 1 + t % 5;
-      j = ok_job($sformatf("random_%0d", t), s, w, (t % 4) * w, 2 + t % 9, t % 2, (t / 2) % 2, (t / 4) % 2);
+      j = ok_job($sformatf("random_%0d", t), s, w, (t % 4) * w, 2 + t % 9, t % 2, (t / 2) % 2,
+                 (t / 4) % 2);
       run_job(j);
     end
 
@@ -1246,26 +1420,27 @@ module tb_dec;
 
     j = ok_job("bad_qp_delta", base_seed * 4000 + 9, 4, 4, 8, 1, 0, 0);
     dec_inject(1, 3);
-    j.expect_status = EZ_ST_DEC_SYNTAX;
-    j.expect_err_mb = 7;
+    j.expect_status   = EZ_ST_DEC_SYNTAX;
+    j.expect_err_mb   = 7;
     j.expect_mb_count = 3;
     run_job(j);
 
     j = ok_job("bad_level", base_seed * 4000 + 10, 4, 0, 8, 1, 0, 1);
     dec_inject(2, 5);
-    j.expect_status = EZ_ST_DEC_SYNTAX;
-    j.expect_err_mb = 5;
+    j.expect_status   = EZ_ST_DEC_SYNTAX;
+    j.expect_err_mb   = 5;
     j.expect_mb_count = 5;
     run_job(j);
 
     // An mvd of +32768 ends the slice at its sign, and a UEG3 suffix with
     // twelve prefix ones at the twelfth.
     for (int kind = 3; kind <= 4; kind++) begin
-      j = ok_job($sformatf("bad_mvd_%0d", kind), base_seed * 4000 + 20 + kind, 4, 2, 8, 1, 0, kind == 3);
+      j = ok_job($sformatf("bad_mvd_%0d", kind), base_seed * 4000 + 20 + kind, 4, 2, 8, 1, 0,
+                 kind == 3);
       j.slice_type = 0;
       dec_inject(kind, 3);
-      j.expect_status = EZ_ST_DEC_SYNTAX;
-      j.expect_err_mb = 5;
+      j.expect_status   = EZ_ST_DEC_SYNTAX;
+      j.expect_err_mb   = 5;
       j.expect_mb_count = 3;
       run_job(j);
     end
@@ -1297,8 +1472,30 @@ module tb_dec;
     for (int t = 0; t < 8; t++) begin
       job_t a;
       job_t b;
-      a = ok_job($sformatf("pair_%0d_first", t), base_seed * 5000 + 2 * t, 4, 0, 4 + t % 5, 1, t % 2, (t / 2) % 2 == 0);
-      b = ok_job($sformatf("pair_%0d_second", t), base_seed * 5000 + 2 * t + 1, 3, 3, 2 + t % 4, t % 2, 1, t % 3 != 1);
+      a = ok_job(
+          $sformatf(
+              "pair_%0d_first", t
+          ),
+          base_seed * 5000 + 2 * t,
+          4,
+          0,
+          4 + t % 5,
+          1,
+          t % 2,
+          (t / 2) % 2 == 0
+      );
+      b = ok_job(
+          $sformatf(
+              "pair_%0d_second", t
+          ),
+          base_seed * 5000 + 2 * t + 1,
+          3,
+          3,
+          2 + t % 4,
+          t % 2,
+          1,
+          t % 3 != 1
+      );
       run_pair(a, b, PAIR_PLAIN);
     end
 
@@ -1334,7 +1531,12 @@ module tb_dec;
 
     check_loop_cover("bin_loop");
     if (total_cycles > 0)
-      $display("throughput: %0d bins in %0d cycles, %0.3f bins per cycle", total_bins, total_cycles, real'(total_bins) / real'(total_cycles));
+      $display(
+          "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
+          total_bins,
+          total_cycles,
+          real'(total_bins) / real'(total_cycles)
+      );
     $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
     if (failures != 0) $error("%0d checks failed", failures);
     $finish;
