@@ -211,6 +211,11 @@ module tb_cavlc_enc;
   int corner_pcm = 0;
   int corner_full = 0;
   int corner_escape = 0;
+  int field_pairs = 0;  // MBAFF pairs with mb_field_decoding_flag 1
+  int bottom_flags = 0;  // coded bottom MBs after a skipped top
+  int skipped_pairs = 0;
+  int cut_slices = 0;  // MBAFF record streams cut after a top MB
+  bit top_skipped = 0;
 
   bit done_seen = 0;
   logic [31:0] seen_bits;
@@ -256,6 +261,14 @@ module tb_cavlc_enc;
       in_job <= 1;
       if (rb_kind == EZ_RB_BLOCK) coefficients <= coefficients + $countones(rb_data[63:0]);
       if (rb_kind == EZ_RB_HDR && rb_data[EZ_R_SKIP]) corner_skip++;
+      if (rb_kind == EZ_RB_HDR && job_mbaff) begin
+        if (rb_data[EZ_R_FIELD] && !rb_data[EZ_R_MB_ADDR]) field_pairs++;
+        if (rb_data[EZ_R_MB_ADDR] && top_skipped) begin
+          if (rb_data[EZ_R_SKIP]) skipped_pairs++;
+          else bottom_flags++;
+        end
+        top_skipped = !rb_data[EZ_R_MB_ADDR] && rb_data[EZ_R_SKIP];
+      end
       if (rb_kind == EZ_RB_PCM) corner_pcm++;
       if (rb_kind == EZ_RB_BLOCK && rb_data[EZ_R_CAT+:4] == EZ_CAT_LUMA_4X4 &&
           rb_data[15:0] == 16'hffff)
@@ -331,6 +344,7 @@ module tb_cavlc_enc;
   real    lowest_rate = 100.0;
   real    lowest_interlaced_rate = 100.0;
   int     field_slices = 0;
+  int     mbaff_slices = 0;
 
   task automatic run_slice(input knobs_t k, input int seed);
     int mbs;
@@ -342,6 +356,7 @@ module tb_cavlc_enc;
     logic [511:0] desc;
     longint start_coefficients;
     int fail_beat;
+    bit cut;
     longint limit;
 
     ez_model_init();
@@ -402,8 +417,15 @@ module tb_cavlc_enc;
     do @(posedge clk); while (!(job_valid && job_ready));
     job_valid <= 1'b0;
 
+    // A failing MBAFF slice is either broken or cut after a top MB.
     fail_beat = -1;
-    if (k.fail && mbs > 1) fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
+    cut = k.fail && k.mbaff && $urandom_range(1, 0);
+    if (cut) begin
+      beats = ez_model_rec_start(EZ_BUF_REC, 2 * $urandom_range(mbs / 2 - 1, 0) + 1);
+      cut_slices++;
+    end else if (k.fail && mbs > 1) begin
+      fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
+    end
     // Records arrive with gaps, except on the slices that measure throughput.
     arm($sformatf("slice %0d records taken", seed), limit);
     for (int i = 0; i < beats; i++) begin
@@ -424,7 +446,7 @@ module tb_cavlc_enc;
 
     arm($sformatf("slice %0d done", seed), limit);
     while (!done_seen) @(posedge clk);
-    if (fail_beat >= 0) begin
+    if (fail_beat >= 0 || cut) begin
       check_failed(seed, header_bits, limit);
       return;
     end
@@ -458,6 +480,7 @@ module tb_cavlc_enc;
       if ((k.field_pic || k.mbaff) && rate < lowest_interlaced_rate) lowest_interlaced_rate = rate;
     end
     if (k.field_pic) field_slices++;
+    if (k.mbaff) mbaff_slices++;
     slices_checked++;
     pk_done_valid <= 1'b1;
     @(posedge clk);
@@ -577,7 +600,9 @@ module tb_cavlc_enc;
       end
       default: ;
     endcase
-    // Every third slice is a field, which may have up to 32 references.
+    // Every third slice is a field, every third an MBAFF frame. A field
+    // slice may have up to 32 references, and a field MB of an MBAFF frame
+    // twice its slice's.
     case (index % 3)
       1: begin
         k.field_pic = 1;
@@ -587,6 +612,16 @@ module tb_cavlc_enc;
           k.nref0 = $urandom_range(31, 0);
           k.nref1 = $urandom_range(31, 0);
         end
+      end
+      2: begin
+        k.mbaff = 1;
+        k.direct8 = 1;
+        k.height = 2 * ((k.height + 1) / 2);
+        k.first = (k.width * k.height / 2 > 1 && !k.heavy) ?
+            $urandom_range(k.width * k.height / 2 - 1, 0) : 0;
+        k.field_pct = $urandom_range(100, 0);
+        k.pair_alt = (index % 9 == 2);
+        if ($urandom_range(3, 0) == 0) k.nref0 = 15;
       end
       default: ;
     endcase
@@ -613,8 +648,14 @@ module tb_cavlc_enc;
     $display("METRIC cavlc_enc_full_blocks %0d", corner_full);
     $display("METRIC cavlc_enc_escape_levels %0d", corner_escape);
     $display("METRIC cavlc_enc_field_slices %0d", field_slices);
+    $display("METRIC cavlc_enc_mbaff_slices %0d", mbaff_slices);
+    $display("METRIC cavlc_enc_field_pairs %0d", field_pairs);
+    $display("METRIC cavlc_enc_bottom_field_flags %0d", bottom_flags);
+    $display("METRIC cavlc_enc_skipped_pairs %0d", skipped_pairs);
+    $display("METRIC cavlc_enc_cut_after_top %0d", cut_slices);
     if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0 ||
-        field_slices == 0) begin
+        field_slices == 0 || mbaff_slices == 0 || field_pairs == 0 || bottom_flags == 0 ||
+        skipped_pairs == 0 || cut_slices == 0) begin
       errors++;
       $error("a corner of the test was not reached");
     end
