@@ -231,6 +231,7 @@ module ez_cavlc_dec (
   wire out_free = !out_valid_reg || beat_ready;
   wire beat_free;  // the next body beat can be taken
   wire unstash_load;
+  wire [EZ_DATA_W-1:0] stash_data;
 
   assign beat_valid = out_valid_reg;
   assign beat_data  = out_data_reg;
@@ -573,7 +574,6 @@ module ez_cavlc_dec (
   reg [STASH_A-1:0] stash_write_reg;
   reg [STASH_A-1:0] stash_read_reg;
   reg stash_pending_reg;  // a read word waits in the RAM's output
-  wire [EZ_DATA_W-1:0] stash_data;
   wire stash_write = stash_reg && (resid_beat_valid || (own_valid && !own_header)) && !kill;
   wire stash_more = stash_read_reg != stash_write_reg;
   wire unstash = state_reg == M_UNSTASH;

@@ -46,9 +46,9 @@ static void write_nal(void)
 extern "C" {
 #endif
 
-/* Generates and encodes a CAVLC slice; returns the encoder's status. */
+/* Generates and encodes a CAVLC slice; returns the encoder's status. first_mb is in MB pairs in MBAFF. */
 int cv_gen(int seed, int slice_type, int width, int pic_size, int first_mb, int mb_count, int chroma,
-           int t8x8, int direct8x8, int nref0, int nref1)
+           int t8x8, int direct8x8, int nref0, int nref1, int field_pic, int mbaff)
 {
     int status;
 
@@ -62,6 +62,8 @@ int cv_gen(int seed, int slice_type, int width, int pic_size, int first_mb, int 
     ez_model_set(EZ_P_DIRECT8X8, direct8x8);
     ez_model_set(EZ_P_NREF0, nref0);
     ez_model_set(EZ_P_NREF1, nref1);
+    ez_model_set(EZ_P_FIELD_PIC, field_pic);
+    ez_model_set(EZ_P_MBAFF, mbaff);
     ez_model_set(EZ_P_IDR, slice_type == EZ_SLICE_I);
     ez_model_set(EZ_G_MB_COUNT, mb_count);
     ez_model_gen_slice(seed);
@@ -79,6 +81,8 @@ int cv_gen(int seed, int slice_type, int width, int pic_size, int first_mb, int 
     slice.width = width;
     slice.pic_size = pic_size;
     slice.first_mb = first_mb;
+    slice.field_pic = field_pic;
+    slice.mbaff = mbaff;
     if (status == EZ_ST_OK)
         read_nal();
     return status;
@@ -101,6 +105,8 @@ int cv_load(const char *params, const char *nal)
     slice.width = ez_model_get(EZ_P_WIDTH);
     slice.pic_size = ez_model_get(EZ_P_PIC_SIZE);
     slice.first_mb = ez_model_get(EZ_P_FIRST_MB);
+    slice.field_pic = ez_model_get(EZ_P_FIELD_PIC);
+    slice.mbaff = ez_model_get(EZ_P_MBAFF);
     read_nal();
     return ez_model_get(EZ_P_ENTROPY) == 1 ? 0 : -1;
 }
@@ -160,6 +166,58 @@ void cv_cut(int bits)
     size_t n = ((size_t)hdr_bits + (size_t)bits + 7) / 8;
     if (n < rbsp_len)
         rbsp_len = n;
+}
+
+/*
+ * Shortens the slice's last mb_skip_run by one MB, so that an MBAFF slice's data ends after a top MB.
+ * Returns -1 when the records do not end in a skip run.
+ */
+int cv_end_after_top(void)
+{
+    ez_beats in;
+    ez_mb *mbs = NULL;
+    int count = 0, err = 0, run = 0, len = 1;
+    uint32_t beat[4];
+    size_t end = 8 * rbsp_len, at, q;
+    uint8_t *out;
+
+    memset(&in, 0, sizeof in);
+    for (int i = 0; i < ez_model_buf_len(EZ_BUF_REC); i++) {
+        ez_model_buf_beat(EZ_BUF_REC, i, beat);
+        ez_beats_push(&in, beat);
+    }
+    ez_rec_parse(&slice, &in, &mbs, &count, &err, NULL);
+    for (int k = count - 1; k >= 0 && mbs[k].skip; k--)
+        run++;
+    free(mbs);
+    ez_beats_free(&in);
+    while (end > (size_t)hdr_bits && !ez_bit_at(rbsp, end - 1))
+        end--;
+    while ((run + 1) >> ((len + 1) / 2))
+        len += 2;
+    if (run == 0 || end < (size_t)hdr_bits + (size_t)len + 1)
+        return -1;
+
+    /* the run's ue(v) ends at the stop bit */
+    at = end - 1 - (size_t)len;
+    out = (uint8_t *)calloc(rbsp_len + 1, 1);
+    for (q = 0; q < at; q++)
+        if (ez_bit_at(rbsp, q))
+            out[q >> 3] |= (uint8_t)(0x80 >> (q & 7));
+    if (run > 1) {
+        int n = 0;
+        while (run >> (n + 1))
+            n++;
+        q += (size_t)n;
+        for (int b = n; b >= 0; b--, q++)
+            if ((run >> b) & 1)
+                out[q >> 3] |= (uint8_t)(0x80 >> (q & 7));
+    }
+    out[q >> 3] |= (uint8_t)(0x80 >> (q & 7));
+    free(rbsp);
+    rbsp = out;
+    rbsp_len = q / 8 + 1;
+    return 0;
 }
 
 /* Inserts count zero bits before slice data bit bit, keeping the RBSP whole bytes. */

@@ -15,7 +15,9 @@ module tb_cavlc_dec;
     input int t8x8,
     input int direct8x8,
     input int nref0,
-    input int nref1
+    input int nref1,
+    input int field_pic,
+    input int mbaff
   );
   import "DPI-C" function int cv_knob(
     input int id,
@@ -32,6 +34,7 @@ module tb_cavlc_dec;
   import "DPI-C" function int cv_word(input int i);
   import "DPI-C" function void cv_flip(input int bit_index);
   import "DPI-C" function void cv_cut(input int bits);
+  import "DPI-C" function int cv_end_after_top();
   import "DPI-C" function void cv_insert_zeros(
     input int bit_index,
     input int count
@@ -59,6 +62,8 @@ module tb_cavlc_dec;
   localparam int P_WIDTH = 12;
   localparam int P_PIC_SIZE = 13;
   localparam int P_FIRST_MB = 14;
+  localparam int P_FIELD_PIC = 20;
+  localparam int P_MBAFF = 21;
   localparam int BUF_REC = 0;
   localparam int BUF_DEC = 3;
   localparam int G_PCM_PCT = 65;
@@ -77,6 +82,8 @@ module tb_cavlc_dec;
   localparam int G_ANY_MODES = 78;
   localparam int G_PCM_ALIGN_RANDOM = 79;
   localparam int G_HEAVY = 80;
+  localparam int G_FIELD_PCT = 83;
+  localparam int G_PAIR_ALT = 84;
 
   // SETTINGS
   int   stall_pct = 10;
@@ -298,7 +305,23 @@ module tb_cavlc_dec;
   int row_skips = 0;  // a skip run crossing a row
   int last_skip_addr = -2;
   int status_seen[3];  // syntax error, trunc, overrun
+  int held_tops = 0;  // skipped top MBs sent ahead of a decoded bottom MB
+  int held_errors = 0;  // failures while a top MB is held
+  int inferred_field = 0;  // skipped pairs with an inferred flag of 1
+  int field_refs = 0;  // ref_idx read over the range of a field MB
+  int trimmed = 0;  // slices ending after a top MB
+  logic [127:0] last_header = '0;
   always @(posedge clk) begin
+    if (u_dut.state_reg == 6'd33 && beat_ready) held_tops++;
+    if ((syntax_error || trunc) && !$past(syntax_error || trunc) && u_dut.held_reg) held_errors++;
+    if (u_dut.state_reg == 6'd18 && u_dut.mb_take != 0 && u_dut.mbaff_reg && u_dut.field_reg)
+      field_refs++;
+    if (beat_valid && beat_ready && beat_kind == 2'd1) begin
+      if (mbaff && beat_data[0] && beat_data[EZ_R_SKIP] && beat_data[EZ_R_FIELD] && last_header[EZ_R_SKIP] &&
+          last_header[17:0] == beat_data[17:0] - 1)
+        inferred_field++;
+      last_header <= beat_data;
+    end
     if (u_dut.u_bits.gap_reg && !$past(u_dut.u_bits.gap_reg)) gap_slices++;
     if (u_dut.u_resid.state_reg == 3'd2 && u_dut.u_resid.take_len != 0 && !u_dut.u_resid.ones_phase &&
         u_dut.u_resid.prefix >= 16)
@@ -328,6 +351,16 @@ module tb_cavlc_dec;
     check(gap_slices > 0, "corners", "no words scanned past a full buffer");
     check(status_seen[0] > 0 && status_seen[1] > 0 && status_seen[2] > 0, "corners",
           "not every error flag was raised");
+    check(held_tops > 0, "corners", "no skipped top MB held through a decoded bottom MB");
+    check(held_errors > 0, "corners", "no failure while a top MB was held");
+    check(inferred_field > 0, "corners", "no skipped pair with an inferred field flag");
+    check(field_refs > 0, "corners", "no ref_idx of a field MB in an MBAFF frame");
+    check(trimmed > 0, "corners", "no MBAFF slice ending after a top MB");
+    $display(
+        "interlaced corners: %0d held tops, %0d failures with a held top, %0d inferred field pairs",
+        held_tops, held_errors, inferred_field);
+    $display("interlaced corners: %0d field MB ref_idx, %0d slices ending after a top MB",
+             field_refs, trimmed);
     $display(
         "corners: %0d deep escapes, %0d full trailing ones, %0d high nC, %0d I_PCM neighbors, %0d row skips",
         deep_escapes, full_ones, high_nc, pcm_neighbors, row_skips);
@@ -384,6 +417,9 @@ module tb_cavlc_dec;
     int direct8x8;
     int nref0;
     int nref1;
+    int field_pic;
+    int mbaff;  // first_mb in MB pairs when set
+    int end_after_top;  // the last skip run shortened to end after a top MB
     int flips;  // bits flipped at random
     int cut;  // slice data bits kept, 0 for all
     int pad;  // zero bytes appended to the RBSP
@@ -400,6 +436,9 @@ module tb_cavlc_dec;
   longint metric_cycles = 0;
   real metric_lowest = 1.0e9;
   string metric_name = "cavlc_dec_coeffs_per_cycle";
+  longint interlaced_coeffs = 0;
+  longint interlaced_cycles = 0;
+  real interlaced_lowest = 1.0e9;
 
   task automatic run_slice(input slice_t s);
     int status;
@@ -426,8 +465,15 @@ module tb_cavlc_dec;
           s.t8x8,
           s.direct8x8,
           s.nref0,
-          s.nref1
+          s.nref1,
+          s.field_pic,
+          s.mbaff
       );
+      // A slice whose records do not end in a skip run is left out.
+      if (status == EZ_ST_OK && s.end_after_top) begin
+        if (cv_end_after_top() != 0) return;
+        trimmed++;
+      end
       if (status != EZ_ST_OK) begin
         $error("%s: the model did not encode the slice (%0h)", s.name, status);
         failures++;
@@ -468,7 +514,9 @@ module tb_cavlc_dec;
     words.delete();
     for (int i = 0; i < word_count; i++) words.push_back(32'(cv_word(i)));
     slice_type <= 2'(s.slice_type);
-    first_mb <= 18'(s.first_mb);
+    first_mb <= 18'(s.mbaff ? 2 * s.first_mb : s.first_mb);
+    field_pic <= s.field_pic != 0;
+    mbaff <= s.mbaff != 0;
     pic_size <= 18'(pic);
     width_mbs <= 10'(s.width);
     chroma <= s.chroma != 0;
@@ -527,6 +575,12 @@ module tb_cavlc_dec;
       kill <= 1'b1;
       wait_idle(s.name, limit);
       kill <= 1'b0;
+    end else if (s.metric && (s.field_pic || s.mbaff)) begin
+      real rate;
+      rate = real'(coeffs) / real'(cycle_count - started);
+      interlaced_coeffs += coeffs;
+      interlaced_cycles += cycle_count - started;
+      if (rate < interlaced_lowest) interlaced_lowest = rate;
     end else if (s.metric) begin
       real rate;
       rate = real'(coeffs) / real'(cycle_count - started);
@@ -598,6 +652,9 @@ module tb_cavlc_dec;
     s.direct8x8 = $urandom_range(1);
     s.nref0 = $urandom_range(3) == 0 ? 0 : $urandom_range(3) == 0 ? 1 : $urandom_range(2, 15);
     s.nref1 = $urandom_range(3) == 0 ? 0 : $urandom_range(3) == 0 ? 1 : $urandom_range(2, 15);
+    s.field_pic = 0;
+    s.mbaff = 0;
+    s.end_after_top = 0;
     s.flips = 0;
     s.cut = 0;
     s.pad = 0;
@@ -643,6 +700,8 @@ module tb_cavlc_dec;
       s.direct8x8 = cv_param(P_DIRECT8X8);
       s.nref0 = cv_param(P_NREF0);
       s.nref1 = cv_param(P_NREF1);
+      s.field_pic = cv_param(P_FIELD_PIC);
+      s.mbaff = cv_param(P_MBAFF);
       s.loaded = 1;
       s.metric = s.slice_type == EZ_SLICE_I;
       run_slice(s);
@@ -672,6 +731,12 @@ module tb_cavlc_dec;
     void'(cv_knob(G_ANY_MODES, 1));
     void'(cv_knob(G_PCM_ALIGN_RANDOM, 1));
     void'(cv_knob(G_HEAVY, 0));
+  endtask
+
+  task automatic interlaced_knobs();
+    random_knobs();
+    void'(cv_knob(G_FIELD_PCT, $urandom_range(2) * 50));
+    void'(cv_knob(G_PAIR_ALT, $urandom_range(3) == 0));
   endtask
 
   task automatic random_slices();
@@ -751,7 +816,9 @@ module tb_cavlc_dec;
             s.t8x8,
             s.direct8x8,
             s.nref0,
-            s.nref1
+            s.nref1,
+            s.field_pic,
+            s.mbaff
         ));
         s.cut = $urandom_range(1, cv_bits());
       end
@@ -808,7 +875,112 @@ module tb_cavlc_dec;
       s.metric = 1;
       run_slice(s);
     end
+
+    // FIELD PICTURES
+    // A field slice decodes as a progressive frame over its own MB grid, with
+    // up to 32 references.
+    for (int n = 0; n < 30; n++) begin
+      interlaced_knobs();
+      s = random_slice($sformatf("field_%0d", n), base_seed * 1000 + 700 + n);
+      s.field_pic = 1;
+      s.direct8x8 = 1;
+      if ($urandom_range(2) == 0) s.nref0 = $urandom_range(16, 31);
+      if ($urandom_range(2) == 0) s.nref1 = $urandom_range(16, 31);
+      if (n % 5 == 4) s.flips = $urandom_range(1, 3);
+      run_slice(s);
+    end
+
+    // MBAFF FRAMES
+    for (int n = 0; n < 80; n++) begin
+      interlaced_knobs();
+      if (n % 3 == 0) void'(cv_knob(G_SKIP_PCT, 60));
+      s = random_mbaff($sformatf("mbaff_%0d", n), base_seed * 1000 + 800 + n);
+      case (n % 8)
+        5: s.flips = $urandom_range(1, 3);
+        6: s.cut = -1;
+        7: begin
+          s.mb_count = 0;
+          s.decode_pic_size = 2 * s.width *
+              $urandom_range(s.first_mb / s.width + 1, s.pic_size / (2 * s.width));
+        end
+        default: ;
+      endcase
+      if (s.cut < 0) begin
+        void'(cv_gen(
+            s.seed,
+            s.slice_type,
+            s.width,
+            s.pic_size,
+            s.first_mb,
+            s.mb_count,
+            s.chroma,
+            s.t8x8,
+            s.direct8x8,
+            s.nref0,
+            s.nref1,
+            s.field_pic,
+            s.mbaff
+        ));
+        s.cut = $urandom_range(1, cv_bits());
+      end
+      run_slice(s);
+    end
+
+    // A short MBAFF slice puts a flipped bit in the pair syntax more often.
+    for (int n = 0; n < 60; n++) begin
+      interlaced_knobs();
+      void'(cv_knob(G_SKIP_PCT, 50));
+      s = random_mbaff($sformatf("mbaff_flip_%0d", n), base_seed * 1000 + 1000 + n);
+      s.first_mb = 0;
+      s.mb_count = 2 * $urandom_range(1, 3);
+      s.flips = 1;
+      run_slice(s);
+    end
+
+    // MBAFF slices whose data ends after a top MB, skipped or not
+    for (int n = 0; n < 40 && trimmed < 12; n++) begin
+      interlaced_knobs();
+      void'(cv_knob(G_SKIP_PCT, 60));
+      s = random_mbaff($sformatf("mbaff_top_end_%0d", n), base_seed * 1000 + 1100 + n);
+      s.slice_type = n % 2 == 0 ? EZ_SLICE_P : EZ_SLICE_B;
+      s.end_after_top = 1;
+      run_slice(s);
+    end
+
+    // COEFFICIENT-HEAVY INTERLACED SLICES
+    for (int n = 0; n < 6; n++) begin
+      interlaced_knobs();
+      void'(cv_knob(G_HEAVY, 1));
+      void'(cv_knob(G_PCM_PCT, 0));
+      void'(cv_knob(G_SKIP_PCT, 0));
+      void'(cv_knob(G_LEVEL_MAX, 40));
+      void'(cv_knob(G_LEVEL_LIMIT_PCT, 2));
+      s = n < 2 ? random_slice($sformatf("heavy_field_%0d", n), base_seed * 1000 + 1200 + n) :
+          random_mbaff($sformatf("heavy_mbaff_%0d", n), base_seed * 1000 + 1200 + n);
+      s.field_pic = n < 2;
+      s.direct8x8 = 1;
+      s.slice_type = n % 2 == 0 ? EZ_SLICE_I : EZ_SLICE_P;
+      s.width = 8;
+      s.pic_size = 16;
+      s.first_mb = 0;
+      s.mb_count = 0;
+      s.metric = 1;
+      run_slice(s);
+    end
   endtask
+
+  // MBAFF SLICES
+  // first_mb counts MB pairs, and the picture has whole pair rows.
+  function automatic slice_t random_mbaff(input string name, input int seed);
+    slice_t s;
+    s = random_slice(name, seed);
+    s.mbaff = 1;
+    s.direct8x8 = 1;
+    s.pic_size = 2 * s.width * $urandom_range(1, 3);
+    s.first_mb = $urandom_range(1) ? 0 : $urandom_range(s.pic_size / 2 - 1);
+    s.mb_count = $urandom_range(1) ? 0 : 2 * $urandom_range(1, s.pic_size / 2 - s.first_mb);
+    return s;
+  endfunction
 
   initial begin
     string fixture_list;
@@ -828,6 +1000,11 @@ module tb_cavlc_dec;
     if (metric_cycles > 0) begin
       $display("METRIC %s %0.3f", metric_name, real'(metric_coeffs) / real'(metric_cycles));
       $display("METRIC %s_lowest %0.3f", metric_name, metric_lowest);
+    end
+    if (interlaced_cycles > 0) begin
+      $display("METRIC %s_interlaced %0.3f", metric_name,
+               real'(interlaced_coeffs) / real'(interlaced_cycles));
+      $display("METRIC %s_interlaced_lowest %0.3f", metric_name, interlaced_lowest);
     end
     $display("%0d slices, %0d with words scanned past a full buffer", slices, gap_slices);
     $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
