@@ -56,6 +56,7 @@ module ez_cavlc_dec (
   // Only part of the shared definitions is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ez_defs.vh"
+  `include "ez_dec_parse_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -147,14 +148,11 @@ module ez_cavlc_dec (
   localparam [5:0] M_HALT = 6'd31;
   localparam [5:0] M_FIELD = 6'd32;
   localparam [5:0] M_HELD = 6'd33;
-  localparam [5:0] M_UNSTASH = 6'd34;
 
   localparam [1:0] PRED_L0 = 2'd1;
   localparam [1:0] PRED_L1 = 2'd2;
 
   localparam [6:0] UE_FAIL_LEN = 7'd32;  // bits read before 32 leading zeros fail
-  localparam integer STASH_DEPTH = 128;  // beats of one MB, header left out
-  localparam integer STASH_A = 7;
 
   // SLICE STATE
   reg [5:0] state_reg;
@@ -179,8 +177,7 @@ module ez_cavlc_dec (
 
   // MB PAIR
   reg field_reg;  // mb_field_decoding_flag of the current pair
-  reg held_reg;  // skipped top MB whose header waits for the bottom MB
-  reg stash_reg;  // beats of the bottom MB go to the stash
+  reg held_reg;  // skipped top MB that fails with its bottom MB
   wire pair_top = mbaff_reg && !mb_addr_reg[0];
 
   // NEIGHBORS
@@ -229,9 +226,6 @@ module ez_cavlc_dec (
   reg [EZ_DATA_W-1:0] out_data_reg;
   reg [1:0] out_kind_reg;
   wire out_free = !out_valid_reg || beat_ready;
-  wire beat_free;  // the next body beat can be taken
-  wire unstash_load;
-  wire [EZ_DATA_W-1:0] stash_data;
 
   assign beat_valid = out_valid_reg;
   assign beat_data  = out_data_reg;
@@ -445,7 +439,7 @@ module ez_cavlc_dec (
       .error_len   (blocks_error_len),
       .finished    (blocks_finished),
       .beat_valid  (resid_beat_valid),
-      .beat_ready  (beat_free),
+      .beat_ready  (out_free),
       .beat_data   (resid_beat_data)
   );
 
@@ -457,12 +451,12 @@ module ez_cavlc_dec (
       case (state_reg)
         M_RUN, M_MB_TYPE, M_CHROMA_PRED, M_SUB, M_CBP: if (!ue_fail) take = ue_len;
         M_PCM_ALIGN: take = {4'd0, pcm_bits};
-        M_PCM_DATA: if (count_reg[1:0] != 2'd3 || beat_free) take = 7'd32;
+        M_PCM_DATA: if (count_reg[1:0] != 2'd3 || out_free) take = 7'd32;
         M_T8X8_INTRA, M_T8X8, M_FIELD: take = 7'd1;
         M_PRED: take = window[63] ? 7'd1 : 7'd4;
         M_REF: if (ref_coded && (ref_by_bit || !ue_fail)) take = ref_len;
         M_MVD: begin
-          if (part_uses_list && !ue_fail && (!comp_reg || pair_reg != 2'd3 || beat_free))
+          if (part_uses_list && !ue_fail && (!comp_reg || pair_reg != 2'd3 || out_free))
             take = ue_len;
         end
         M_QP_DELTA: if (!ue_fail) take = ue_len;
@@ -500,9 +494,10 @@ module ez_cavlc_dec (
         own_data[EZ_R_SKIP] = 1'b1;
         own_data[EZ_R_FIELD] = field_reg;
         own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
+        own_data[EZ_DEC_HOLD] = state_reg == M_HELD;
       end
       M_COMMIT: begin
-        own_valid = !stash_reg && !resid_emitting && (one_after_pos || (stop_known && one_at_pos));
+        own_valid = !resid_emitting && (one_after_pos || (stop_known && one_at_pos));
         own_header = 1'b1;
         own_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] = mb_addr_reg;
         own_data[EZ_R_MB_TYPE+:6] = mb_type_reg;
@@ -551,62 +546,14 @@ module ez_cavlc_dec (
       out_kind_reg  <= KIND_BODY;
     end else if (out_free) begin
       out_valid_reg <= 1'b0;
-      if (resid_beat_valid && !stash_reg) begin
+      if (resid_beat_valid) begin
         out_valid_reg <= 1'b1;
         out_data_reg  <= resid_beat_data;
         out_kind_reg  <= KIND_BODY;
-      end else if (own_valid && !kill && (own_header || !stash_reg)) begin
+      end else if (own_valid && !kill) begin
         out_valid_reg <= 1'b1;
         out_data_reg  <= own_data;
         out_kind_reg  <= own_header ? KIND_HEADER : KIND_BODY;
-      end else if (unstash_load) begin
-        out_valid_reg <= 1'b1;
-        out_data_reg  <= stash_data;
-        out_kind_reg  <= KIND_BODY;
-      end
-    end
-  end
-
-  // STASH
-  // The beats of a bottom MB that follows a skipped top wait here until the
-  // bottom MB is complete, because the top MB's header must go out ahead of
-  // them and is dropped if the bottom MB fails.
-  reg [STASH_A-1:0] stash_write_reg;
-  reg [STASH_A-1:0] stash_read_reg;
-  reg stash_pending_reg;  // a read word waits in the RAM's output
-  wire stash_write = stash_reg && (resid_beat_valid || (own_valid && !own_header)) && !kill;
-  wire stash_more = stash_read_reg != stash_write_reg;
-  wire unstash = state_reg == M_UNSTASH;
-  assign unstash_load = unstash && stash_pending_reg && out_free;
-  wire stash_read = unstash && stash_more && (!stash_pending_reg || out_free);
-  assign beat_free = stash_reg || out_free;
-
-  ez_ram_1r1w #(
-      .WIDTH(EZ_DATA_W),
-      .DEPTH(STASH_DEPTH)
-  ) u_stash (
-      .clk    (clk),
-      .wr_en  (stash_write),
-      .wr_addr(stash_write_reg),
-      .wr_data(resid_beat_valid ? resid_beat_data : own_data),
-      .rd_en  (stash_read),
-      .rd_addr(stash_read_reg),
-      .rd_data(stash_data)
-  );
-
-  always @(posedge clk) begin
-    if (!aresetn || kill || state_reg == M_IDLE) begin
-      stash_write_reg <= {STASH_A{1'b0}};
-      stash_read_reg <= {STASH_A{1'b0}};
-      stash_pending_reg <= 1'b0;
-    end else begin
-      if (stash_write) stash_write_reg <= stash_write_reg + 1'b1;
-      if (stash_read) stash_read_reg <= stash_read_reg + 1'b1;
-      if (stash_read) stash_pending_reg <= 1'b1;
-      else if (unstash_load) stash_pending_reg <= 1'b0;
-      if (unstash && !stash_more && (!stash_pending_reg || unstash_load)) begin
-        stash_write_reg <= {STASH_A{1'b0}};
-        stash_read_reg  <= {STASH_A{1'b0}};
       end
     end
   end
@@ -667,7 +614,6 @@ module ez_cavlc_dec (
       mbaff_reg <= 1'b0;
       field_reg <= 1'b0;
       held_reg <= 1'b0;
-      stash_reg <= 1'b0;
       phase_reg <= 3'd0;
       run_reg <= 32'd0;
       error_len_reg <= 7'd0;
@@ -699,7 +645,6 @@ module ez_cavlc_dec (
         overrun <= 1'b0;
         trunc <= 1'b0;
         held_reg <= 1'b0;
-        stash_reg <= 1'b0;
         if (!pending) state_reg <= M_IDLE;
       end else begin
         case (state_reg)
@@ -716,7 +661,6 @@ module ez_cavlc_dec (
               mbaff_reg <= mbaff;
               field_reg <= 1'b0;
               held_reg <= 1'b0;
-              stash_reg <= 1'b0;
               phase_reg <= bit_phase;
               state_reg <= slice_type != EZ_SLICE_I ? M_RUN : mbaff ? M_FIELD : M_MB_REQ;
             end
@@ -760,8 +704,7 @@ module ez_cavlc_dec (
 
           M_SKIP_UPD: if (upd_ready) state_reg <= M_SKIP_HDR;
 
-          // The header of a skipped top MB waits until the bottom MB is
-          // decoded, and goes out just ahead of it.
+          // The header of a skipped top MB waits for the pair's flag.
           M_SKIP_HDR: begin
             if (held_reg) begin
               if (out_free) held_reg <= 1'b0;
@@ -787,26 +730,13 @@ module ez_cavlc_dec (
           M_FIELD: begin
             if (window_ok) begin
               field_reg <= window[63];
-              stash_reg <= held_reg;
-              state_reg <= M_MB_REQ;
+              state_reg <= held_reg ? M_HELD : M_MB_REQ;
             end
           end
 
-          // A complete bottom MB sends the held top MB's header, its own
-          // stashed beats, and then its header from M_COMMIT.
-          M_HELD: begin
-            if (out_free) begin
-              held_reg  <= 1'b0;
-              state_reg <= M_UNSTASH;
-            end
-          end
-
-          M_UNSTASH: begin
-            if (!stash_more && (!stash_pending_reg || unstash_load)) begin
-              stash_reg <= 1'b0;
-              state_reg <= M_COMMIT;
-            end
-          end
+          // The record emitter keeps the top MB's header until the bottom
+          // MB's header releases it, or drops it if the bottom MB fails.
+          M_HELD: if (out_free) state_reg <= M_MB_REQ;
 
           // MB START
           M_MB_REQ: begin
@@ -901,7 +831,7 @@ module ez_cavlc_dec (
             end
           end
 
-          M_INTRA_BEAT: if (beat_free) state_reg <= chroma_reg ? M_CHROMA_PRED : M_CBP;
+          M_INTRA_BEAT: if (out_free) state_reg <= chroma_reg ? M_CHROMA_PRED : M_CBP;
 
           M_CHROMA_PRED: begin
             if (window_ok) begin
@@ -945,7 +875,7 @@ module ez_cavlc_dec (
           end
 
           M_INTER_BEAT: begin
-            if (beat_free) begin
+            if (out_free) begin
               list_reg  <= 2'd0;
               part_reg  <= 2'd0;
               state_reg <= M_MVD;
@@ -990,7 +920,7 @@ module ez_cavlc_dec (
           end
 
           M_MVD_BEAT: begin
-            if (beat_free) begin
+            if (out_free) begin
               work_beat_reg <= 128'd0;
               pair_reg <= 2'd0;
               state_reg <= M_CBP;
@@ -1049,10 +979,9 @@ module ez_cavlc_dec (
               if (!one_at_pos) begin
                 trunc <= 1'b1;
                 state_reg <= M_HALT;
-              end else if (stash_reg) begin
-                state_reg <= M_HELD;
               end else if (out_free) begin
                 mb_addr_reg <= mb_addr_reg + 18'd1;
+                held_reg <= 1'b0;
                 if (!one_after_pos && pair_top) begin
                   syntax_error <= 1'b1;
                   state_reg <= M_HALT;

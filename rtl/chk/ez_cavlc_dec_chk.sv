@@ -34,6 +34,12 @@ module ez_cavlc_dec_chk (
     input wire [ 17:0] held_addr
 );
 
+  // Only part of the shared definitions is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ez_defs.vh"
+  `include "ez_dec_parse_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   wire flagged = syntax_error || overrun || trunc;
 
   // STREAMS
@@ -115,7 +121,7 @@ module ez_cavlc_dec_chk (
       bottom_field_reg <= 1'b0;
     end else begin
       if (header_fire) begin
-        header_field_reg <= beat_data[54];
+        header_field_reg <= beat_data[EZ_R_FIELD];
         header_addr_reg  <= beat_data[17:0];
       end
       if (upd_valid && upd_ready && upd_mb_addr[0]) bottom_field_reg <= upd_field;
@@ -127,18 +133,25 @@ module ez_cavlc_dec_chk (
   else $error("inferred interpretation requested outside MBAFF");
 
   field_in_mbaff :
-  assert property (@(posedge clk) disable iff (!aresetn) beat_valid && beat_kind == 2'd1 && beat_data[54] |-> mbaff)
+  assert property (@(posedge clk) disable iff (!aresetn) beat_valid && beat_kind == 2'd1 && beat_data[EZ_R_FIELD] |-> mbaff)
   else $error("mb_field_decoding_flag set in a record outside MBAFF");
 
   pair_flags_agree :
   assert property (@(posedge clk) disable iff (!aresetn)
       header_fire && mbaff && beat_data[0] && header_seen_reg && header_addr_reg == {beat_data[17:1], 1'b0}
-      |-> beat_data[54] == header_field_reg && beat_data[54] == bottom_field_reg)
+      |-> beat_data[EZ_R_FIELD] == header_field_reg && beat_data[EZ_R_FIELD] == bottom_field_reg)
   else $error("records of a pair with different field flags");
 
   held_top_only :
   assert property (@(posedge clk) disable iff (!aresetn) held |-> mbaff && held_addr[0])
   else $error("a held top record outside the bottom MB of its pair");
+
+  // Only a skipped top MB's header is held, and only ahead of its bottom MB.
+  hold_top_only :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      beat_valid && beat_kind == 2'd1 && beat_data[EZ_DEC_HOLD]
+      |-> mbaff && beat_data[EZ_R_SKIP] && !beat_data[0] && beat_data[17:1] == held_addr[17:1])
+  else $error("held header that is not the skipped top MB of the current pair");
 
   pair_whole :
   assert property (@(posedge clk) disable iff (!aresetn) slice_end && mbaff |-> header_addr_reg[0])

@@ -257,10 +257,15 @@ module tb_cavlc_dec;
 
   // RECORD SINK
   // Beats of an MB are held until its header beat commits them, as the
-  // record emitter does.
+  // record emitter does. A header with the hold bit (a skipped top MB) waits
+  // for the next header, and is lost with it if the job fails.
+  localparam int HOLD_BIT = 120;
   logic [127:0] held[$];
   logic [127:0] got[$];
+  logic [127:0] hold_header;
+  logic hold_valid = 1'b0;
   int headers = 0;
+  int hold_bad = 0;  // held headers with beats or behind another
   longint cycle_count = 0;
 
   always @(posedge clk) begin
@@ -268,7 +273,17 @@ module tb_cavlc_dec;
     beat_ready  <= $urandom_range(99) >= stall_pct;
     // A beat offered while reset is low belongs to the job the reset ended.
     if (aresetn && beat_valid && beat_ready) begin
-      if (beat_kind == 2'd1) begin
+      if (beat_kind == 2'd1 && beat_data[HOLD_BIT]) begin
+        if (hold_valid || held.size() != 0) hold_bad++;
+        hold_header = beat_data;
+        hold_header[HOLD_BIT] = 1'b0;
+        hold_valid = 1'b1;
+      end else if (beat_kind == 2'd1) begin
+        if (hold_valid) begin
+          got.push_back(hold_header);
+          headers++;
+        end
+        hold_valid = 1'b0;
         got.push_back(beat_data);
         foreach (held[i]) got.push_back(held[i]);
         held.delete();
@@ -312,7 +327,7 @@ module tb_cavlc_dec;
   int trimmed = 0;  // slices ending after a top MB
   logic [127:0] last_header = '0;
   always @(posedge clk) begin
-    if (u_dut.state_reg == 6'd33 && beat_ready) held_tops++;
+    if (u_dut.state_reg == 6'd33 && u_dut.out_free) held_tops++;
     if ((syntax_error || trunc) && !$past(syntax_error || trunc) && u_dut.held_reg) held_errors++;
     if (u_dut.state_reg == 6'd18 && u_dut.mb_take != 0 && u_dut.mbaff_reg && u_dut.field_reg)
       field_refs++;
@@ -504,6 +519,8 @@ module tb_cavlc_dec;
     gap_pct   = s.metric ? 10 : $urandom_range(60);
     held.delete();
     got.delete();
+    hold_valid = 1'b0;
+    hold_bad = 0;
     headers = 0;
     flag_status = -1;
     flag_mb = -1;
@@ -600,6 +617,8 @@ module tb_cavlc_dec;
     if (expected_status != EZ_ST_OK && flag_status >= 0)
       check(flag_mb == expected_err, s.name, $sformatf(
             "failing MB %0d, expected %0d", flag_mb, expected_err));
+    check(hold_bad == 0, s.name, "held header with beats before it, or behind another held header");
+    check(expected_status != EZ_ST_OK || !hold_valid, s.name, "held header left at the slice end");
     check(headers == expected_mbs, s.name, $sformatf("%0d MBs, expected %0d", headers, expected_mbs
           ));
     if (got.size() != expected.size())
