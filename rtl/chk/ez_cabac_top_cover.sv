@@ -227,32 +227,56 @@ bind ez_cabac_top ez_cabac_top_cover u_cover (.*);
 
 // Cover points of MBAFF neighbors, observed at each neighbor store, so once per path.
 module ez_nbr_mbaff_cover (
-    input logic                clk,
-    input logic                aresetn,
-    input logic                slice_start,
-    input logic [         9:0] slice_width_mbs,
-    input logic                slice_mbaff,
-    input logic                req_valid,
-    input logic                req_ready,
-    input logic [        17:0] req_mb_addr,
-    input logic                req_infer,
-    input logic                rsp_valid,
-    input logic                rsp_ready,
-    input logic                rsp_left_avail,
-    input logic                rsp_top_avail,
-    input logic [EZ_NBR_W-1:0] rsp_left,
-    input logic [EZ_NBR_W-1:0] rsp_top,
-    input logic                rsp_field,
-    input logic                rsp_left_pair_field,
-    input logic                rsp_top_pair_field,
-    input logic                rsp_inferred_field,
-    input logic                upd_valid,
-    input logic                upd_ready,
-    input logic [        17:0] upd_mb_addr,
-    input logic                upd_field
+    clk,
+    aresetn,
+    slice_start,
+    slice_width_mbs,
+    slice_mbaff,
+    req_valid,
+    req_ready,
+    req_mb_addr,
+    req_infer,
+    rsp_valid,
+    rsp_ready,
+    rsp_left_avail,
+    rsp_top_avail,
+    rsp_left,
+    rsp_top,
+    rsp_field,
+    rsp_left_pair_field,
+    rsp_top_pair_field,
+    rsp_inferred_field,
+    upd_valid,
+    upd_ready,
+    upd_mb_addr,
+    upd_field
 );
 
   `include "ez_defs.vh"
+
+  input logic clk;
+  input logic aresetn;
+  input logic slice_start;
+  input logic [9:0] slice_width_mbs;
+  input logic slice_mbaff;
+  input logic req_valid;
+  input logic req_ready;
+  input logic [17:0] req_mb_addr;
+  input logic req_infer;
+  input logic rsp_valid;
+  input logic rsp_ready;
+  input logic rsp_left_avail;
+  input logic rsp_top_avail;
+  input logic [EZ_NBR_W-1:0] rsp_left;
+  input logic [EZ_NBR_W-1:0] rsp_top;
+  input logic rsp_field;
+  input logic rsp_left_pair_field;
+  input logic rsp_top_pair_field;
+  input logic rsp_inferred_field;
+  input logic upd_valid;
+  input logic upd_ready;
+  input logic [17:0] upd_mb_addr;
+  input logic upd_field;
 
   // REQUEST AND PAIR STATE
   logic mbaff_reg;
