@@ -358,7 +358,7 @@ module ez_enc_rec (
   wire [5:0] n_ref1_max = n_field_mb ? {nref1, 1'b1} : {1'b0, nref1};
   wire n_ref0_coded = (nref0 != 5'd0) || n_field_mb;
   wire n_ref1_coded = ((nref1 != 5'd0) || n_field_mb) && slice_b;
-  // List use of each partition (Tables 7-13, 7-14, 7-17 and 7-18)
+  // list use of each partition, ITU-T Rec. H.264 Tables 7-13, 7-14 and 7-18
   reg [3:0] n_uses0;
   reg [3:0] n_uses1;
   reg [3:0] n_pair_kind;
