@@ -48,6 +48,13 @@ module tb_cavlc_enc;
   logic [EZ_MB_ADDR_W-1:0] upd_mb_addr;
   logic [    EZ_NBR_W-1:0] upd_right;
   logic [    EZ_NBR_W-1:0] upd_bottom;
+  logic                    req_field;
+  logic                    req_infer;
+  logic                    rsp_field;
+  logic                    rsp_left_pair_field;
+  logic                    rsp_top_pair_field;
+  logic                    rsp_inferred_field;
+  logic                    upd_field;
   logic                    tok_valid;
   logic                    tok_ready = 1'b0;
   logic [    EZ_TOK_W-1:0] tok;
@@ -113,59 +120,78 @@ module tb_cavlc_enc;
       .rb_slice_last     (rb_slice_last)
   );
 
+  // An MBAFF slice's first_mb_in_slice counts pairs.
+  wire                    job_mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+  wire [EZ_MB_ADDR_W-1:0] job_first = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+
   ez_nbr_store u_nbr (
-      .clk            (clk),
-      .aresetn        (aresetn),
-      .slice_start    (ej_start),
-      .slice_first_mb (ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W]),
-      .slice_width_mbs(ej_job[EZ_J_DESC+EZ_D_WIDTH+:EZ_WIDTH_MBS_W]),
-      .req_valid      (req_valid),
-      .req_ready      (req_ready),
-      .req_mb_addr    (req_mb_addr),
-      .rsp_valid      (rsp_valid),
-      .rsp_ready      (rsp_ready),
-      .rsp_left_avail (rsp_left_avail),
-      .rsp_top_avail  (rsp_top_avail),
-      .rsp_left       (rsp_left),
-      .rsp_top        (rsp_top),
-      .upd_valid      (upd_valid),
-      .upd_ready      (upd_ready),
-      .upd_mb_addr    (upd_mb_addr),
-      .upd_right      (upd_right),
-      .upd_bottom     (upd_bottom)
+      .clk                (clk),
+      .aresetn            (aresetn),
+      .slice_start        (ej_start),
+      .slice_first_mb     (job_mbaff ? job_first << 1 : job_first),
+      .slice_width_mbs    (ej_job[EZ_J_DESC+EZ_D_WIDTH+:EZ_WIDTH_MBS_W]),
+      .slice_mbaff        (job_mbaff),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_mb_addr        (req_mb_addr),
+      .req_field          (req_field),
+      .req_infer          (req_infer),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_left_avail     (rsp_left_avail),
+      .rsp_top_avail      (rsp_top_avail),
+      .rsp_left           (rsp_left),
+      .rsp_top            (rsp_top),
+      .rsp_field          (rsp_field),
+      .rsp_left_pair_field(rsp_left_pair_field),
+      .rsp_top_pair_field (rsp_top_pair_field),
+      .rsp_inferred_field (rsp_inferred_field),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_mb_addr        (upd_mb_addr),
+      .upd_right          (upd_right),
+      .upd_bottom         (upd_bottom),
+      .upd_field          (upd_field)
   );
 
   ez_cavlc_enc u_dut (
-      .clk               (clk),
-      .aresetn           (aresetn),
-      .ej_start          (ej_start),
-      .ej_job            (ej_job),
-      .rb_valid          (rb_valid),
-      .rb_ready          (rb_ready),
-      .rb_data           (rb_data),
-      .rb_kind           (rb_kind),
-      .rb_mb_last        (rb_mb_last),
-      .rb_slice_last     (rb_slice_last),
-      .nbr_req_valid     (req_valid),
-      .nbr_req_ready     (req_ready),
-      .nbr_req_mb_addr   (req_mb_addr),
-      .nbr_rsp_valid     (rsp_valid),
-      .nbr_rsp_ready     (rsp_ready),
-      .nbr_rsp_left_avail(rsp_left_avail),
-      .nbr_rsp_top_avail (rsp_top_avail),
-      .nbr_rsp_left      (rsp_left),
-      .nbr_rsp_top       (rsp_top),
-      .nbr_upd_valid     (upd_valid),
-      .nbr_upd_ready     (upd_ready),
-      .nbr_upd_mb_addr   (upd_mb_addr),
-      .nbr_upd_right     (upd_right),
-      .nbr_upd_bottom    (upd_bottom),
-      .tok_valid         (tok_valid),
-      .tok_ready         (tok_ready),
-      .tok               (tok),
-      .done_valid        (done_valid),
-      .done_bits         (done_bits),
-      .done_cycles       (done_cycles)
+      .clk                    (clk),
+      .aresetn                (aresetn),
+      .ej_start               (ej_start),
+      .ej_job                 (ej_job),
+      .rb_valid               (rb_valid),
+      .rb_ready               (rb_ready),
+      .rb_data                (rb_data),
+      .rb_kind                (rb_kind),
+      .rb_mb_last             (rb_mb_last),
+      .rb_slice_last          (rb_slice_last),
+      .nbr_req_valid          (req_valid),
+      .nbr_req_ready          (req_ready),
+      .nbr_req_mb_addr        (req_mb_addr),
+      .nbr_rsp_valid          (rsp_valid),
+      .nbr_rsp_ready          (rsp_ready),
+      .nbr_rsp_left_avail     (rsp_left_avail),
+      .nbr_rsp_top_avail      (rsp_top_avail),
+      .nbr_rsp_left           (rsp_left),
+      .nbr_rsp_top            (rsp_top),
+      .nbr_upd_valid          (upd_valid),
+      .nbr_upd_ready          (upd_ready),
+      .nbr_upd_mb_addr        (upd_mb_addr),
+      .nbr_upd_right          (upd_right),
+      .nbr_upd_bottom         (upd_bottom),
+      .nbr_req_field          (req_field),
+      .nbr_req_infer          (req_infer),
+      .nbr_rsp_field          (rsp_field),
+      .nbr_rsp_left_pair_field(rsp_left_pair_field),
+      .nbr_rsp_top_pair_field (rsp_top_pair_field),
+      .nbr_rsp_inferred_field (rsp_inferred_field),
+      .nbr_upd_field          (upd_field),
+      .tok_valid              (tok_valid),
+      .tok_ready              (tok_ready),
+      .tok                    (tok),
+      .done_valid             (done_valid),
+      .done_bits              (done_bits),
+      .done_cycles            (done_cycles)
   );
 
   // TOKEN SINK
@@ -185,6 +211,11 @@ module tb_cavlc_enc;
   int corner_pcm = 0;
   int corner_full = 0;
   int corner_escape = 0;
+  int field_pairs = 0;  // MBAFF pairs with mb_field_decoding_flag 1
+  int bottom_flags = 0;  // coded bottom MBs after a skipped top
+  int skipped_pairs = 0;
+  int cut_slices = 0;  // MBAFF record streams cut after a top MB
+  bit top_skipped = 0;
 
   bit done_seen = 0;
   logic [31:0] seen_bits;
@@ -230,6 +261,14 @@ module tb_cavlc_enc;
       in_job <= 1;
       if (rb_kind == EZ_RB_BLOCK) coefficients <= coefficients + $countones(rb_data[63:0]);
       if (rb_kind == EZ_RB_HDR && rb_data[EZ_R_SKIP]) corner_skip++;
+      if (rb_kind == EZ_RB_HDR && job_mbaff) begin
+        if (rb_data[EZ_R_FIELD] && !rb_data[EZ_R_MB_ADDR]) field_pairs++;
+        if (rb_data[EZ_R_MB_ADDR] && top_skipped) begin
+          if (rb_data[EZ_R_SKIP]) skipped_pairs++;
+          else bottom_flags++;
+        end
+        top_skipped = !rb_data[EZ_R_MB_ADDR] && rb_data[EZ_R_SKIP];
+      end
       if (rb_kind == EZ_RB_PCM) corner_pcm++;
       if (rb_kind == EZ_RB_BLOCK && rb_data[EZ_R_CAT+:4] == EZ_CAT_LUMA_4X4 &&
           rb_data[15:0] == 16'hffff)
@@ -293,11 +332,19 @@ module tb_cavlc_enc;
     int cbf_pct;
     int density;
     int fail;  // break the header beat of a later record
+    int field_pic;
+    int mbaff;
+    int bottom;
+    int field_pct;
+    int pair_alt;
   } knobs_t;
 
   longint heavy_coefficients = 0;
   longint heavy_cycles = 0;
   real    lowest_rate = 100.0;
+  real    lowest_interlaced_rate = 100.0;
+  int     field_slices = 0;
+  int     mbaff_slices = 0;
 
   task automatic run_slice(input knobs_t k, input int seed);
     int mbs;
@@ -309,6 +356,7 @@ module tb_cavlc_enc;
     logic [511:0] desc;
     longint start_coefficients;
     int fail_beat;
+    bit cut;
     longint limit;
 
     ez_model_init();
@@ -323,6 +371,11 @@ module tb_cavlc_enc;
     void'(ez_model_set(EZ_P_WIDTH, k.width));
     void'(ez_model_set(EZ_P_PIC_SIZE, k.width * k.height));
     void'(ez_model_set(EZ_P_FIRST_MB, k.first));
+    void'(ez_model_set(EZ_P_FIELD_PIC, k.field_pic));
+    void'(ez_model_set(EZ_P_MBAFF, k.mbaff));
+    void'(ez_model_set(EZ_P_BOTTOM_FIELD, k.bottom));
+    void'(ez_model_set(EZ_G_FIELD_PCT, k.field_pct));
+    void'(ez_model_set(EZ_G_PAIR_ALT, k.pair_alt));
     void'(ez_model_set(EZ_G_MB_COUNT, k.count));
     void'(ez_model_set(EZ_G_HEAVY, k.heavy));
     void'(ez_model_set(EZ_G_LEVEL_MAX, k.level_max));
@@ -364,8 +417,15 @@ module tb_cavlc_enc;
     do @(posedge clk); while (!(job_valid && job_ready));
     job_valid <= 1'b0;
 
+    // A failing MBAFF slice is either broken or cut after a top MB.
     fail_beat = -1;
-    if (k.fail && mbs > 1) fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
+    cut = k.fail && k.mbaff && $urandom_range(1, 0);
+    if (cut) begin
+      beats = ez_model_rec_start(EZ_BUF_REC, 2 * $urandom_range(mbs / 2 - 1, 0) + 1);
+      cut_slices++;
+    end else if (k.fail && mbs > 1) begin
+      fail_beat = ez_model_rec_start(EZ_BUF_REC, $urandom_range(mbs - 1, 1));
+    end
     // Records arrive with gaps, except on the slices that measure throughput.
     arm($sformatf("slice %0d records taken", seed), limit);
     for (int i = 0; i < beats; i++) begin
@@ -386,7 +446,7 @@ module tb_cavlc_enc;
 
     arm($sformatf("slice %0d done", seed), limit);
     while (!done_seen) @(posedge clk);
-    if (fail_beat >= 0) begin
+    if (fail_beat >= 0 || cut) begin
       check_failed(seed, header_bits, limit);
       return;
     end
@@ -417,7 +477,10 @@ module tb_cavlc_enc;
       heavy_coefficients += coefficients - start_coefficients;
       heavy_cycles += end_cycle - first_cycle + 1;
       if (rate < lowest_rate) lowest_rate = rate;
+      if ((k.field_pic || k.mbaff) && rate < lowest_interlaced_rate) lowest_interlaced_rate = rate;
     end
+    if (k.field_pic) field_slices++;
+    if (k.mbaff) mbaff_slices++;
     slices_checked++;
     pk_done_valid <= 1'b1;
     @(posedge clk);
@@ -488,6 +551,11 @@ module tb_cavlc_enc;
     k.cbf_pct = 70;
     k.density = 30;
     k.fail = (index % 12 == 11);
+    k.field_pic = 0;
+    k.mbaff = 0;
+    k.bottom = 0;
+    k.field_pct = 50;
+    k.pair_alt = 0;
     case (index % 8)
       // pictures one and two MBs wide
       1: begin
@@ -532,6 +600,31 @@ module tb_cavlc_enc;
       end
       default: ;
     endcase
+    // Every third slice is a field, every third an MBAFF frame. A field
+    // slice may have up to 32 references, and a field MB of an MBAFF frame
+    // twice its slice's.
+    case (index % 3)
+      1: begin
+        k.field_pic = 1;
+        k.bottom = $urandom_range(1, 0);
+        k.direct8 = 1;
+        if ($urandom_range(3, 0) == 0) begin
+          k.nref0 = $urandom_range(31, 0);
+          k.nref1 = $urandom_range(31, 0);
+        end
+      end
+      2: begin
+        k.mbaff = 1;
+        k.direct8 = 1;
+        k.height = 2 * ((k.height + 1) / 2);
+        k.first = (k.width * k.height / 2 > 1 && !k.heavy) ?
+            $urandom_range(k.width * k.height / 2 - 1, 0) : 0;
+        k.field_pct = $urandom_range(100, 0);
+        k.pair_alt = (index % 9 == 2);
+        if ($urandom_range(3, 0) == 0) k.nref0 = 15;
+      end
+      default: ;
+    endcase
     return k;
   endfunction
 
@@ -554,7 +647,15 @@ module tb_cavlc_enc;
     $display("METRIC cavlc_enc_pcm_beats %0d", corner_pcm);
     $display("METRIC cavlc_enc_full_blocks %0d", corner_full);
     $display("METRIC cavlc_enc_escape_levels %0d", corner_escape);
-    if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0) begin
+    $display("METRIC cavlc_enc_field_slices %0d", field_slices);
+    $display("METRIC cavlc_enc_mbaff_slices %0d", mbaff_slices);
+    $display("METRIC cavlc_enc_field_pairs %0d", field_pairs);
+    $display("METRIC cavlc_enc_bottom_field_flags %0d", bottom_flags);
+    $display("METRIC cavlc_enc_skipped_pairs %0d", skipped_pairs);
+    $display("METRIC cavlc_enc_cut_after_top %0d", cut_slices);
+    if (corner_skip == 0 || corner_pcm == 0 || corner_full == 0 || corner_escape == 0 ||
+        field_slices == 0 || mbaff_slices == 0 || field_pairs == 0 || bottom_flags == 0 ||
+        skipped_pairs == 0 || cut_slices == 0) begin
       errors++;
       $error("a corner of the test was not reached");
     end
@@ -562,6 +663,8 @@ module tb_cavlc_enc;
       $display("METRIC cavlc_enc_coefficients_per_cycle %0.3f",
                real'(heavy_coefficients) / real'(heavy_cycles));
       $display("METRIC cavlc_enc_coefficients_per_cycle_lowest %0.3f", lowest_rate);
+      $display("METRIC cavlc_enc_coefficients_per_cycle_interlaced_lowest %0.3f",
+               lowest_interlaced_rate);
     end
     if (errors == 0 && slices_checked + failed_checked == slices && failed_checked > 0)
       $display("TEST PASSED");
