@@ -1,4 +1,4 @@
-// Assertions on the CAVLC decoder: its streams, error flags and bit window.
+// Assertions on the CAVLC decoder: its streams, MB pairs, error flags and bit window.
 module ez_cavlc_dec_chk (
     input wire         clk,
     input wire         aresetn,
