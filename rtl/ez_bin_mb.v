@@ -435,6 +435,7 @@ module ez_bin_mb (
         end
         element_done = (item_reg + 6'd4 >= {1'b0, type_len});
       end
+      // mb_skip_flag, then mb_field_decoding_flag where the pair codes it
       S_SKIP: begin
         if (slice_i) begin
           wr_entries[0+:EZ_E_W] = regular(ctx_field, pair_field_reg);
