@@ -174,6 +174,12 @@ module ez_enc_bin_chk (
       (reg_count == 2 ? bnd[EZ_B_REG1_TERM] && bnd[EZ_B_REG1_BIN] : bnd[EZ_B_REG0_TERM] && bnd[EZ_B_REG0_BIN]))
   else $error("slice end without end_of_slice_flag equal to 1");
 
+  // A CABAC MBAFF slice codes end_of_slice_flag after bottom MBs only.
+  slice_end_after_bottom :
+  assert property (@(posedge clk) disable iff (!aresetn) bnd_valid && kind == EZ_BND_BINS && mbaff &&
+      !bnd[EZ_B_MB_ADDR] |-> !bnd[EZ_B_SLICE_END])
+  else $error("slice ends after a top MB");
+
   // ONE FINAL BUNDLE A JOB
   logic job_open;
 
