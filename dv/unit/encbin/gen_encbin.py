@@ -827,11 +827,15 @@ def inter_job(rng, slice_type, chroma, t8x8, width, first, count, nref, direct8,
 
 
 def interlaced_job(rng, slice_type, chroma, t8x8, width, first, count, nref, direct8, stream,
-                   mbaff):
-    """A field slice, or an MBAFF slice of count pairs from pair first."""
+                   mbaff, cut_top=False):
+    """A field slice, or an MBAFF slice of count pairs from pair first.
+
+    With cut_top the MBAFF records end after the top MB of one more pair, which
+    fails the job at that MB.
+    """
     first_mb = 2 * first if mbaff else first
     sl = Slice(width, first_mb, chroma, t8x8, slice_type, nref, direct8, not mbaff, mbaff)
-    total = 2 * count if mbaff else count
+    total = 2 * count + (2 if cut_top else 0) if mbaff else count
     mbs = []
     for i in range(total):
         addr = first_mb + i
@@ -850,18 +854,26 @@ def interlaced_job(rng, slice_type, chroma, t8x8, width, first, count, nref, dir
         mbs.append(mb)
     prev = None
     beats = []
+    if cut_top:
+        mbs.pop()
     for i, mb in enumerate(mbs):
-        if mbaff and i % 2 == 0 and mb.kind == 'skip' and mbs[i + 1].kind == 'skip':
+        if mbaff and i % 2 == 0 and i + 1 < len(mbs) and mb.kind == 'skip' and \
+                mbs[i + 1].kind == 'skip':
             mb.field = mbs[i + 1].field = sl.inferred_field(mb.addr)
-        sl.code_mb(mb, i == total - 1, prev)
+        if not (cut_top and i == len(mbs) - 1):
+            sl.code_mb(mb, i == total - 1, prev)
         beats.extend(mb_beats(mb, chroma, slice_type))
         prev = mb
-    rows = (first + count + width - 1) // width + 1
+    rows = (first + count + width) // width + 1
     size = (2 if mbaff else 1) * width * rows
-    return dict(stream=stream, chroma=int(chroma), t8x8=int(t8x8), width=width, size=size,
-                first=first, beats=beats, bins=sl.bins, status=ST_OK, count=total,
-                err=0, slice_type={'P': 0, 'B': 1, 'I': 2}[slice_type], nref=nref,
-                direct8=int(direct8), field_pic=int(not mbaff), mbaff=int(mbaff))
+    job = dict(stream=stream, chroma=int(chroma), t8x8=int(t8x8), width=width, size=size,
+               first=first, beats=beats, bins=sl.bins, status=ST_OK, count=total,
+               err=0, slice_type={'P': 0, 'B': 1, 'I': 2}[slice_type], nref=nref,
+               direct8=int(direct8), field_pic=int(not mbaff), mbaff=int(mbaff))
+    if cut_top:
+        job.update(bins=sl.bins + [('E', 0, 0)], status=ST_RECORD, count=2 * count,
+                   err=first_mb + 2 * count, prefix=True)
+    return job
 
 
 def hand_mbs(first):
@@ -1188,6 +1200,9 @@ def main():
             jobs.append(interlaced_job(rng, slice_type, j % 4 != 3, j % 2 == 0, width,
                                        rng.randint(0, width + 1), rng.randint(3, 3 * width + 2),
                                        nref, True, j % 2, True))
+        for slice_type in 'IP':
+            jobs.append(interlaced_job(rng, slice_type, True, True, 3, rng.randint(0, 2), 2,
+                                       (1, 0), True, 1, True, cut_top=True))
 
     write_jobs(args.out, jobs)
 
