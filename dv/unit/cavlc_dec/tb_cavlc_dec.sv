@@ -966,6 +966,18 @@ module tb_cavlc_dec;
       run_slice(s);
     end
 
+    // KILLS AND RESETS IN MBAFF SLICES, EACH FOLLOWED BY A WHOLE SLICE
+    for (int n = 0; n < 8; n++) begin
+      interlaced_knobs();
+      void'(cv_knob(G_SKIP_PCT, 50));
+      s = random_mbaff($sformatf("mbaff_stopped_%0d", n), base_seed * 1000 + 1300 + n);
+      if (n % 2 == 0) s.kill_at = $urandom_range(1, 1500);
+      else s.reset_at = $urandom_range(1, 1500);
+      run_slice(s);
+      s = random_mbaff($sformatf("mbaff_after_%0d", n), base_seed * 1000 + 1350 + n);
+      run_slice(s);
+    end
+
     // COEFFICIENT-HEAVY INTERLACED SLICES
     for (int n = 0; n < 6; n++) begin
       interlaced_knobs();
