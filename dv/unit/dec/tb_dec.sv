@@ -1262,9 +1262,11 @@ module tb_dec;
 
     // Field pictures and MBAFF frames from the model, in I, P and B slices,
     // with pair flags and skips mixed and up to 32 references in a field.
+    // Every thirteenth slice is decoded with fewer list 0 references.
     if ($value$plusargs("model_il=%d", model_runs)) begin
       int field_seen = 0;
       int mbaff_seen = 0;
+      int syntax_seen = 0;
       for (int t = 0; t < model_runs; t++) begin
         automatic int s = base_seed * 100 + t;
         automatic int w = 1 + s % 5;
@@ -1277,16 +1279,18 @@ module tb_dec;
         gap_pct = (t % 10 == 9) ? 80 : 10;
         run_model(s, w, w * rows, first, il_mbaff ? 2 * (3 + t % 7) : 5 + t % 9, (t / 2) % 2,
                   (t / 4) % 2, 10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 10 : 2,
-                  (t % 11) == 10 ? 1 + t % 60 : 0, st, n0, n1, 1, st == 2 ? 0 : t % 3, -1, -1,
-                  !il_mbaff, il_mbaff);
+                  (t % 11) == 10 ? 1 + t % 60 : 0, st, n0, n1, 1, st == 2 ? 0 : t % 3,
+                  (t % 13 == 12) ? n0 / 2 : -1, -1, !il_mbaff, il_mbaff);
+        if (done_status == EZ_ST_DEC_SYNTAX) syntax_seen++;
         if (il_mbaff) mbaff_seen++;
         else field_seen++;
       end
       $display(
           "%0d field and %0d MBAFF slices, %0d held top MBs, %0d skipped pairs, %0d second requests",
           field_seen, mbaff_seen, held_tops, skipped_pairs, second_requests);
-      check(held_tops > 0 && skipped_pairs > 0 && second_requests > 0, "model_il",
-            "a pair case was not reached");
+      $display("%0d slices ended with DEC_SYNTAX", syntax_seen);
+      check(held_tops > 0 && skipped_pairs > 0 && second_requests > 0 && syntax_seen > 0,
+            "model_il", "a pair case was not reached");
       if (total_cycles > 0)
         $display(
             "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
