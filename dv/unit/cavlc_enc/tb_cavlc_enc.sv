@@ -343,6 +343,7 @@ module tb_cavlc_enc;
   longint heavy_cycles = 0;
   real    lowest_rate = 100.0;
   real    lowest_interlaced_rate = 100.0;
+  real    lowest_progressive_rate = 100.0;
   int     field_slices = 0;
   int     mbaff_slices = 0;
 
@@ -478,6 +479,8 @@ module tb_cavlc_enc;
       heavy_cycles += end_cycle - first_cycle + 1;
       if (rate < lowest_rate) lowest_rate = rate;
       if ((k.field_pic || k.mbaff) && rate < lowest_interlaced_rate) lowest_interlaced_rate = rate;
+      if (!k.field_pic && !k.mbaff && rate < lowest_progressive_rate)
+        lowest_progressive_rate = rate;
     end
     if (k.field_pic) field_slices++;
     if (k.mbaff) mbaff_slices++;
@@ -663,6 +666,8 @@ module tb_cavlc_enc;
       $display("METRIC cavlc_enc_coefficients_per_cycle %0.3f",
                real'(heavy_coefficients) / real'(heavy_cycles));
       $display("METRIC cavlc_enc_coefficients_per_cycle_lowest %0.3f", lowest_rate);
+      $display("METRIC cavlc_enc_coefficients_per_cycle_progressive_lowest %0.3f",
+               lowest_progressive_rate);
       $display("METRIC cavlc_enc_coefficients_per_cycle_interlaced_lowest %0.3f",
                lowest_interlaced_rate);
     end
