@@ -171,10 +171,65 @@ module ez_head_cache (
   wire [7:0] queue_row = {owner_queue, 3'd0} + {1'b0, owner_queue, 2'd0};
   wire [7:0] fill_row = queue_row + {4'd0, owner_beat} + (owner_header ? 8'd4 : 8'd0);
 
-  assign rd0_ready = owner_in_data && !copy_en;
+  // MBAFF ROW COUNT
+  // An MBAFF picture needs pic_size_in_mbs to be a multiple of twice
+  // pic_width_in_mbs. The first beat starts a long division of three steps a
+  // cycle, and the last descriptor beat waits for its result.
+  wire first_beat = beat && !owner_header && (owner_beat == 4'd0);
+  reg rows_busy_reg;
+  reg rows_mbaff_reg;
+  reg rows_odd_reg;
+  reg [2:0] rows_steps_reg;
+  reg [17:0] rows_bits_reg;
+  reg [8:0] rows_rem_reg;
+  reg [9:0] rows_width_reg;
+  reg [8:0] rows_rem;
+  reg [9:0] rows_trial;
+  integer rows_step;
+
+  always @(*) begin
+    rows_rem = rows_rem_reg;
+    for (rows_step = 0; rows_step < 3; rows_step = rows_step + 1) begin
+      rows_trial = {rows_rem, rows_bits_reg[17-rows_step]};
+      rows_rem = (rows_trial >= rows_width_reg) ? rows_trial[8:0] - rows_width_reg[8:0] :
+          rows_trial[8:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      rows_busy_reg  <= 1'b0;
+      rows_mbaff_reg <= 1'b0;
+      rows_odd_reg   <= 1'b0;
+      rows_steps_reg <= 3'd0;
+      rows_bits_reg  <= 18'd0;
+      rows_rem_reg   <= 9'd0;
+      rows_width_reg <= 10'd0;
+    end else if (first_beat) begin
+      rows_busy_reg  <= rd0_data[EZ_D_MBAFF];
+      rows_mbaff_reg <= rd0_data[EZ_D_MBAFF];
+      rows_odd_reg   <= rd0_data[EZ_D_PIC_SIZE];
+      rows_steps_reg <= 3'd5;
+      rows_bits_reg  <= {1'b0, rd0_data[EZ_D_PIC_SIZE+1+:17]};
+      rows_rem_reg   <= 9'd0;
+      rows_width_reg <= rd0_data[EZ_D_WIDTH+:10];
+    end else if (rows_busy_reg) begin
+      rows_rem_reg   <= rows_rem;
+      rows_bits_reg  <= {rows_bits_reg[14:0], 3'd0};
+      rows_steps_reg <= rows_steps_reg - 3'd1;
+      if (rows_steps_reg == 3'd0) rows_busy_reg <= 1'b0;
+    end
+  end
+
+  wire rows_bad = rows_mbaff_reg && (rows_odd_reg || rows_rem_reg != 9'd0);
+  wire rows_wait = rows_busy_reg && !owner_header && (owner_beat == 4'd3);
+
+  assign rd0_ready = owner_in_data && !copy_en && !rows_wait;
 
   // Range checks on the beat holding each field
-  reg beat_bad;
+  wire field_pic = rd0_data[EZ_D_FIELD_PIC];
+  wire mbaff = rd0_data[EZ_D_MBAFF];
+  reg  beat_bad;
   always @(*) begin
     beat_bad = 1'b0;
     case (owner_beat[1:0])
@@ -184,6 +239,12 @@ module ez_head_cache (
         if (rd0_data[EZ_D_WIDTH+:10] == 10'd0 || rd0_data[EZ_D_WIDTH+:10] > 10'd512)
           beat_bad = 1'b1;
         if (rd0_data[EZ_D_FIRST_MB+:18] >= rd0_data[EZ_D_PIC_SIZE+:18]) beat_bad = 1'b1;
+        // first_mb_in_slice counts pairs in MBAFF
+        if (mbaff && ({rd0_data[EZ_D_FIRST_MB+:18], 1'b0} >= {1'b0, rd0_data[EZ_D_PIC_SIZE+:18]}))
+          beat_bad = 1'b1;
+        if (field_pic && mbaff) beat_bad = 1'b1;
+        if (!rd0_data[EZ_D_DIRECT8X8] && (field_pic || mbaff)) beat_bad = 1'b1;
+        if (!field_pic && (rd0_data[EZ_D_NREF0+4] || rd0_data[EZ_D_NREF1+4])) beat_bad = 1'b1;
       end
       2'd1: begin
         if (!beat_decode && rd0_data[EZ_D_HDR_BITS-128+:13] == 13'd0) beat_bad = 1'b1;
@@ -192,7 +253,7 @@ module ez_head_cache (
         if ((beat_decode || !beat_stream) && rd0_data[EZ_D_IN_LEN-256+:32] == 32'd0)
           beat_bad = 1'b1;
       end
-      default: beat_bad = 1'b0;
+      default: beat_bad = rows_bad;
     endcase
   end
 

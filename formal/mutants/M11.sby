@@ -10,6 +10,7 @@ rename ez_enc_rec gold
 read_verilog -I . gate.v
 rename ez_enc_rec gate
 read_verilog -I . ez_skid.v
+read_verilog -I . ez_ram_1r1w.v
 hierarchy
 proc
 # Submodules become shared inputs and compared outputs, so their contents never
@@ -25,3 +26,4 @@ ez_enc_bin_defs.vh
 gold.v
 gate.v
 ez_skid.v
+ez_ram_1r1w.v

@@ -779,6 +779,36 @@ module tb_sched;
       7: d[EZ_D_IN_LEN+:32] = 32'd0;
       default: ;
     endcase
+    // Interlaced kinds: 8 to 13 out of range, 20 and 21 legal. The picture is 11 MBs wide, so an
+    // MBAFF descriptor takes 88 MBs and its first pair below 44. Kind 9 keeps nine rows, or
+    // takes 90 MBs, which is even but not whole pairs of rows.
+    if (bad >= 8) begin
+      d[EZ_D_DIRECT8X8] = 1'b1;
+      d[EZ_D_NREF0+:5] = 5'd15;
+      d[EZ_D_NREF1+:5] = 5'd15;
+      if (bad != 11 && bad != 20 && bad != 21) d[EZ_D_MBAFF] = 1'b1;
+      if (bad != 9) d[EZ_D_PIC_SIZE+:18] = 18'd88;
+      d[EZ_D_FIRST_MB+:18] = 18'd43;
+    end
+    case (bad)
+      8: d[EZ_D_FIELD_PIC] = 1'b1;
+      9: if (n % 2 == 0) d[EZ_D_PIC_SIZE+:18] = 18'd90;
+      10: d[EZ_D_FIRST_MB+:18] = 18'd44;
+      11: begin
+        d[EZ_D_FIELD_PIC] = 1'b1;
+        d[EZ_D_DIRECT8X8] = 1'b0;
+      end
+      12: d[EZ_D_NREF0+:5] = 5'd16;
+      13: d[EZ_D_NREF1+:5] = 5'd31;
+      20: begin
+        d[EZ_D_FIELD_PIC] = 1'b1;
+        d[EZ_D_NREF0+:5] = 5'd31;
+        d[EZ_D_NREF1+:5] = 5'd31;
+        d[EZ_D_FIRST_MB+:18] = 18'd87;
+      end
+      21: d[EZ_D_MBAFF] = 1'b1;
+      default: ;
+    endcase
     for (int i = 0; i < 64; i++) mem[addr+i] = d[8*i+:8];
     for (int i = 0; i < 256; i++) mem[hdr_addr_of(q, slot)+i] = 8'((n * 7 + i * 13 + q) & 8'hff);
   endtask
@@ -883,9 +913,15 @@ module tb_sched;
 
   // Header length zero is legal for decode
   function automatic int bad_kind(input bit decode);
-    int kind = $urandom_range(1, 7);
+    int kind = $urandom_range(1, 13);
     if (decode && kind == 6) kind = 7;
     return kind;
+  endfunction
+
+  // Progressive, or one of the legal interlaced kinds
+  function automatic int good_kind();
+    int pick = $urandom_range(3);
+    return (pick == 0) ? 20 : (pick == 1) ? 21 : 0;
   endfunction
 
   task automatic random_phase(input int steps);
@@ -922,7 +958,7 @@ module tb_sched;
       for (int n = 0; n < $urandom_range(1, 3) && in_flight < size - 1; n++) begin
         bit bad = ($urandom_range(9) == 0);
         int serial = rq[k].serial++;
-        int kind = bad ? bad_kind(rq[k].q == 15 || rq[k].q == 1) : 0;
+        int kind = bad ? bad_kind(rq[k].q == 15 || rq[k].q == 1) : good_kind();
         put_desc(rq[k].q, rq[k].tail, serial, $urandom_range(1, 1500), kind);
         rq[k].tags.push_back(tag_of(rq[k].q, serial));
         rq[k].bad.push_back(bad);
