@@ -183,6 +183,13 @@ count. The residual unit keeps levels as sign and magnitude less one, and
 holds the current and next level with their prefix and item counts in
 registers.
 
+In an MBAFF slice the MB unit takes the pair's mb_field_decoding_flag from
+the top record. It asks the neighbor store for the inferred interpretation
+for the skip flags coded before the pair's flag, codes
+mb_field_decoding_flag in the lane after mb_skip_flag (alone in I slices),
+and asks again with the pair's flag when the two differ, which costs a few
+cycles in such a pair.
+
 The arithmetic encoder is one pipeline that moves as a whole on ``adv``.
 
 .. list-table::
@@ -435,7 +442,9 @@ group sits after ``byp_pos`` of the regular bins. A terminate bin with value
 of the slice and I_PCM. An I_PCM MB sends its terminate bin, one align
 bundle with the pcm alignment bits and 16 or 24 raw bundles. A bundle of kind
 3 ends a failed job without a flush. Every job ends with exactly one bundle
-that has the slice end bit or is of kind 3.
+that has the slice end bit or is of kind 3. The top MB of an MBAFF pair has
+no end_of_slice_flag, so its MB end bit can come in a bins bundle that holds
+no bin (register count and bypass count 0).
 
 Arithmetic encoder to packer: ``tok_valid``, ``tok_ready``,
 ``tok[EZ_TOK_W-1:0]``. Bit tokens carry 1 to 32 bits, run tokens carry a
@@ -581,7 +590,11 @@ A parser sends the beats of one MB that follow its header beat (intra,
 inter, MVD, PCM, block and level beats, in record order) with kind 0 and
 then the MB header beat with kind 1, which commits the MB. The record
 emitter releases an MB only once its header beat has arrived, so a parser
-that stops inside an MB leaves nothing of it at the output.
+that stops inside an MB leaves nothing of it at the output. A header beat
+with bit 120 (``EZ_DEC_HOLD``) set is the skipped top MB of an MBAFF pair.
+The emitter keeps it until the next header beat releases both MBs, and a
+drop discards it with the bottom MB's beats. The bit is cleared before the
+beat is stored.
 
 CAVLC encoder (``ez_cavlc_enc``)::
 
@@ -604,6 +617,13 @@ bit, and ``done_cycles``, the cycles from the job's first
 record beat to its end token. The CAVLC encoder codes a 4x4 block that the
 syntax carries but the record omits (every coefficient zero) as a coeff_token
 of TotalCoeff 0.
+
+In an MBAFF slice the CAVLC encoder takes the pair's mb_field_decoding_flag
+from the top MB's record. It asks the neighbor store for that interpretation
+(``req_field``) for both MBs of the pair and never for the inferred one,
+because no CAVLC element depends on it, and it sends the flag in
+``upd_field``. The flag is coded as u(1) before the top MB's mb_type, or
+before the bottom MB's when a skip run precedes it.
 
 CAVLC decoder (``ez_cavlc_dec``)::
 
@@ -628,6 +648,17 @@ ends without error, after the last MB's header beat has been taken.
 ``syntax_error``, ``overrun`` and ``trunc`` are held from the failing MB until
 ``kill``, ``mb_addr`` names the MB being decoded, and ``idle`` is high when
 the decoder has stopped and holds no beat. ``kill`` ends the job at once.
+
+In an MBAFF slice the decoder reads mb_field_decoding_flag before the
+neighbor request of the MB that codes it, so a coded MB has one request,
+with ``req_field`` set to the pair's flag. A skipped MB asks with
+``req_infer`` while the pair's flag is not known (the top MB, and the bottom
+MB after a skipped top), and a skipped top MB takes ``rsp_inferred_field``
+as the pair's flag until the bottom MB decides it. The header of a skipped
+top MB goes out with the hold bit as soon as the bottom MB's flag is read,
+or without it just ahead of a skipped bottom MB's header. While a top MB is
+held, ``mb_addr`` names the top MB, so a failure in the bottom MB is
+reported there. A field picture is decoded as a progressive frame.
 
 Neighbor store updates and the context banks. The decoder's neighbor update
 for an MB is taken after the last context write of that MB has reached the

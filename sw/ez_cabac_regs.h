@@ -86,7 +86,7 @@ struct ez_desc {
   uint32_t ctrl;
   uint32_t pic_width_in_mbs; /* [9:0] */
   uint32_t pic_size_in_mbs;  /* [17:0] */
-  uint32_t first_mb_in_slice; /* [17:0] */
+  uint32_t first_mb_in_slice; /* [17:0], in MB pairs for MBAFF */
   uint32_t header_bits;       /* [12:0] */
   uint32_t header_addr_lo;
   uint32_t header_addr_hi; /* [7:0] */
@@ -123,6 +123,8 @@ struct ez_desc {
 #define EZ_DESC_NAL_REF_IDC_MASK (0x3u << EZ_DESC_NAL_REF_IDC_SHIFT)
 #define EZ_DESC_IDR (1u << 28)
 #define EZ_DESC_ZERO_BYTE (1u << 29)
+#define EZ_DESC_FIELD_PIC (1u << 30)
+#define EZ_DESC_MBAFF (1u << 31)
 
 #define EZ_DESC_MAX_WIDTH_MBS 512u
 #define EZ_DESC_MAX_HEADER_BITS 8191u
