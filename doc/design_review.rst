@@ -11,7 +11,13 @@ replacement and the width of est_bits, and rows 30 to 33 from the review of
 the decode loop's rebuild and of the replacement. Row 34 is a hang that the
 scheduler's unit test found under the coverage build, and row 35 one that a
 seed of ``abort`` found under Verilator. Row 36 is an ordering fault that the
-whole-scheduler proof's checker found in simulation. "Not yet" means the covering test or run
+whole-scheduler proof's checker found in simulation. Rows 37 and 38 come from
+the review of interlaced coding (MBAFF frames and field pictures), which also
+worked through the skipped-pair inference, the skip flags' contexts before a
+pair's flag is known, the field context offsets, mvd scaling, the ref_idx
+rule for a frame MB with a field neighbor, the missing end_of_slice_flag
+after top MBs, te() ranges and the Table 6-4 neighbor selection, and found
+them sound. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -350,3 +356,29 @@ does not exist in the repository, with the reason.
      - The scheduler's unit test, whose last phase changes a queue's
        direction under a running job (``sched_1`` to ``sched_3``,
        ``sched_order_1``, ``sched_order_2``, ``sched_job_1``, ``sched_job_2``)
+   * - 37. A field P slice with one active reference codes a P_L0_16x16 MB
+       whose record carries mb_field_decoding_flag 0. A presence rule of
+       "the flag differs from field_pic_flag" codes ref_idx_l0 (an extra
+       CABAC bin, or a CAVLC te() over an empty range). The RTL decoder
+       follows the same rule, so loopback passes while ffmpeg rejects the
+       slice and the decoder loses sync on real field slices
+     - High
+     - ref_idx is present when num_ref_idx_lX_active_minus1 is above 0 or
+       the MB is a field MB of an MBAFF frame, because the standard infers
+       the flag equal to field_pic_flag outside MBAFF
+     - Test ``il_single_ref`` (single-reference field P and B slices, CABAC
+       and CAVLC, on both paths, with the ffmpeg check), and the model's
+       self-check ``model_interlaced``, which decodes such slices in ffmpeg
+   * - 38. An MBAFF frame 8,192 pixels wide has 512 pair columns and needs
+       both bottom edges of every pair above. A line buffer of 512 one-MB
+       entries addressed as 1,024 edges aliases columns 256 and up, and
+       limiting MBAFF to 256 columns misses the width
+     - High
+     - Each line buffer has 512 entries of two MB bottom edges with the
+       wider mvd and ref_idx fields and the pair flag, read once at the
+       start of a pair and written once after its bottom MB
+     - Tests ``nbr_mbaff_1``, ``nbr_mbaff_2`` and the neighbor store's unit
+       test (widths up to 512 pairs, one picture whose pair rows alternate),
+       ``il_wide`` (an 8,192-pixel MBAFF frame whose pairs alternate field
+       and frame, both paths, both entropy modes), and
+       ``make pnr PNR_UNIT=ez_nbr_store``
