@@ -91,10 +91,13 @@ module ez_dec_parse_request (
   wire cpm_a = left_avail_next && left_next[EZ_N_CHROMA_PRED_NZ];
   wire cpm_b = top_avail_next && top_next[EZ_N_CHROMA_PRED_NZ];
   wire [1:0] next_b8 = bin_index_next[1:0];
+  // An I_PCM edge carries CBP luma 15, so the row's own bit covers it. The
+  // MB-level I_PCM flag would be wrong for the lower row in MBAFF, which can
+  // come from the other MB of the left pair.
   wire cbp_a = next_b8[0] ? !cbp_luma_next[{next_b8[1], 1'b0}] :
-      (left_avail_next && !left_next[EZ_N_PCM] && !left_cbp[{next_b8[1], 1'b1}]);
+      (left_avail_next && !left_cbp[{next_b8[1], 1'b1}]);
   wire cbp_b = next_b8[1] ? !cbp_luma_next[{1'b0, next_b8[0]}] :
-      (top_avail_next && !top_next[EZ_N_PCM] && !top_cbp[{1'b1, next_b8[0]}]);
+      (top_avail_next && !top_cbp[{1'b1, next_b8[0]}]);
   wire [1:0] left_chroma = left_next[EZ_N_CBP_CHROMA+:2];
   wire [1:0] top_chroma = top_next[EZ_N_CBP_CHROMA+:2];
   wire chroma0_a = left_avail_next && (left_next[EZ_N_PCM] || left_chroma != 2'd0);
