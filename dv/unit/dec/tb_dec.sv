@@ -1262,25 +1262,28 @@ module tb_dec;
 
     // Field pictures and MBAFF frames from the model, in I, P and B slices,
     // with pair flags and skips mixed and up to 32 references in a field.
-    // Every thirteenth slice is decoded with fewer list 0 references.
+    // Every thirteenth slice is decoded with fewer list 0 references, and
+    // every tenth is a whole picture up to 63 MBs wide with more I_PCM MBs.
     if ($value$plusargs("model_il=%d", model_runs)) begin
       int field_seen = 0;
       int mbaff_seen = 0;
       int syntax_seen = 0;
       for (int t = 0; t < model_runs; t++) begin
         automatic int s = base_seed * 100 + t;
-        automatic int w = 1 + s % 5;
-        automatic int rows = 2 * (1 + t % 3);
+        automatic int wide = t % 10 == 7;
+        automatic int w = wide ? 24 + s % 40 : 1 + s % 5;
+        automatic int rows = wide ? 2 : 2 * (1 + t % 3);
         automatic int il_mbaff = t % 3 != 0;
         automatic int st = (t / 3) % 3;
         automatic int n0 = (t % 4 == 0) ? 0 : il_mbaff ? (s * 7) % 16 : (s * 7) % 32;
         automatic int n1 = (t % 5 == 0) ? 0 : il_mbaff ? (s * 11) % 16 : (s * 11) % 32;
-        automatic int first = il_mbaff ? (t % 2) * w / 2 : (t % 3) * w / 2;
+        automatic int first = wide ? 0 : il_mbaff ? (t % 2) * w / 2 : (t % 3) * w / 2;
+        automatic int count = wide ? w * rows : il_mbaff ? 2 * (3 + t % 7) : 5 + t % 9;
         gap_pct = (t % 10 == 9) ? 80 : 10;
-        run_model(s, w, w * rows, first, il_mbaff ? 2 * (3 + t % 7) : 5 + t % 9, (t / 2) % 2,
-                  (t / 4) % 2, 10 + (t * 7) % 30, (t % 5) == 4, (t % 4) == 3 ? 10 : 2,
-                  (t % 11) == 10 ? 1 + t % 60 : 0, st, n0, n1, 1, st == 2 ? 0 : t % 3,
-                  (t % 13 == 12) ? n0 / 2 : -1, -1, !il_mbaff, il_mbaff);
+        run_model(s, w, w * rows, first, count, (t / 2) % 2, (t / 4) % 2, 10 + (t * 7) % 30,
+                  (t % 5) == 4, wide ? 15 : (t % 4) == 3 ? 10 : 2, (t % 11) == 10 ? 1 + t % 60 : 0,
+                  st, n0, n1, 1, st == 2 ? 0 : t % 3, (t % 13 == 12) ? n0 / 2 : -1, -1, !il_mbaff,
+                  il_mbaff);
         if (done_status == EZ_ST_DEC_SYNTAX) syntax_seen++;
         if (il_mbaff) mbaff_seen++;
         else field_seen++;
