@@ -56,7 +56,6 @@ module ez_cavlc_dec (
   // Only part of the shared definitions is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ez_defs.vh"
-  `include "ez_dec_parse_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;

@@ -42,11 +42,6 @@ localparam integer PAIR_REFETCH = 3;
 localparam integer PAIR_LEFT_FIELD = 4;
 localparam integer PAIR_TOP_FIELD = 5;
 
-// A header beat with this reserved bit set is held by the record emitter
-// until the next header beat releases it or a drop discards it. The bit is
-// cleared before the beat is stored.
-localparam integer EZ_DEC_HOLD = 120;
-
 localparam [5:0] MB_I_NXN = 6'd0;
 localparam [5:0] MB_I_PCM = 6'd25;
 localparam [5:0] MB_B_DIRECT = 6'd0;

@@ -120,6 +120,11 @@ localparam integer EZ_R_PCM_ALIGN = 41;  // 7 bits, first coded bit in the MSB
 localparam integer EZ_R_BLOCKS = 48;  // 6 bits, block beats that follow
 localparam integer EZ_R_FIELD = 54;  // mb_field_decoding_flag of the MB's pair, MBAFF only
 
+// A decoded header beat with this reserved bit set is held by the record
+// emitter until the next header beat releases it or a drop discards it. The
+// bit is cleared before the beat is stored.
+localparam integer EZ_DEC_HOLD = 120;
+
 // intra beat: 4-bit entries {prev flag, rem[2:0]}, entry i at 4i
 localparam integer EZ_R_IPRED_W = 4;
 

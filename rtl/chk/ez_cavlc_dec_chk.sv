@@ -37,7 +37,6 @@ module ez_cavlc_dec_chk (
   // Only part of the shared definitions is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ez_defs.vh"
-  `include "ez_dec_parse_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   wire flagged = syntax_error || overrun || trunc;
