@@ -190,10 +190,13 @@ class ez_test_interlaced extends ez_test;
   task random_slices();
     ez_slice slices[$];
     ez_slice wide_refs[$];
-    for (int i = 0; i < 24; i++)
-      slices.push_back(
-          il_slice(
-          1 + i % 2, i % 3 == 0 ? EZ_SLICE_I : i % 3 == 1 ? EZ_SLICE_P : EZ_SLICE_B, (i / 2) % 2));
+    // Every fourth inter slice draws many mvd components from the extremes, so that a frame MB's
+    // saturated vertical absMvdComp is halved for a field neighbor.
+    for (int i = 0; i < 24; i++) begin
+      int slice_type = i % 3 == 0 ? EZ_SLICE_I : i % 3 == 1 ? EZ_SLICE_P : EZ_SLICE_B;
+      slices.push_back(il_slice(1 + i % 2, slice_type, (i / 2) % 2));
+      if (i % 4 == 0 && slice_type != EZ_SLICE_I) slices[$].mvd_limit_pct = 40;
+    end
     three_checks(slices);
     for (int i = 0; i < 2; i++) begin
       ez_slice slice = il_slice(2, EZ_SLICE_P, i);
