@@ -10,16 +10,17 @@ static void usage(void)
 {
     fprintf(stderr,
             "usage: ez_model_cli COMMAND [options]\n"
-            "  gen --seed N [--params F] [--random] [--set NAME=VALUE]... [--rec F] [--nal F] [--stream F]\n"
-            "      [--save-params F]\n"
+            "  gen --seed N [--params F] [--random] [--interlaced K] [--set NAME=VALUE]... [--rec F] [--nal F]\n"
+            "      [--stream F] [--save-params F]\n"
             "      random records of one slice, its slice NAL unit, and the slice wrapped for a decoder\n"
             "  roundtrip --seeds N [--first S] [--interlaced K] [--set NAME=VALUE]...\n"
-            "      encode and decode random slices of random shapes and compare records and contexts\n"
+            "      encode and decode random slices of random shapes and compare records and contexts. K 1 makes\n"
+            "      field slices, 2 MBAFF slices and 3 either\n"
             "  decode FILE.264 [--out DIR] [--quiet]\n"
             "      decode every CABAC slice of a stream into records, parsing SPS, PPS and slice headers\n"
             "  wrap --params F --slice F --out F\n"
             "      wrap one slice NAL unit with parameter sets, reference pictures and filler slices\n"
-            "  fuzz --seeds N\n"
+            "  fuzz --seeds N [--interlaced K]\n"
             "      decode cut and corrupted slices and check the records that come out\n"
             "  errcheck\n"
             "      directed decode and encode error cases\n"
@@ -319,6 +320,8 @@ static int wrap_slice(const uint8_t *nal, size_t nal_len, out_buf *o)
         return -1;
     restore_state();
     if (field_pic && !bottom) {
+        /* the second field of an IDR picture is not an IDR picture itself */
+        ez_model_set(EZ_P_IDR, 0);
         ez_model_set(EZ_P_BOTTOM_FIELD, 1);
         ez_model_set(EZ_P_POC_LSB, poc + 1);
         if (filler_slice(o, 0, pic_size, seed++))
