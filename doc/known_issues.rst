@@ -123,3 +123,32 @@ kinds.
        the first slot load. No output or handshake depends on them before
        that load, and ``make gate-test`` passes from X, but no proof covers
        it.
+   * - Layout, synthesis and equivalence not run again for interlaced coding
+     - Interlaced coding changed the RTL of the record reader, the
+       binarizer, the decode engine, the CAVLC encoder, the scheduler's head
+       cache and the neighbor store. Only the neighbor store has been laid
+       out again (``make pnr PNR_UNIT=ez_nbr_store``: met at WC and BC, both
+       equivalence steps proved). ``make pnr`` of the other changed units,
+       ``make synth``, ``make equiv``, ``make gate-test`` and
+       ``make gate-reset`` have not been run on the interlaced RTL, so their
+       figures in the README and the test plan are those of release 1.0 and
+       no release is claimed for interlaced coding.
+   * - No planted faults or proofs on the interlaced logic
+     - The planted-fault table has no rows drawn on the lines that
+       interlaced coding added (the pair requests, the held skipped top, the
+       remap of the neighbor store, the pair checks of the record reader),
+       and no proof covers them, for example that the neighbor store answers
+       each request of a pair once from the right column or that a held
+       skipped top record leaves exactly once. Simulation and the bound
+       checkers are their only checks.
+   * - CAVLC interlaced rates measured only in the units' testbenches
+     - ``il_perf_enc`` and ``il_perf_dec`` measure CABAC slices. The CAVLC
+       encoder's testbench reports 0.940 coefficients per cycle at the
+       lowest on field and MBAFF slices (0.946 on progressive slices of the
+       same run, ``cavlc_enc_1``), and no top-level test rates CAVLC on
+       interlaced slices.
+   * - Neighbor edges of an unavailable MBAFF neighbor not checked
+     - The users of the neighbor store read an edge only when its neighbor
+       is available, and ``nbr_mbaff_1`` and ``nbr_mbaff_2`` do not check
+       the edge of an unavailable neighbor in MBAFF responses.
+

@@ -256,6 +256,17 @@ disables a stream queue while its running job reads a slow packet.
    * - ``weight_changed_under_traffic``
      - A CFG write changes a queue's weight while bursts are in flight or a
        coder is busy (``qos_weights_enc``)
+   * - ``left_case``, ``above_case``, ``own_top_case``
+     - Each case of the current interpretation, the neighbor pair's flag and
+       top or bottom MB in an MBAFF response, at each neighbor store
+   * - ``inferred_from_left``, ``inferred_from_above``, ``inferred_by_default``
+     - A request for the inferred flag, taken from each source
+   * - ``coded_flag_not_inferred``
+     - A pair whose flag differs from its inferred flag
+   * - ``mbaff_one_mb_wide``, ``mbaff_two_mbs_wide``, ``mbaff_512_mbs_wide``
+     - MBAFF slices in pictures of these widths
+   * - ``mvd_halved_from_saturation``
+     - A field MB whose frame neighbor's vertical absMvdComp is halved to 63
 
 The testbench samples covergroups of its own. The scoreboard has the model
 walk again the records that the RTL coded or decoded and that matched the
@@ -350,6 +361,52 @@ P and B slice decode
 - The decoder's own testbench runs random P and B slices (``dec_pb_1``,
   ``dec_pb_2``) and damaged ones (``dec_pb_errors``), and compares the
   decode bank with the model after every MB.
+
+Interlaced coding
+-----------------
+
+- ``model_interlaced`` checks the model's field and MBAFF coding both ways
+  in CABAC and CAVLC, with the contexts compared after every MB, runs its
+  directed error cases (every interlaced DESC_ERR and ENC_RECORD rule, a
+  decoded ref_idx above the MB's range, CAVLC data that ends after a top
+  MB, and a held skipped top dropped when its bottom MB fails), has ffmpeg
+  decode random field and MBAFF slices, single-reference field P and B
+  slices and 8,192-pixel MBAFF frames whose pairs alternate, and decodes
+  the libx264 MBAFF streams and re-encodes them bit for bit.
+- ``nbr_mbaff_1`` and ``nbr_mbaff_2`` check every response of the neighbor
+  store against the testbench's own table of neighbor locations in MBAFF
+  frames (ITU-T Rec. H.264, Table 6-4), for pictures 1, 2, 3, 5 and 512 MBs
+  wide, slices from the left edge and mid-row, random pair flags and edges,
+  both interpretations of an MB and random stalls, with progressive slices
+  between them.
+- ``il_random``, ``il_single_ref``, ``il_wide`` and ``il_narrow`` code MBAFF
+  and field slices (I, P and B, CABAC and CAVLC) on both paths. The RTL's
+  bitstream is decoded by the RTL with the banks compared after every MB,
+  and the records are encoded again, which must give the same bits.
+  ``il_single_ref`` codes field slices with one reference, ``il_wide`` an
+  MBAFF picture 512 MBs wide whose pairs alternate down each column, and
+  ``il_narrow`` pictures one and two MBs wide.
+- ``il_enc_errors`` and ``il_dec_errors`` run each error of the interlaced
+  rules and the interlaced DESC_ERR cases on one path while the other codes
+  heavy slices at its throughput target. ``il_interleave`` interleaves
+  progressive, MBAFF and field slices of different queues and holds the gap
+  to 100 cycles. ``il_perf_enc`` and ``il_perf_dec`` measure heavy MBAFF and
+  field I and P slices at QP 22 and below, and ``il_fixtures`` decodes and
+  re-encodes the libx264 MBAFF slices.
+- The units' own testbenches take field and MBAFF slices from the model:
+  the binarizer's (``encbin``) with the standard's neighbor locations in its
+  case generator, the record reader's (in ``encbin``) with 21 directed jobs
+  and random slices changed at one place, ``dec_il_1`` and ``dec_il_2`` with
+  held tops, skipped pairs, truncation and ref_idx above range,
+  ``cavlc_enc_1/2`` with one slice in three a field picture (up to 32
+  references) and one in three an MBAFF frame with skipped pairs and streams
+  cut after a top MB, and ``cavlc_dec_1/2`` with damaged, cut and killed
+  interlaced slices. ``cavlc_dec_x264`` decodes the libx264 CAVLC MBAFF
+  streams. The scheduler's testbench refuses the interlaced descriptor
+  cases and runs legal field and MBAFF descriptors.
+
+Field parity and ref_idx 31 are not visible at the top's ports or the
+neighbor stores, so the tests count them themselves and print the counts.
 
 CAVLC
 -----
@@ -686,6 +743,13 @@ module, ``ez_inter_part_blocks``, which removed the line of M32
 (``ez_dec_inter.v``). M61 was drawn for the decoder's inter unit and its new
 module, and ``dec_pb_1`` kills it.
 
+Interlaced coding moved the lines of 18 rows in the record reader, the
+neighbor store, the binarizer, the decoder and the CAVLC encoder, and the
+rows follow their unchanged text. The proofs of M11 (the record reader now
+holds a flag RAM, which the proof reads as a black box) and M16 were run
+again and pass. No rows have been drawn yet on the interlaced logic (see the
+known issues).
+
 Layout and gate level
 ---------------------
 
@@ -883,8 +947,15 @@ unit's netlist from ``make equiv`` in place of its RTL and every other unit
 in RTL, from X. Only the decode engine's netlist failed, and it passed from
 a random start state.
 
-``make pnr`` passes for every one of the 14 units, each with both
-equivalence steps proved. The README gives each unit's figures from its own
+``make pnr`` passed for every one of the 14 units of release 1.0, each with
+both equivalence steps proved. Interlaced coding changed the RTL of the
+record reader, the binarizer, the decode engine, the CAVLC encoder, the
+scheduler's head cache and the neighbor store. Of these only the neighbor
+store has been laid out again (``make pnr PNR_UNIT=ez_nbr_store``, met at
+both corners with both equivalence steps proved). ``make synth``,
+``make equiv`` and the gate-level targets have not been run on the
+interlaced RTL, so the equivalence table and the gate-level figures above
+are those of release 1.0. The README gives each unit's figures from its own
 ``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
 reached detailed routing, which stopped with 10,066 violations left after
 five rounds and nets unrouted.

@@ -50,7 +50,7 @@ list what is not yet built or does not yet meet its target.
   macros.
 - CABAC encode of I, P and B slices in 4:2:0 and 4:0:0, with the 8x8
   transform and I_PCM: record reader and checks, binarizer with
-  neighbor-based context selection and a 512-MB line buffer, context memory
+  neighbor-based context selection and a 512-column line buffer, context memory
   with a 16-lane init engine, arithmetic encoder taking two regular bins and
   a bypass group per cycle, NAL packer with emulation prevention.
 - CABAC decode of I, P and B slices in 4:2:0 and 4:0:0: front end with
@@ -59,10 +59,17 @@ list what is not yet built or does not yet meet its target.
   m_axis or memory, error detection with resume at the next slice.
 - CAVLC encode and decode of I, P and B slices in 4:2:0 and 4:0:0, sharing
   the neighbor store, packer, front end and record emitter of each path.
+- Interlaced coding on both paths, in CABAC and CAVLC: field pictures and
+  MBAFF frames, with mb_field_decoding_flag and its inference, the field
+  significance contexts, the ref_idx ranges of field MBs, and the MBAFF
+  neighbor locations worked out once in each path's neighbor store, whose
+  line buffer keeps both bottom edges of every pair above for pictures up to
+  512 MBs wide. Interlaced descriptors and records get their own checks.
 - Rate estimator: 16-lane query port over the snapshot of the encode
   context states, answered in three cycles, and a 46-bit slice estimate
   priced from the states the arithmetic encoder reads, which never wraps.
-- A transaction-level reference model in C (CABAC and CAVLC, I, P and B),
+- A transaction-level reference model in C (CABAC and CAVLC, I, P and B,
+  progressive, field and MBAFF),
   a class-based constrained-random testbench with a scoreboard, unit
   testbenches for the hardest units, bound assertion checkers, formal proofs
   of the common modules, the scheduler's arbiter and engines, the whole
@@ -119,12 +126,18 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
 ## Measured results
 
-This is release 1.0. Every unit passes `make pnr` at both corners with its
-routed netlist proved equal to its RTL, `make equiv` proves every unit and
-the top's glue, both gate-level targets pass from X, and CI passes. The
-missed figures and the checks that are only bounded are listed in the known
-issues. The figures below come from the runs named in the last column, on
-the seeds of the test lists, and targets are those of the requirements.
+Release 1.0 is tagged. On its RTL every unit passed `make pnr` at both
+corners with its routed netlist proved equal to its RTL, `make equiv` proved
+every unit and the top's glue, and both gate-level targets passed from X.
+Interlaced coding has been added since and passes CI, but of the units it
+changed only the neighbor store has been laid out again, and `make synth`,
+`make equiv` and the gate-level targets have not been run on it, so no
+release is claimed for it and the layout, synthesis, equivalence and
+gate-level rows below are those of release 1.0 except the neighbor store's.
+The missed figures, the checks that are only bounded and the checks not yet
+run are listed in the known issues. The figures below come from the runs
+named in the last column, on the seeds of the test lists, and targets are
+those of the requirements.
 Throughput is counted at the ports and the slice gap by a testbench probe at
 the coders' bin interfaces, as the interface specification's section
 Performance defines them, with bins from the model. The layout, synthesis,
@@ -173,7 +186,8 @@ tree and every buffer that repair added but no fill or tap cell. Hold
 buffers are those that hold repair inserted, with their share of the laid-out
 cells. Slack is the flow's worst at 2,083 ps. Equivalence is proved in two
 steps, the RTL against the unit's synthesized netlist and that netlist
-against the routed one.
+against the routed one. The neighbor store's row is from its layout with the
+interlaced RTL, and every other row is from the RTL of release 1.0.
 
 | Unit | Cells, synthesis | Cells, layout | Hold buffers | Cell area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | WC hold WNS (ps) | DRC | Unrouted nets | Runtime (s) | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -183,7 +197,7 @@ against the routed one.
 | `ez_dec_rec` | 3,634 | 4,453 | 0 (0.0%) | 1,685.5 | 469.1 | 14.4 | 21.4 | 0 | 0 | 81 | proved | met |
 | `ez_axis_in` | 4,276 | 5,309 | 6 (0.1%) | 2,345.5 | 377.4 | 18.4 | 53.0 | 0 | 0 | 328 | proved | met |
 | `ez_enc_bae` | 19,642 | 24,259 | 206 (0.8%) | 3,061.5 | 149.6 | 10.8 | 19.8 | 0 | 0 | 416 | proved | met |
-| `ez_nbr_store` | 3,280 | 5,825 | 481 (8.3%) | 4,014.7 | 534.6 | 11.0 | 15.0 | 0 | 0 | 329 | proved | met |
+| `ez_nbr_store` | 8,740 | 12,325 | 328 (2.7%) | 8,216.4 | 542.6 | 14.1 | 21.5 | 0 | 0 | 227 | proved | met |
 | `ez_rate_est` | 30,738 | 39,582 | 357 (0.9%) | 4,942.5 | 753.3 | 6.8 | 6.3 | 0 | 0 | 404 | proved | met |
 | `ez_enc_bin` | 21,582 | 25,252 | 537 (2.1%) | 6,667.7 | 345.2 | 14.0 | 29.2 | 0 | 0 | 234 | proved | met |
 | `ez_ctx_mem` | 48,474 | 61,670 | 83 (0.1%) | 7,910.0 | 807.7 | 12.0 | 45.9 | 0 | 0 | 239 | proved | met |
