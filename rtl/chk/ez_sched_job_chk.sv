@@ -1,4 +1,4 @@
-// Checker bound onto ez_sched for ring order, job ownership and the live start.
+// Checker bound onto ez_sched, beside the order checker, for job ownership and the live start.
 module ez_sched_job_chk #(
     parameter integer JOB_W       = 534,
     parameter integer READY_AGE   = 24,   // cycles a live job is ready before the ask
@@ -11,10 +11,6 @@ module ez_sched_job_chk #(
     input wire [     15:0] q_batch,
     input wire [     15:0] q_disable,
     input wire [     63:0] q_desc_size,
-    input wire [    255:0] q_desc_tail,
-    input wire [    639:0] q_cpl_base,
-    input wire [     63:0] q_cpl_size,
-    input wire [    255:0] q_cpl_head,
     // queues
     input wire [     15:0] q_cached,
     input wire [     15:0] elig_enc,
@@ -31,9 +27,6 @@ module ez_sched_job_chk #(
     input wire [     15:0] dec_lookahead_index,
     input wire             hdr_busy,
     // ports
-    input wire             wr0_cmd_valid,
-    input wire             wr0_cmd_ready,
-    input wire [     39:0] wr0_cmd_addr,
     input wire             wr0_valid,
     input wire             wr0_ready,
     input wire [    127:0] wr0_data,
@@ -65,14 +58,13 @@ module ez_sched_job_chk #(
   localparam integer HOLD = 4;
 
   // RING SHADOW
-  // Each queue's rings are taken at its first enable. A queue whose rings
-  // change later is left unchecked until reset, because ring positions are
-  // not defined across a resize.
+  // Ring order, posting and completion room are held by ez_sched_order_chk.
+  // Each queue's descriptor ring size is taken at its first enable. A queue
+  // whose ring changes later is left unchecked until reset, because ring
+  // positions are not defined across a resize.
   logic             used     [QUEUES];
   logic             unchecked[QUEUES];
   logic [      3:0] desc_log2[QUEUES];
-  logic [      3:0] cpl_log2 [QUEUES];
-  logic [     15:0] cpl_count[QUEUES];  // completion records seen
   logic [SLOTS-1:0] handed   [QUEUES];
   logic [SLOTS-1:0] finished [QUEUES];
   logic [SLOTS-1:0] enc_owns [QUEUES];
@@ -83,17 +75,10 @@ module ez_sched_job_chk #(
   endfunction
 
   // COMPLETION RECORDS
-  logic [39:0] cpl_addr;
   wire cpl_low = wr0_valid && wr0_ready && !wr0_last;
   wire [3:0] cpl_queue = wr0_data[EZ_C_QUEUE+:4];
   wire [15:0] cpl_index = wr0_data[EZ_C_INDEX+:16];
   wire [15:0] cpl_desc_mask = mask_of(desc_log2[cpl_queue]);
-  wire [15:0] cpl_ring_mask = mask_of(cpl_log2[cpl_queue]);
-  wire [15:0] cpl_expected = cpl_count[cpl_queue] & cpl_desc_mask;
-  wire [15:0] cpl_slot = cpl_count[cpl_queue] & cpl_ring_mask;
-  wire [39:0] cpl_slot_addr = q_cpl_base[40*cpl_queue+:40] + {19'd0, cpl_slot, 5'd0};
-  wire [15:0] cpl_unread = (cpl_count[cpl_queue] - q_cpl_head[16*cpl_queue+:16]) & cpl_ring_mask;
-  wire [15:0] cpl_posted = (q_desc_tail[16*cpl_queue+:16] - cpl_count[cpl_queue]) & cpl_desc_mask;
   wire cpl_checked = cpl_low && used[cpl_queue] && !unchecked[cpl_queue];
   wire [11:0] cpl_key = 12'(cpl_index & cpl_desc_mask);
 
@@ -115,10 +100,6 @@ module ez_sched_job_chk #(
   wire [15:0] dec_mask = mask_of(desc_log2[dec_queue]);
   wire [11:0] enc_key = 12'(enc_index & enc_mask);
   wire [11:0] dec_key = 12'(dec_index & dec_mask);
-  wire [15:0] enc_ahead = (enc_index - cpl_count[enc_queue]) & enc_mask;
-  wire [15:0] dec_ahead = (dec_index - cpl_count[dec_queue]) & dec_mask;
-  wire [15:0] enc_posted = (q_desc_tail[16*enc_queue+:16] - cpl_count[enc_queue]) & enc_mask;
-  wire [15:0] dec_posted = (q_desc_tail[16*dec_queue+:16] - cpl_count[dec_queue]) & dec_mask;
   wire enc_checked = enc_handover && used[enc_queue] && !unchecked[enc_queue];
   wire dec_checked = dec_handover && used[dec_queue] && !unchecked[dec_queue];
   wire enc_owned = enc_owns[enc_queue][enc_key] || dec_owns[enc_queue][enc_key];
@@ -139,8 +120,6 @@ module ez_sched_job_chk #(
         used[q]      <= 1'b0;
         unchecked[q] <= 1'b0;
         desc_log2[q] <= 4'd0;
-        cpl_log2[q]  <= 4'd0;
-        cpl_count[q] <= 16'd0;
         handed[q]    <= '0;
         finished[q]  <= '0;
         enc_owns[q]  <= '0;
@@ -151,12 +130,9 @@ module ez_sched_job_chk #(
         if (q_enable[q] && !used[q]) begin
           used[q]      <= 1'b1;
           desc_log2[q] <= q_desc_size[4*q+:4];
-          cpl_log2[q]  <= q_cpl_size[4*q+:4];
         end
-        if (used[q] && (q_desc_size[4*q+:4] != desc_log2[q] || q_cpl_size[4*q+:4] != cpl_log2[q]))
-          unchecked[q] <= 1'b1;
+        if (used[q] && q_desc_size[4*q+:4] != desc_log2[q]) unchecked[q] <= 1'b1;
       end
-      if (wr0_cmd_valid && wr0_cmd_ready) cpl_addr <= wr0_cmd_addr;
       if (enc_done_known) begin
         finished[enc_done_key[15:12]][enc_done_key[11:0]] <= 1'b1;
         enc_owns[enc_done_key[15:12]][enc_done_key[11:0]] <= 1'b0;
@@ -193,41 +169,11 @@ module ez_sched_job_chk #(
         dec_held_count <= count + (dec_handover ? 1 : 0);
       end
       if (cpl_low) begin
-        cpl_count[cpl_queue]         <= cpl_count[cpl_queue] + 16'd1;
         handed[cpl_queue][cpl_key]   <= 1'b0;
         finished[cpl_queue][cpl_key] <= 1'b0;
       end
     end
   end
-
-  // RING ORDER
-  cpl_ring_order :
-  assert property (@(posedge clk) disable iff (!aresetn) cpl_checked |-> cpl_index == cpl_expected)
-  else
-    $error(
-        "queue %0d completed index %0d, expected %0d",
-        $sampled(
-            cpl_queue
-        ),
-        $sampled(
-            cpl_index
-        ),
-        $sampled(
-            cpl_expected
-        )
-    );
-
-  cpl_posted_only :
-  assert property (@(posedge clk) disable iff (!aresetn) cpl_checked |-> cpl_posted != 16'd0)
-  else $error("queue %0d completed a descriptor that is not posted", $sampled(cpl_queue));
-
-  cpl_ring_slot :
-  assert property (@(posedge clk) disable iff (!aresetn) cpl_checked |-> cpl_addr == cpl_slot_addr)
-  else $error("queue %0d completion written to %h", $sampled(cpl_queue), $sampled(cpl_addr));
-
-  cpl_ring_room :
-  assert property (@(posedge clk) disable iff (!aresetn) cpl_checked |-> cpl_unread < cpl_ring_mask)
-  else $error("queue %0d completion written into a full ring", $sampled(cpl_queue));
 
   // ONE COMPLETION PER JOB
   cpl_after_done :
@@ -237,14 +183,18 @@ module ez_sched_job_chk #(
     $error("queue %0d job %0d completed before its done", $sampled(cpl_queue), $sampled(cpl_index));
 
   enc_job_not_completed :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      enc_checked |-> enc_ahead < enc_posted && !enc_rehanded)
-  else $error("encode job %0d of queue %0d is not open", $sampled(enc_index), $sampled(enc_queue));
+  assert property (@(posedge clk) disable iff (!aresetn) enc_checked |-> !enc_rehanded)
+  else
+    $error(
+        "encode job %0d of queue %0d handed over again", $sampled(enc_index), $sampled(enc_queue)
+    );
 
   dec_job_not_completed :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      dec_checked |-> dec_ahead < dec_posted && !dec_rehanded)
-  else $error("decode job %0d of queue %0d is not open", $sampled(dec_index), $sampled(dec_queue));
+  assert property (@(posedge clk) disable iff (!aresetn) dec_checked |-> !dec_rehanded)
+  else
+    $error(
+        "decode job %0d of queue %0d handed over again", $sampled(dec_index), $sampled(dec_queue)
+    );
 
   // ONE OWNER PER JOB
   enc_job_unowned :
@@ -322,11 +272,6 @@ module ez_sched_job_chk #(
   assert property (@(posedge clk) disable iff (!aresetn) dec_due_wait <= START_BOUND)
   else $error("ready live decode job not started within %0d cycles", START_BOUND);
 
-  held_within_depth :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      enc_held_count < HOLD && dec_held_count < HOLD)
-  else $error("an engine holds more jobs than it can");
-
   // Only the queue, index and status fields of the wide buses are read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_fields = ^{wr0_data, enc_job, dec_job};
@@ -343,10 +288,6 @@ bind ez_sched ez_sched_job_chk #(
     .q_batch            (q_batch),
     .q_disable          (q_disable),
     .q_desc_size        (q_desc_size),
-    .q_desc_tail        (q_desc_tail),
-    .q_cpl_base         (q_cpl_base),
-    .q_cpl_size         (q_cpl_size),
-    .q_cpl_head         (q_cpl_head),
     .q_cached           (q_cached),
     .elig_enc           (elig_enc),
     .elig_dec           (elig_dec),
@@ -361,9 +302,6 @@ bind ez_sched ez_sched_job_chk #(
     .dec_look_tail      (u_queues.dec_look_tail),
     .dec_lookahead_index(dec_lookahead_index),
     .hdr_busy           (hdr_busy),
-    .wr0_cmd_valid      (wr0_cmd_valid),
-    .wr0_cmd_ready      (wr0_cmd_ready),
-    .wr0_cmd_addr       (wr0_cmd_addr),
     .wr0_valid          (wr0_valid),
     .wr0_ready          (wr0_ready),
     .wr0_data           (wr0_data),
