@@ -47,12 +47,18 @@ top_list=$(echo "$all" | awk '$2 ~ /^[0-9]+$/')
 
 # LONGEST FIRST
 # Lines start in the order of their times in the last run, longest first, so that a long test does
-# not start last and run alone. A line with no time yet starts first.
+# not start last and run alone. A line with no time yet starts first. A run with no times of its
+# own (a fresh clone) starts the lines of dv/long_tests.txt first, in that file's order.
 durations=${TB_OUT:-build/tb}/durations.txt
+long_tests=dv/long_tests.txt
 if [ -f "$durations" ]; then
   all=$(echo "$all" | awk 'NR == FNR { time[$1 " " $2] = $3; next }
     NF { key = $1 " " $2; print (key in time ? time[key] : 999999) "\t" $0 }' "$durations" - |
     sort -t "$(printf '\t')" -k1,1nr -s | cut -f2-)
+elif [ -f "$long_tests" ]; then
+  all=$(echo "$all" | awk 'NR == FNR { if ($0 !~ /^#/ && NF) rank[$1 " " $2] = ++count; next }
+    NF { key = $1 " " $2; print (key in rank ? rank[key] : 999999) "\t" $0 }' "$long_tests" - |
+    sort -t "$(printf '\t')" -k1,1n -s | cut -f2-)
 fi
 unit_list=$(echo "$all" | awk 'NF > 0 && $2 !~ /^[0-9]+$/')
 
