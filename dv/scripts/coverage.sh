@@ -94,8 +94,8 @@ top_pid=$!
 # The regression runner calls this script back as its simulator, so every unit test and script
 # test of dv/tests.list runs with its own seed and plusargs on a Verilator build. Tests that share
 # a build are spread through the list, because the later ones wait on their job slots for the
-# first to build it.
-grep -v -E 'run_tests.sh|^\s*(#|$)' dv/tests.list |
+# first to build it. The model's own tests simulate no RTL, so they are left to make test.
+grep -v -E 'run_tests.sh|dv/model/selftest.sh|^\s*(#|$)' dv/tests.list |
   awk '{ key = $2 == "!" ? $1 : $2 " " $3; print count[key]++ "\t" $0 }' |
   sort -n -s -k1,1 | cut -f2- >$out/unit/tests.list
 SIM="$PWD/dv/scripts/coverage.sh --sim" BUILD=$out/unit TB_OUT=$out/unit_tb JOBS=$jobs \
