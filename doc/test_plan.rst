@@ -379,6 +379,11 @@ Interlaced coding
   wide, slices from the left edge and mid-row, random pair flags and edges,
   both interpretations of an MB and random stalls, with progressive slices
   between them.
+- ``nbr_mbaff_sva_1`` and ``nbr_store_sva_1`` bind the concurrent twin of
+  the neighbor store proof (``formal/ez_nbr_store_sva.sv``): one response
+  per request within 3 cycles of the last update below it, and the line
+  buffer read and written once per pair (once per MB in progressive slices)
+  at its column.
 - ``il_random``, ``il_single_ref``, ``il_wide`` and ``il_narrow`` code MBAFF
   and field slices (I, P and B, CABAC and CAVLC) on both paths. The RTL's
   bitstream is decoded by the RTL with the banks compared after every MB,
@@ -628,8 +633,8 @@ also when a CAVLC job or a job handed over aborted was taken in between.
 Formal proofs
 -------------
 
-SymbiYosys proves the scheduler's ordering rules and the ``s_axis`` port
-filter at small sizes, and each property has a concurrent twin bound in
+SymbiYosys proves the scheduler's ordering rules, the ``s_axis`` port
+filter and the neighbor store's MBAFF response order at small sizes, and each property has a concurrent twin bound in
 every top-level test (``formal/README.rst`` lists both). The bounded proofs
 start from reset, and an undecided or timed-out run fails.
 
@@ -652,6 +657,9 @@ start from reset, and an undecided or timed-out run fails.
    * - ``ez_axis_in``
      - 2 queues, 16 beats followed
      - bounded, 11 steps
+   * - ``ez_nbr_store``
+     - MBAFF slices 1 to 3 pairs wide, line buffer with free data
+     - bounded, 30 steps
 
 The depths cover one whole job or packet of each kind. On both engines the
 reach runs show a completed job and a completion after an abort pulse to a
@@ -677,7 +685,8 @@ We hold these rules as follows:
   holds ring order at the scheduler's ports. The whole-scheduler proof
   holds ring order, hand-over only of posted and uncompleted jobs and
   completion only after the engine's done up to 31 steps, and its twin
-  ``ez_sched_job_chk`` holds them in ``sched_job_1`` and ``sched_job_2``.
+  ``ez_sched_job_chk``, bound beside ``ez_sched_order_chk`` which holds ring
+  order, holds them in ``sched_job_1`` and ``sched_job_2``.
 - A job is owned by at most one engine, and its completion slot is reserved
   before the pick. The engine proof holds one hand-over per pick, and
   ``ez_sched_order_chk`` checks at every hand-over that no engine holds the
