@@ -483,15 +483,22 @@ module tb_nbr_mbaff;
     logic [EZ_NBR_W-1:0] right;
     logic [EZ_NBR_W-1:0] bottom;
     bit field;
+    int stall;
     for (int n = first; n < first + count; n++) begin
+      // Ready is dropped only when a stall follows. A drop and a raise in the same time step left
+      // it low in the coverage build, which hung the second request of an MB.
       for (int k = 0; k < request_count[n]; k++) begin
-        idle(stall_max);
+        stall = $urandom_range(stall_max, 0);
+        if (stall != 0) begin
+          rsp_ready <= 1'b0;
+          repeat (stall) @(posedge clk);
+        end
         rsp_ready <= 1'b1;
         do @(posedge clk); while (!rsp_take);
-        rsp_ready <= 1'b0;
         check_response(n, k);
         rsp_seen++;
       end
+      rsp_ready <= 1'b0;
       mbs_checked++;
 
       // The top MB's flag is not the pair's yet, so it is random here.
