@@ -63,27 +63,30 @@ kinds.
        ``sched_3`` check the scheduler's side of it.
    * - Decode bin loop short of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin),
-       and its estimate of the layout misses that by 58 ps, so the 2,083 ps
-       clock is met with 150 ps to spare. The latest path of that estimate
-       runs from the inter unit's window slot select (``slot_a_reg``) to the
+       and its estimate of the layout misses that by 97 ps on the interlaced
+       RTL (58 ps in release 1.0), so the 2,083 ps clock is met with 111 ps
+       to spare. The latest path of that estimate runs from the inter unit's
+       window slot select (``slot_a_reg``) to the parser's MB address
+       register (``mb_addr_reg``). Before wide nets are buffered the decode
+       engine's worst endpoint is at -361 ps against 2,083 ps, on the
        residual block parser's registered request states
-       (``state_b1_reg``). Before wide nets are buffered the decode engine's
-       worst endpoint is at -258 ps against 2,083 ps, on the CAVLC decoder's
-       bit position (``u_cavlc.u_bits.pos_reg``). Two rounds were run on the
+       (``u_mb_resid.u_resid.state_b1_reg``). Two rounds were run on the
        CABAC loop. The window slots do not hold their rLPS rows, so the
        arithmetic decoder still reads rangeTabLPS after the parser's request
        multiplexer, and the bit buffer hands the loop a 64-bit register
        shifted by the registered used count rather than a window selected
        after both used counts. Holding the rows needs request ports through
        the parser. The decode unit's own layout meets the clock at both
-       corners (``make pnr``, +138.4 ps of setup slack at WC).
+       corners (``make pnr``, +136.8 ps of setup slack at WC).
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run these worst endpoints are short of
-       208 ps against 2,083 ps: the DMA (-26 ps, a read client's
-       ``slot_owed_reg``), the binarizer (+69 ps), the scheduler (+107 ps),
-       the stream input (+110 ps), the decoder front end (+160 ps), the CAVLC
-       encoder (+167 ps), the arithmetic encoder (+179 ps) and the context
-       memory (+190 ps). Figures of untouched units move by up to 260 ps
+       208 ps against 2,083 ps: the binarizer (-61 ps, the residual unit's
+       ``shape_next_reg``), the DMA (+4 ps, a read client's
+       ``slot_cons_left_reg``), the decoder front end (+21 ps), the record
+       emitter (+27 ps), the stream input (+53 ps), the scheduler (+55 ps,
+       the head cache's MBAFF row check), the CAVLC encoder (+111 ps), the
+       record reader (+118 ps), the arithmetic encoder (+118 ps) and the
+       decoder's neighbor store (+195 ps). Figures of untouched units move by up to 260 ps
        between runs of this synthesis, and every unit meets the clock in its
        own layout. The CAVLC decoder sits inside the decode engine and is
        not reported apart.
@@ -123,16 +126,13 @@ kinds.
        the first slot load. No output or handshake depends on them before
        that load, and ``make gate-test`` passes from X, but no proof covers
        it.
-   * - Layout, synthesis and equivalence not run again for interlaced coding
-     - Interlaced coding changed the RTL of the record reader, the
-       binarizer, the decode engine, the CAVLC encoder, the scheduler's head
-       cache and the neighbor store. Only the neighbor store has been laid
-       out again (``make pnr PNR_UNIT=ez_nbr_store``: met at WC and BC, both
-       equivalence steps proved). ``make pnr`` of the other changed units,
-       ``make synth``, ``make equiv``, ``make gate-test`` and
-       ``make gate-reset`` have not been run on the interlaced RTL, so their
-       figures in the README and the test plan are those of release 1.0 and
-       no release is claimed for interlaced coding.
+   * - Equivalence and gate-level runs not made on the interlaced RTL
+     - Every unit whose RTL interlaced coding changed has been laid out
+       again and meets at WC and BC with both equivalence steps proved
+       (``make pnr``), and ``make synth`` has been run. ``make equiv``,
+       ``make gate-test`` and ``make gate-reset`` have not been run on the
+       interlaced RTL, so their figures in the test plan are those of
+       release 1.0 and no release is claimed for interlaced coding.
    * - No planted faults or proofs on the interlaced logic
      - The planted-fault table has no rows drawn on the lines that
        interlaced coding added (the pair requests, the held skipped top, the

@@ -158,9 +158,9 @@ release.
 | Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 6,261 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
-| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +106.7 ps of setup slack at WC at the least (`ez_sched`) | `make pnr` |
-| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 150 ps to spare, 58 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
-| Size, full design | | 321,581 cells, 58,428 registers, 60,825 um2 | `make synth` |
+| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +125.6 ps of setup slack at WC at the least (`ez_sched`) | `make pnr` |
+| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 111 ps to spare, 97 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
+| Size, full design | | 339,192 cells, 61,224 registers, 69,775 um2 | `make synth` |
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit) | `make pnr` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 334,577 cells in all, in about 9 minutes with three threads for each tool | `make equiv` |
 | Gate-level test and reset from X | pass | the reset check and all four tests pass (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`), and ffmpeg decodes the 18 encoded slices | `make gate-test`, `make gate-reset` |
@@ -186,24 +186,26 @@ tree and every buffer that repair added but no fill or tap cell. Hold
 buffers are those that hold repair inserted, with their share of the laid-out
 cells. Slack is the flow's worst at 2,083 ps. Equivalence is proved in two
 steps, the RTL against the unit's synthesized netlist and that netlist
-against the routed one. The neighbor store's row is from its layout with the
-interlaced RTL, and every other row is from the RTL of release 1.0.
+against the routed one. The rows of the record reader, the record emitter, the
+binarizer, the CAVLC encoder, the scheduler, the decode engine and the
+neighbor store are from their layout with the interlaced RTL, and every
+other row is from the RTL of release 1.0.
 
 | Unit | Cells, synthesis | Cells, layout | Hold buffers | Cell area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | WC hold WNS (ps) | DRC | Unrouted nets | Runtime (s) | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ez_dec_front` | 1,793 | 2,033 | 0 (0.0%) | 256.9 | 347.1 | 12.8 | 22.3 | 0 | 0 | 80 | proved | met |
 | `ez_packer` | 4,653 | 5,295 | 4 (0.1%) | 684.5 | 402.4 | 13.3 | 25.7 | 0 | 0 | 83 | proved | met |
-| `ez_enc_rec` | 5,247 | 7,306 | 31 (0.4%) | 919.6 | 377.7 | 11.1 | 16.9 | 0 | 0 | 253 | proved | met |
-| `ez_dec_rec` | 3,634 | 4,453 | 0 (0.0%) | 1,685.5 | 469.1 | 14.4 | 21.4 | 0 | 0 | 81 | proved | met |
+| `ez_enc_rec` | 8,369 | 10,900 | 414 (3.8%) | 1,372.1 | 364.8 | 11.9 | 22.2 | 0 | 0 | 144 | proved | met |
+| `ez_dec_rec` | 3,755 | 4,583 | 0 (0.0%) | 1,699.5 | 382.9 | 13.1 | 23.7 | 0 | 0 | 123 | proved | met |
 | `ez_axis_in` | 4,276 | 5,309 | 6 (0.1%) | 2,345.5 | 377.4 | 18.4 | 53.0 | 0 | 0 | 328 | proved | met |
 | `ez_enc_bae` | 19,642 | 24,259 | 206 (0.8%) | 3,061.5 | 149.6 | 10.8 | 19.8 | 0 | 0 | 416 | proved | met |
 | `ez_nbr_store` | 8,740 | 12,325 | 328 (2.7%) | 8,216.4 | 542.6 | 14.1 | 21.5 | 0 | 0 | 227 | proved | met |
 | `ez_rate_est` | 30,738 | 39,582 | 357 (0.9%) | 4,942.5 | 753.3 | 6.8 | 6.3 | 0 | 0 | 404 | proved | met |
-| `ez_enc_bin` | 21,582 | 25,252 | 537 (2.1%) | 6,667.7 | 345.2 | 14.0 | 29.2 | 0 | 0 | 234 | proved | met |
+| `ez_enc_bin` | 28,030 | 33,721 | 1,079 (3.2%) | 11,049.0 | 405.2 | 10.4 | 15.4 | 0 | 0 | 504 | proved | met |
 | `ez_ctx_mem` | 48,474 | 61,670 | 83 (0.1%) | 7,910.0 | 807.7 | 12.0 | 45.9 | 0 | 0 | 239 | proved | met |
-| `ez_cavlc_enc` | 47,799 | 50,669 | 440 (0.9%) | 7,073.9 | 382.0 | 13.5 | 47.1 | 0 | 0 | 226 | proved | met |
-| `ez_sched` | 45,726 | 51,400 | 433 (0.8%) | 7,834.8 | 106.7 | 11.8 | 31.0 | 0 | 0 | 364 | proved | met |
-| `ez_dec_cabac` | 62,199 | 70,481 | 944 (1.3%) | 8,749.3 | 138.4 | 10.1 | 17.4 | 0 | 0 | 382 | proved | met |
+| `ez_cavlc_enc` | 47,596 | 50,304 | 318 (0.6%) | 7,066.1 | 394.5 | 13.3 | 39.4 | 0 | 0 | 487 | proved | met |
+| `ez_sched` | 46,185 | 52,069 | 785 (1.5%) | 7,912.1 | 125.6 | 11.1 | 21.7 | 0 | 0 | 330 | proved | met |
+| `ez_dec_cabac` | 63,770 | 72,336 | 1,000 (1.4%) | 8,991.9 | 136.8 | 9.6 | 29.6 | 0 | 0 | 652 | proved | met |
 | `ez_dma` | 35,331 | 42,442 | 2,277 (5.4%) | 11,806.9 | 337.8 | 13.1 | 30.2 | 0 | 0 | 888 | proved | met |
 
 The settings differ by unit in one place only. Three units (the record
@@ -214,4 +216,5 @@ binarizer, the record emitter and the decoder's neighbor store) places them
 by one rule, in columns whose pin edges face a channel of cells, with each
 pin on an M4 track and vias kept off the pins. The minimum input delays are
 timed from the unit's own earliest register, so hold buffers fell from up to
-31% of a unit's cells to at most 8.3%.
+31% of a unit's cells to at most 8.3% in release 1.0, and they are at most
+5.4% (the DMA) in the table above.
