@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # Draws mutant lines with shuf and appends them to the mutant table.
-# Usage: draw_mutants.sh TABLE SEED UNIT:COUNT:TEST:FILES,... ...
+# Usage: draw_mutants.sh [-l LINES] TABLE SEED UNIT:COUNT:TEST:FILES,... ...
+# LINES holds one file and line number a line, and limits the draw to those lines.
 # Rows are deliberate test bugs, applied to a copy of the design only.
 set -euo pipefail
+only=
+if [ "${1:-}" = -l ]; then only=$(realpath "$2"); shift 2; fi
 table=$1; seed=$2; shift 2
 
 control_ops=(
@@ -34,7 +37,13 @@ candidates() {
   for file in "$@"; do
     grep -n -v -E '^\s*(//|localparam|parameter|input|output|wire|reg|integer|assert|`)' "$file" |
       grep -v -E '//|for \(|aresetn' | sed "s|^|$file\t|; s|:|\t|"
-  done > "$work/lines"
+  done > "$work/all"
+  if [ -n "$only" ]; then
+    awk -F'\t' 'NR == FNR { split($0, field, /[ \t]+/); keep[field[1] FS field[2]]; next }
+                 ($1 FS $2) in keep' "$only" "$work/all" > "$work/lines"
+  else
+    mv "$work/all" "$work/lines"
+  fi
   : > "$work/out"
   for op in "${ops[@]}"; do
     cut -f3- "$work/lines" | sed -E "$op" > "$work/changed"
