@@ -1005,11 +1005,13 @@ module tb_dec;
   // Held skipped tops, second requests of an MB and pairs whose field flag
   // was inferred must all be seen by the interlaced runs.
   int held_tops = 0;
+  int held_drops = 0;
   int second_requests = 0;
   int skipped_pairs = 0;
   logic [17:0] last_req_addr = '1;
   always @(posedge clk) begin
     if (rec_valid && rec_ready && rec_kind == 2'd1 && rec_data[120]) held_tops++;
+    if (u_rec.drop_held) held_drops++;
     if (rec_valid && rec_ready && rec_kind == 2'd1 && rec_data[24] && rec_data[0] &&
         u_dec.u_parse.pair_reg[2])
       skipped_pairs++;
@@ -1057,6 +1059,7 @@ module tb_dec;
   // SLICES FROM THE REFERENCE MODEL
   // The model generates and encodes a slice, and its own decode gives the
   // records and trailer that must come out, beat for beat.
+  int skip_pct = -1;  // the model's own rate when negative
   task automatic run_model(
       input int seed, input int width, input int pic_size, input int first_mb, input int nmb,
       input int chroma, input int t8x8, input int qp, input int heavy, input int pcm_pct,
@@ -1095,6 +1098,7 @@ module tb_dec;
     void'(ez_model_set(EZ_G_HEAVY, heavy));
     void'(ez_model_set(EZ_G_PCM_ALIGN_RANDOM, 1));
     if (mbaff) void'(ez_model_set(EZ_G_PAIR_ALT, seed % 3 == 0));
+    if (skip_pct >= 0) void'(ez_model_set(EZ_G_SKIP_PCT, skip_pct));
     void'(ez_model_gen_slice(seed));
     void'(ez_model_write_header());
     check(ez_model_encode() == EZ_ST_OK, name, "model encode failed");
@@ -1288,12 +1292,27 @@ module tb_dec;
         if (il_mbaff) mbaff_seen++;
         else field_seen++;
       end
+
+      // MBAFF P slices cut at many points with most MBs skipped. A cut in the
+      // bottom MB after a skipped top drops the held top record, which must
+      // then leave the slice's MB count.
+      skip_pct = 70;
+      for (int t = 0; t < 16; t++) begin
+        automatic int s = base_seed * 1000 + 900 + t;
+        automatic int w = 1 + t % 3;
+        run_model(s, w, 4 * w, 0, 4 * w, 1, t % 2, 26, 0, 0, 8 + 5 * t, 0, 1 + t % 3, 0, 1, t % 3,
+                  -1, -1, 0, 1);
+      end
+      skip_pct = -1;
+
       $display(
           "%0d field and %0d MBAFF slices, %0d held top MBs, %0d skipped pairs, %0d second requests",
           field_seen, mbaff_seen, held_tops, skipped_pairs, second_requests);
-      $display("%0d slices ended with DEC_SYNTAX", syntax_seen);
+      $display("%0d slices ended with DEC_SYNTAX, %0d held top MBs dropped", syntax_seen,
+               held_drops);
       check(held_tops > 0 && skipped_pairs > 0 && second_requests > 0 && syntax_seen > 0,
             "model_il", "a pair case was not reached");
+      check(held_drops > 0, "model_il", "no held top MB was dropped");
       if (total_cycles > 0)
         $display(
             "throughput: %0d bins in %0d cycles, %0.3f bins per cycle",
