@@ -133,14 +133,14 @@ kinds.
        ``make gate-test`` and ``make gate-reset`` have not been run on the
        interlaced RTL, so their figures in the test plan are those of
        release 1.0 and no release is claimed for interlaced coding.
-   * - No planted faults or proofs on the interlaced logic
-     - The planted-fault table has no rows drawn on the lines that
-       interlaced coding added (the pair requests, the held skipped top, the
-       remap of the neighbor store, the pair checks of the record reader),
-       and no proof covers them, for example that the neighbor store answers
-       each request of a pair once from the right column or that a held
-       skipped top record leaves exactly once. Simulation and the bound
-       checkers are their only checks.
+   * - Interlaced logic proved only in the neighbor store, and only bounded
+     - The neighbor store's MBAFF response order and line buffer use are
+       proved bounded at 30 steps (``ez_nbr_store``), on pictures one to
+       three pairs wide. No proof covers the rest of the interlaced logic,
+       for example that a held skipped top record leaves the record emitter
+       exactly once, or the pair checks of the record reader. Rows M62 to
+       M73 of the planted-fault table lie on the interlaced lines, and
+       simulation and the bound checkers are the other checks.
    * - CAVLC interlaced rates measured only in the units' testbenches
      - ``il_perf_enc`` and ``il_perf_dec`` measure CABAC slices. The CAVLC
        encoder's testbench reports 0.940 coefficients per cycle at the

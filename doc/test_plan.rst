@@ -402,7 +402,8 @@ Interlaced coding
   the binarizer's (``encbin``) with the standard's neighbor locations in its
   case generator, the record reader's (in ``encbin``) with 21 directed jobs
   and random slices changed at one place, ``dec_il_1`` and ``dec_il_2`` with
-  held tops, skipped pairs, truncation and ref_idx above range,
+  held tops, skipped pairs, truncation, ref_idx above range and MBAFF P
+  slices cut inside a pair after a skipped top,
   ``cavlc_enc_1/2`` with one slice in three a field picture (up to 32
   references) and one in three an MBAFF frame with skipped pairs and streams
   cut after a top MB, and ``cavlc_dec_1/2`` with damaged, cut and killed
@@ -728,8 +729,8 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 52 rows. Of these, 45 run in CI and are killed by their
-tests, 5 are proved equivalent (M11, M16, M23, M39 and M58) and 2 are
+The table holds 64 rows. Of these, 56 run in CI and are killed by their
+tests, 6 are proved equivalent (M11, M16, M23, M39, M58 and M68) and 2 are
 waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
 or a wall-clock time-out says nothing about the fault. Every unit testbench
@@ -756,8 +757,16 @@ Interlaced coding moved the lines of 18 rows in the record reader, the
 neighbor store, the binarizer, the decoder and the CAVLC encoder, and the
 rows follow their unchanged text. The proofs of M11 (the record reader now
 holds a flag RAM, which the proof reads as a black box) and M16 were run
-again and pass. No rows have been drawn yet on the interlaced logic (see the
-known issues).
+again and pass. Rows M62 to M73 were then drawn on the lines that interlaced
+coding added or changed, with the draw limited to the new lines of the diff
+since release 1.0 (``draw_mutants.sh -l``). They fall in the neighbor store,
+the record reader, the binarizer, the CABAC decoder, both CAVLC units, the
+decoder's record emitter and the head cache, six in control logic and six
+in data. M68 is proved equivalent, because its line only builds constants
+of the residual window's slot map. M72 first survived, because no
+interlaced slice failed in the bottom MB after a skipped top, so
+``dec_il_1`` and ``dec_il_2`` now also cut MBAFF P slices with most MBs
+skipped and check that a held top record was dropped.
 
 Layout and gate level
 ---------------------

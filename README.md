@@ -167,7 +167,7 @@ release.
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 253 of 253 | `make coverage` |
 | Formal proofs | | 19 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
-| Planted faults, 52 rows drawn across the units | each caught or proved equivalent, at most two waived | 45 killed by their tests, 5 proved equivalent, 2 waived with their reasons. 5 rows left the table because their lines were rewritten away, and 13 were drawn for the rewritten units | `make mutants` |
+| Planted faults, 64 rows drawn across the units | each caught or proved equivalent, at most two waived | 56 killed by their tests, 6 proved equivalent, 2 waived with their reasons. 5 rows left the table because their lines were rewritten away, 13 were drawn for the rewritten units and 12 on the interlaced logic | `make mutants` |
 | CI run time | about half an hour | 33 minutes on 8 cores of a machine shared with layout runs, 352 checks passed | `.ci/run` |
 
 `make test` passes every unit test and every top-level test (140 runs). Every slice
