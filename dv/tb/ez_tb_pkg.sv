@@ -202,7 +202,8 @@ package ez_tb_pkg;
           "init_cavlc", "end_abort", "end_error", "track_cut":
       return make_early_init_test(name, env);
       "il_random", "il_single_ref", "il_wide", "il_narrow", "il_enc_errors", "il_dec_errors",
-          "il_interleave", "il_perf_enc", "il_perf_dec", "il_fixtures":
+          "il_interleave", "il_perf_enc", "il_perf_dec", "il_fixtures", "il_gate_enc",
+          "il_gate_dec":
       return make_interlaced_test(name, env);
       default: return null;
     endcase

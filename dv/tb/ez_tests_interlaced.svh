@@ -306,6 +306,37 @@ class ez_test_interlaced extends ez_test;
       ez_log::error("il_narrow: MBAFF widths 1 and 2 were not coded");
   endtask
 
+  // GATE-LEVEL RUNS
+  // A short set for the synthesized netlist, either encoded or decoded against the model: MBAFF
+  // frames in every slice type and entropy mode, then field pictures. Decodes alternate between
+  // m_axis and memory.
+  task gate_slices(bit decode);
+    ez_job jobs[$];
+    int field_mbs = 0;
+    int passed = 0;
+    for (int i = 0; i < 16; i++) begin
+      int slice_type = i % 3 == 0 ? EZ_SLICE_I : i % 3 == 1 ? EZ_SLICE_P : EZ_SLICE_B;
+      ez_slice slice = il_slice(i < 12 ? 1 : 2, slice_type, i % 2);
+      ez_job job;
+      if (i == 4 || i == 11) slice.mvd_limit_pct = 40;
+      job = decode ? env.decode_job(slice, (i / 2) % 2) : env.encode_job(slice, 0);
+      if (job.status != EZ_ST_OK)
+        ez_log::error($sformatf(
+                      "%s: the model refuses its own slice with status %h", job.name, job.status));
+      tally(slice, job.records);
+      foreach (job.records[k])
+      if (job.records[k][EZ_R_TAG+:4] == EZ_TAG_MB && job.records[k][EZ_R_FIELD]) field_mbs++;
+      jobs.push_back(job);
+      env.post(decode ? ((i / 2) % 2 ? dec_stream_q : dec_memory_q) : enc_q, job);
+    end
+    env.wait_done(max_cycles * 4);
+    foreach (jobs[i]) if (ok(jobs[i])) passed++;
+    $display("%s: %0d of 16 slices %s, %0d field MBs in MBAFF frames", name, passed,
+             decode ? "decoded" : "encoded", field_mbs);
+    if (field_mbs == 0 || field_parity[0] + field_parity[1] != 4)
+      ez_log::error($sformatf("%s: no field pair or field picture was coded", name));
+  endtask
+
   virtual task body();
     setup_queues();
     case (name)
@@ -313,6 +344,10 @@ class ez_test_interlaced extends ez_test;
       "il_single_ref": single_reference();
       "il_wide": wide();
       "il_narrow": narrow();
+      "il_gate_enc", "il_gate_dec": begin
+        gate_slices(name == "il_gate_dec");
+        return;
+      end
       default: ez_log::error($sformatf("no interlaced test %s", name));
     endcase
     report();
