@@ -126,13 +126,6 @@ kinds.
        the first slot load. No output or handshake depends on them before
        that load, and ``make gate-test`` passes from X, but no proof covers
        it.
-   * - Equivalence and gate-level runs not made on the interlaced RTL
-     - Every unit whose RTL interlaced coding changed has been laid out
-       again and meets at WC and BC with both equivalence steps proved
-       (``make pnr``), and ``make synth`` has been run. ``make equiv``,
-       ``make gate-test`` and ``make gate-reset`` have not been run on the
-       interlaced RTL, so their figures in the test plan are those of
-       release 1.0 and no release is claimed for interlaced coding.
    * - Interlaced logic proved only in the neighbor store, and only bounded
      - The neighbor store's MBAFF response order and line buffer use are
        proved bounded at 30 steps (``ez_nbr_store``), on pictures one to

@@ -816,8 +816,10 @@ run. Only the checker's success code passes, a unit without an answer
 fails, and every unit runs before the target fails. Twelve of the 15 runs
 let an unknown value of the RTL take any value in the netlist, since the
 reference holds unknown constants where an if-else chain has no final
-else, and three units (the CAVLC encoder, the decode engine and the
-binarizer) read past the end of an array. These proofs cover netlists built unit by unit, not
+else, and four units (the CAVLC encoder, the decode engine, the binarizer
+and the neighbor store) hold an indexed read whose index can exceed its
+array. In the neighbor store this is the left-edge remap, whose row index
+only takes values inside the edge. These proofs cover netlists built unit by unit, not
 the netlist of ``make synth``, which is optimized across units.
 
 .. list-table::
@@ -833,95 +835,96 @@ the netlist of ``make synth``, which is optimized across units.
      - ``ez_axis_in``
      - 4,276
      - 2
-     - 3
+     - 5
      - proved
    * - ``u_cavlc_enc``
      - ``ez_cavlc_enc``
-     - 47,799
-     - 15
-     - 63
+     - 47,596
+     - 21
+     - 119
      - proved
    * - ``u_ctx_mem``
      - ``ez_ctx_mem``
      - 48,474
      - 20
-     - 33
+     - 51
      - proved
    * - ``u_dec_cabac``
      - ``ez_dec_cabac``
-     - 62,199
-     - 58
-     - 118
+     - 63,770
+     - 61
+     - 194
      - proved
    * - ``u_dec_front``
      - ``ez_dec_front``
      - 1,793
-     - 1
      - 2
+     - 5
      - proved
    * - ``u_dec_nbr``
      - ``ez_nbr_store``
-     - 3,280
-     - 1
-     - 4
+     - 8,740
+     - 3
+     - 9
      - proved
    * - ``u_dec_rec``
      - ``ez_dec_rec``
-     - 3,634
+     - 3,755
      - 1
-     - 4
+     - 5
      - proved
    * - ``u_dma``
      - ``ez_dma``
      - 35,331
-     - 14
-     - 19
+     - 17
+     - 38
      - proved
    * - ``u_enc_bae``
      - ``ez_enc_bae``
      - 19,642
      - 7
-     - 30
+     - 34
      - proved
    * - ``u_enc_bin``
      - ``ez_enc_bin``
-     - 21,582
+     - 28,030
      - 15
-     - 19
+     - 38
      - proved
    * - ``u_enc_rec``
      - ``ez_enc_rec``
-     - 5,247
+     - 8,369
      - 3
-     - 7
+     - 12
      - proved
    * - ``u_packer``
      - ``ez_packer``
      - 4,653
      - 3
-     - 3
+     - 5
      - proved
    * - ``u_rate_est``
      - ``ez_rate_est``
      - 30,738
-     - 11
-     - 47
+     - 21
+     - 166
      - proved
    * - ``u_sched``
      - ``ez_sched``
-     - 45,726
-     - 17
-     - 32
+     - 46,185
+     - 18
+     - 41
      - proved
    * - Glue
      - ``ez_cabac_top``, units as boxes
      - 203
-     - 3
-     - 10
+     - 1
+     - 4
      - proved
 
-These times come from one ``make equiv`` run with ``EQUIV_CORES=3``, which
-took about 9 minutes in all on a machine shared with other runs.
+These times come from one ``make equiv`` run on the interlaced RTL with
+``EQUIV_CORES=3``, which took about 15 minutes in all on a machine shared
+with other runs.
 
 The synthesized netlist of the whole design also runs in the simulator with
 the ASAP7 cell models and the macro models of ``dv/macros``. Specify blocks
@@ -946,19 +949,24 @@ starts at X, with no random start state. None of these targets runs in CI.
        and the scoreboard: ``enc_dram`` and ``dec_dram`` encode and decode I
        slices through memory, ``enc_inter`` encodes P and B slices through
        memory, and ``dec_inter`` decodes them from memory with records
-       written to memory and to ``m_axis``. Every encoded slice also decodes in ffmpeg. The bound
+       written to memory and to ``m_axis``. ``il_gate_enc`` and
+       ``il_gate_dec`` encode and decode 16 MBAFF and field slices (I, P
+       and B, CABAC and CAVLC) against the model, the decodes alternating
+       between memory and ``m_axis``. Every encoded slice also decodes in ffmpeg. The bound
        checkers and the context probes name RTL modules and unit ports, which
        the flat netlist does not keep, so they are left out (the definition
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 321,581 cells that
-synthesis gives for the current RTL. ``make gate-reset`` passed. Before the
-first edge 10 of the 14 control outputs were X, and after one reset cycle
-all were known and low. After 32 idle cycles 368 of the 658 data output bits
-were still X. ``make gate-test`` passed all four tests: ``enc_dram`` (8,533
-cycles), ``dec_dram`` (9,977 cycles), ``enc_inter`` (92,170 cycles) and
-``dec_inter`` (173,494 cycles), and ffmpeg decoded the 18 encoded slices.
+Both gate-level targets were last run on the netlist of 339,192 cells that
+synthesis gives for the interlaced RTL. ``make gate-reset`` passed. Before
+the first edge 10 of the 14 control outputs were X, and after one reset
+cycle all were known and low. After 32 idle cycles 368 of the 658 data
+output bits were still X. ``make gate-test`` passed all six tests:
+``enc_dram`` (8,533 cycles), ``dec_dram`` (9,977 cycles), ``enc_inter``
+(92,170 cycles), ``dec_inter`` (173,494 cycles), ``il_gate_enc`` (10,895
+cycles) and ``il_gate_dec`` (17,211 cycles), and ffmpeg decoded the 34
+encoded slices.
 
 To find the unit behind a gate-level failure we ran ``dec_dram`` with one
 unit's netlist from ``make equiv`` in place of its RTL and every other unit
@@ -968,12 +976,10 @@ a random start state.
 ``make pnr`` passed for every one of the 14 units of release 1.0, each with
 both equivalence steps proved. Interlaced coding changed the RTL of the
 record reader, the binarizer, the decode engine, the CAVLC encoder, the
-scheduler's head cache and the neighbor store. Of these only the neighbor
-store has been laid out again (``make pnr PNR_UNIT=ez_nbr_store``, met at
-both corners with both equivalence steps proved). ``make synth``,
-``make equiv`` and the gate-level targets have not been run on the
-interlaced RTL, so the equivalence table and the gate-level figures above
-are those of release 1.0. The README gives each unit's figures from its own
+scheduler's head cache, the record emitter and the neighbor store, and each
+of these units has been laid out again and passes with both equivalence
+steps proved. ``make synth``, ``make equiv`` and both gate-level targets
+have been run on the interlaced RTL and give the figures above. The README gives each unit's figures from its own
 ``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
 reached detailed routing, which stopped with 10,066 violations left after
 five rounds and nets unrouted.
