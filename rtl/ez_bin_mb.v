@@ -513,14 +513,24 @@ module ez_bin_mb (
   assign in_start = (state_reg == S_MB_TYPE) && element_done && inter_pred && !fail_seen;
 
   // NEIGHBOR PORTS
-  assign req_valid = (state_reg == S_REQ);
+  // A fail item that meets a request not yet taken leaves the request up
+  // until the store takes it, because a valid must not fall before its
+  // ready. Its response is never read, and the next slice start clears it.
+  reg req_hold_reg;
+  always @(posedge clk) begin
+    if (!aresetn || job_start) req_hold_reg <= 1'b0;
+    else if (req_valid && req_ready) req_hold_reg <= 1'b0;
+    else if (state_reg == S_REQ && fail_seen) req_hold_reg <= 1'b1;
+  end
+
+  assign req_valid   = (state_reg == S_REQ) || req_hold_reg;
   assign req_mb_addr = mb_addr_reg;
-  assign req_infer = ask_infer;
-  assign req_field = pair_field_reg && !ask_infer;
-  assign rsp_ready = (state_reg == S_RSP);
-  assign upd_valid = (state_reg == S_EOS) && wr_room;
+  assign req_infer   = ask_infer;
+  assign req_field   = pair_field_reg && !ask_infer;
+  assign rsp_ready   = (state_reg == S_RSP);
+  assign upd_valid   = (state_reg == S_EOS) && wr_room;
   assign upd_mb_addr = mb_addr_reg;
-  assign upd_field = pair_field_reg;
+  assign upd_field   = pair_field_reg;
 
   // OUTGOING EDGES
   ez_bin_edge u_edge (
