@@ -368,13 +368,20 @@ class ez_test_interlaced_errors extends ez_test_interlaced;
     decode_errors = name == "il_dec_errors";
   endfunction
 
+  // PCM, MVD and level beats carry no tag, and their top bits can read as the MB tag, so a header
+  // beat must also hold the address of the next MB.
+  function bit next_header(bit [127:0] records[$], int i, int count);
+    return records[i][EZ_R_TAG+:4] == EZ_TAG_MB &&
+        records[i][EZ_R_MB_ADDR+:18] == records[0][EZ_R_MB_ADDR+:18] + count;
+  endfunction
+
   // Record of MB k: the header beat's index and the index past its last beat.
   function void record_span(bit [127:0] records[$], int k, output int start, output int stop);
     int count = -1;
     start = -1;
     stop  = records.size();
     foreach (records[i])
-    if (records[i][EZ_R_TAG+:4] == EZ_TAG_MB) begin
+    if (next_header(records, i, count + 1)) begin
       count++;
       if (count == k) start = i;
       else if (count == k + 1) begin
@@ -386,7 +393,7 @@ class ez_test_interlaced_errors extends ez_test_interlaced;
 
   function int mb_records(bit [127:0] records[$]);
     int count = 0;
-    foreach (records[i]) if (records[i][EZ_R_TAG+:4] == EZ_TAG_MB) count++;
+    foreach (records[i]) if (next_header(records, i, count)) count++;
     return count;
   endfunction
 
@@ -439,10 +446,11 @@ class ez_test_interlaced_errors extends ez_test_interlaced;
         end
         3: begin
           // a frame pair's range is 0 to 1, a field pair's 0 to 3
+          int mb = 0;
           for (int i = 0; i < records.size() && err_mb < 0; i++) begin
-            if (records[i][EZ_R_TAG+:4] != EZ_TAG_MB || records[i][EZ_R_SKIP] ||
-                records[i][EZ_R_MB_TYPE+:6] != 0)
-              continue;
+            if (!next_header(records, i, mb)) continue;
+            mb++;
+            if (records[i][EZ_R_SKIP] || records[i][EZ_R_MB_TYPE+:6] != 0) continue;
             for (int k = i + 1; k < records.size() && records[k][EZ_R_TAG+:4] != EZ_TAG_MB; k++)
             if (records[k][EZ_R_TAG+:4] == EZ_TAG_INTER) begin
               records[k][EZ_R_REF_L0+:EZ_R_REF_W] = records[i][EZ_R_FIELD] ? $urandom_range(31, 4) :

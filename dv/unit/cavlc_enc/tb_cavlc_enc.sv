@@ -625,6 +625,11 @@ module tb_cavlc_enc;
         k.field_pct = $urandom_range(100, 0);
         k.pair_alt = (index % 9 == 2);
         if ($urandom_range(3, 0) == 0) k.nref0 = 15;
+        // skipped pairs, and coded bottom MBs after a skipped top
+        if (index % 6 == 5 && !k.fail) begin
+          k.slice_type = (index / 6) % 2;
+          k.skip_pct = 60;
+        end
       end
       default: ;
     endcase
