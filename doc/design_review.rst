@@ -17,7 +17,8 @@ worked through the skipped-pair inference, the skip flags' contexts before a
 pair's flag is known, the field context offsets, mvd scaling, the ref_idx
 rule for a frame MB with a field neighbor, the missing end_of_slice_flag
 after top MBs, te() ranges and the Table 6-4 neighbor selection, and found
-them sound. "Not yet" means the covering test or run
+them sound. Row 39 is a handshake fault that a hunt over new seeds of the
+interlaced error tests found through the binarizer's checker. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -382,3 +383,13 @@ does not exist in the repository, with the reason.
        ``il_wide`` (an 8,192-pixel MBAFF frame whose pairs alternate field
        and frame, both paths, both entropy modes), and
        ``make pnr PNR_UNIT=ez_nbr_store``
+   * - 39. The record reader refuses a record while the binarizer's request
+       to the neighbor store waits for its ready (at the start of an MBAFF
+       slice the store is still working out the first pair's column). The
+       binarizer took the fail item and dropped the request before it was
+       taken, which breaks the handshake rule of every internal stream
+     - Low
+     - The request stays up until the store takes it. Its response is never
+       read, and the next slice start clears the store
+     - The binarizer checker's ``req_held`` assertion in ``il_enc_errors``
+       seed 5110, which failed before the fix

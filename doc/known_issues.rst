@@ -34,7 +34,8 @@ kinds.
        terminate pricing was corrected the largest error below 1,024 bits
        in ``make test`` is 13.06% on a 14-bit slice, and 0.42% at 1,024 bits
        and above. A ``rate_query`` run under Verilator on a seed outside the
-       list saw 22.14% on a 9-bit slice. Such slices are reported, not
+       list saw 22.14% on a 9-bit slice. Interlaced tests on seeds outside the lists
+       saw 19.44% on a 9-bit slice. Such slices are reported, not
        failed.
    * - CAVLC encoder below one coefficient per cycle
      - The walker codes a block of n coefficients in n cycles, but MB header
@@ -144,4 +145,9 @@ kinds.
      - The users of the neighbor store read an edge only when its neighbor
        is available, and ``nbr_mbaff_1`` and ``nbr_mbaff_2`` do not check
        the edge of an unavailable neighbor in MBAFF responses.
+   * - Interlaced cover counts of ref_idx 31 read data beats as well
+     - The interlaced tests count ref_idx 31 from every beat whose tag field
+       reads as an inter beat, and PCM, MVD and level beats carry no tag,
+       so a data beat can add to the count. The error tests find MB headers
+       by their address, but ``set_ref_31`` and the count do not.
 
