@@ -887,9 +887,9 @@ the netlist of ``make synth``, which is optimized across units.
      - proved
    * - ``u_enc_bin``
      - ``ez_enc_bin``
-     - 28,030
-     - 15
-     - 38
+     - 27,733
+     - 22
+     - 53
      - proved
    * - ``u_enc_rec``
      - ``ez_enc_rec``
@@ -924,7 +924,9 @@ the netlist of ``make synth``, which is optimized across units.
 
 These times come from one ``make equiv`` run on the interlaced RTL with
 ``EQUIV_CORES=3``, which took about 15 minutes in all on a machine shared
-with other runs.
+with other runs. The binarizer's row is from a second run of that unit
+alone (``tools/equiv_units.sh`` with ``u_enc_bin``) after its neighbor
+request was made to wait for its ready, the last change to the RTL.
 
 The synthesized netlist of the whole design also runs in the simulator with
 the ASAP7 cell models and the macro models of ``dv/macros``. Specify blocks
@@ -958,7 +960,7 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 339,192 cells that
+Both gate-level targets were last run on the netlist of 340,274 cells that
 synthesis gives for the interlaced RTL. ``make gate-reset`` passed. Before
 the first edge 10 of the 14 control outputs were X, and after one reset
 cycle all were known and low. After 32 idle cycles 368 of the 658 data
