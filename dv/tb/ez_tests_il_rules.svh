@@ -386,6 +386,42 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
     return null;
   endfunction
 
+  // A CABAC MBAFF P slice with one reference whose frame P_L0_16x16 top MB carries ref_idx_l0 1,
+  // which the syntax does not code, with a field pair to its right whose top MB codes its
+  // ref_idx_l0 and has that MB as neighbor A. The slice must code as with ref_idx_l0 0.
+  function ez_job ignored_ref_neighbor();
+    for (int draw = 0; draw < 256; draw++) begin
+      ez_slice slice = il_slice(1, EZ_SLICE_P, 0, $urandom_range(6, 2), 2, 0, -1);
+      bit [127:0] records[$];
+      byte unsigned unchanged[$];
+      int count;
+      slice.mb_count = slice.pic_size();
+      slice.nref0 = 0;
+      slice.skip_pct = 0;
+      slice.intra_pct = 0;
+      slice.field_pct = 50;
+      model_records(slice, records);
+      count = mb_records(records);
+      for (int k = 0; k + 2 < count; k += 2) begin
+        int left = header_of(records, k);
+        int right = header_of(records, k + 2);
+        ez_job job;
+        if ((k / 2 + 1) % slice.width == 0) continue;
+        if (records[left][EZ_R_FIELD] || records[left][EZ_R_MB_TYPE+:6] != 0) continue;
+        if (!records[right][EZ_R_FIELD] || records[right][EZ_R_MB_TYPE+:6] != 0) continue;
+        if (!model_nal(slice, records, unchanged)) break;
+        records[left+1][EZ_R_REF_L0+:EZ_R_REF_W] = 1;
+        job = encode_case(slice, records, "ref_ignored_beside_field");
+        expect_outcome(job, EZ_ST_OK, mb_records(records), 0);
+        if (job.expect_bytes != unchanged)
+          ez_log::error($sformatf("%s: the model codes the ignored ref_idx", job.name));
+        return job;
+      end
+    end
+    ez_log::error($sformatf("%s: no frame P_L0_16x16 top MB beside a field one", name));
+    return null;
+  endfunction
+
   // The existing changes of il_enc_errors, with the MB count checked as well
   function ez_job changed_records(int kind, bit entropy);
     ez_job job = bad_records(kind, entropy);
@@ -407,6 +443,10 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
   endfunction
 
   function void encode_cases(ref ez_job cases[$]);
+    if (name == "il_rules_faults") begin
+      for (int i = 0; i < 2; i++) cases.push_back(ignored_ref_neighbor());
+      return;
+    end
     for (int entropy = 0; entropy < 2; entropy++) begin
       cases.push_back(flag_outside(entropy, 1));
       cases.push_back(flag_outside(entropy, 0));
@@ -690,7 +730,7 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
   endfunction
 
   function void decode_cases(ref ez_job cases[$]);
-    if (name == "il_rules_overflow") begin
+    if (name == "il_rules_faults") begin
       for (int entropy = 0; entropy < 2; entropy++)
       for (int kind = 0; kind < 2; kind++) cases.push_back(out_overflow(entropy, kind));
       return;
@@ -794,7 +834,7 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
   virtual task body();
     setup_queues();
     env.host.setup_queue(enc_stream_q, 0, 1, 0, 1, 4, 4);
-    if (name == "il_rules") run_path(0);
+    run_path(0);
     run_path(1);
     $display("%s: %0d cases posted, %0d outcomes checked against the specification, %0d differ",
              name, errors_posted, cases_checked, outcome_errors);
