@@ -148,4 +148,37 @@ kinds.
        reads as an inter beat, and PCM, MVD and level beats carry no tag,
        so a data beat can add to the count. The error tests find MB headers
        by their address, but ``set_ref_31`` and the count do not.
-
+   * - Encoder reads a neighbor's ref_idx that the syntax does not code
+     - A CABAC MBAFF slice with one reference per list codes no ref_idx for
+       a frame MB, and the specification has the encoder ignore such fields.
+       When a frame MB carries ref_idx 1 there, the RTL still completes OK,
+       but a field MB that codes its ref_idx beside it takes a different
+       context, so the bits differ from the model's, which codes the slice
+       as with ref_idx 0. ``il_rules_faults`` seed 315 gives a frame
+       P_L0_16x16 top MB ref_idx_l0 1 with a field P_L0_16x16 top MB to its
+       right, twice. The encode bank after that field MB differs from the
+       model's at ctxIdx 54 (ref_idx, first bin), the NAL units differ from
+       bytes 156 of 308 and 567 of 679, and est_bits reads 612,093 against
+       612,015 and 1,371,753 against 1,371,427. ``il_rules`` seed 314 hits
+       the same in list 1 (case ``rule_ref0_l1_1_of_0_20``, from byte 206 of
+       544).
+   * - Decoder pair checker fires when neighbor updates run ahead of the
+       record output
+     - ``il_rules`` seed 5314: ``pair_flags_agree`` of
+       ``ez_cavlc_dec_chk`` fires at 993,885,650 ps in a CAVLC MBAFF P slice
+       (width 5, first MB 6). The updates of the skipped pair 10 and 11
+       (flag 0) are taken before the header beat of MB 9, the bottom of the
+       skipped pair 8 and 9 (flag 1), and the checker compares that header
+       with the last bottom update it saw. Every record equals the model's,
+       so the checker, not the decoder, is wrong.
+   * - Held top and out_cap, RTL and model differ
+     - ``il_rules_faults`` seed 315: a decode to memory whose out_cap holds
+       the records below a pair, its skipped top record and the trailer,
+       but not the coded bottom MB's record. The RTL drops the held top and
+       reports DEC_OUT_OVERFLOW at the top MB, as the specification's rule
+       for a job failing in the bottom MB of such a pair gives it. The model
+       writes the top record, because it fits, and reports the bottom MB.
+       Both keep mb_count and the records written to those below err_mb,
+       and the specification's general rule (records of the MBs before the
+       failing MB are output) reads the model's way, so the specification
+       should state the case. The test expects the RTL's outcome.

@@ -414,6 +414,82 @@ Interlaced coding
 Field parity and ref_idx 31 are not visible at the top's ports or the
 neighbor stores, so the tests count them themselves and print the counts.
 
+``il_rules`` gives every interlaced rule of the interface specification a
+directed case of its own, in CABAC and in CAVLC, with the other path coding
+heavy slices at its throughput target. For each case the test states the
+outcome that the specification gives (status, err_mb and mb_count, and for
+a decode the trailer and the records of exactly the MBs below err_mb,
+compared beat for beat with the source records) and checks the model
+against it. The scoreboard then checks the RTL against the model. A legal
+slice follows every case on the same queue, and every other encode case is
+fed from ``s_axis``. ``il_rules_faults`` runs on their own the cases that
+the RTL fails (see the known issues). The cases are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - Outcome
+   * - Descriptor flaws of ``il_enc_errors`` in both entropy modes, an MBAFF
+       picture size that is no multiple of its width, and
+       num_ref_idx_l0_active_minus1 or num_ref_idx_l1_active_minus1 of 16 in
+       an MBAFF and a progressive frame, on both paths
+     - DESC_ERR
+   * - Field B slices with 32 references in each list, on both paths
+     - OK
+   * - mb_field_decoding_flag set on one MB of a field picture and of a
+       progressive frame
+     - ENC_RECORD at that MB
+   * - The flag changed on the skipped top of a coded bottom MB, and on the
+       skipped bottom of a coded top MB
+     - ENC_RECORD at the bottom MB
+   * - A skipped pair given the flag that is not inferred, where the inferred
+       flag comes from the left pair (the pair above holding the other value),
+       from the pair above, or from neither (a slice starting mid-row)
+     - ENC_RECORD at the bottom MB
+   * - One ref_idx above the MB's range by one: an MBAFF frame MB, an MBAFF
+       field MB (list 0 and list 1) and a field picture MB
+     - ENC_RECORD at that MB
+   * - A ref_idx of 1 or 2 where the syntax codes none or only 0 to 1 (one
+       reference): an MBAFF frame MB (list 0 and list 1), an MBAFF field MB
+       and a field picture MB
+     - OK with the bits of ref_idx 0, or ENC_RECORD at the field MB
+   * - (``il_rules_faults``) ref_idx_l0 1 in a CABAC MBAFF frame MB with one
+       reference, beside a field MB that codes its ref_idx_l0
+     - OK with the bits of ref_idx 0
+   * - A bottom MB after a skipped top with an mb_type out of range, or with
+       the slice's records ending inside it, and the existing changes of
+       ``il_enc_errors`` (pair flags, skipped pairs, ref_idx, records ending
+       after a top MB)
+     - ENC_RECORD, or ENC_SHORT, with the skipped top counted
+   * - MBAFF records out of order: the first at first_mb_in_slice instead of
+       twice it, a bottom MB with its top's address, a pair left out, and a
+       record at pic_size_in_mbs in a field picture and in an MBAFF frame
+     - ENC_RECORD at the address expected
+   * - A decoded ref_idx above the MB's range by one, in an MBAFF frame MB, an
+       MBAFF field MB and a field picture MB, after an earlier MB at the top
+       of its range
+     - DEC_SYNTAX at that MB
+   * - The same in a bottom MB after a skipped top
+     - DEC_SYNTAX at the top MB, whose held record is dropped
+   * - A skipped top whose pair's coded flag is not the inferred one
+     - OK, the held record carries the coded flag
+   * - The NAL unit cut in the last pair's bottom MB after a skipped top, after
+       a coded top, and in the last MB of a field picture
+     - DEC_TRUNC at the top MB, at the bottom MB, and at PicSizeInMbs - 1
+   * - A slice decoded with one MB row fewer (field) or one pair row fewer
+       (MBAFF): a skip run across the new end, also after a held top, and a
+       coded last MB
+     - DEC_OVERRUN at the new pic_size_in_mbs
+   * - CAVLC slice data ending after a skipped top (the last mb_skip_run one
+       shorter) and after a coded top
+     - DEC_SYNTAX at the top MB and at the bottom MB
+   * - Records to memory whose out_cap ends at a pair with a skipped top and a
+       coded bottom MB, with no room for the top record, and
+       (``il_rules_faults``) room for it but not for the bottom's
+     - DEC_OUT_OVERFLOW at the top MB, whose held record is dropped
+
 CAVLC
 -----
 
