@@ -161,7 +161,12 @@ kinds.
        bytes 156 of 308 and 567 of 679, and est_bits reads 612,093 against
        612,015 and 1,371,753 against 1,371,427. ``il_rules`` seed 314 hits
        the same in list 1 (case ``rule_ref0_l1_1_of_0_20``, from byte 206 of
-       544).
+       544), and under Verilator, which draws other slices, in list 0 (case
+       ``rule_ref0_l0_1_of_0_16``, from byte 551 of 845). Both runs of
+       ``il_rules_faults`` fail the same way. A standard decoder takes that
+       context from ref_idx 0, so it
+       cannot follow the slice from that MB on. Records that keep uncoded
+       fields at zero, as the record format requires, are not affected.
    * - Decoder pair checker fires when neighbor updates run ahead of the
        record output
      - ``il_rules`` seed 5314: ``pair_flags_agree`` of
@@ -170,7 +175,8 @@ kinds.
        (flag 0) are taken before the header beat of MB 9, the bottom of the
        skipped pair 8 and 9 (flag 1), and the checker compares that header
        with the last bottom update it saw. Every record equals the model's,
-       so the checker, not the decoder, is wrong.
+       so the checker, not the decoder, is wrong. Under Verilator the seed
+       draws other slices and passes.
    * - Held top and out_cap, RTL and model differ
      - ``il_rules_faults`` seed 315: a decode to memory whose out_cap holds
        the records below a pair, its skipped top record and the trailer,
