@@ -23,6 +23,7 @@ package ez_tb_pkg;
   `include "ez_tests_review_rows.svh"
   `include "ez_tests_early_init.svh"
   `include "ez_tests_interlaced.svh"
+  `include "ez_tests_il_reset.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -205,6 +206,7 @@ package ez_tb_pkg;
           "il_interleave", "il_perf_enc", "il_perf_dec", "il_fixtures", "il_gate_enc",
           "il_gate_dec":
       return make_interlaced_test(name, env);
+      "il_reset": return make_il_reset_test(name, env);
       default: return null;
     endcase
   endfunction
