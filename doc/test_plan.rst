@@ -398,6 +398,24 @@ Interlaced coding
   to 100 cycles. ``il_perf_enc`` and ``il_perf_dec`` measure heavy MBAFF and
   field I and P slices at QP 22 and below, and ``il_fixtures`` decodes and
   re-encodes the libx264 MBAFF slices.
+- ``il_reset`` resets the design five times per seed, in random order, where
+  interlaced state lives. Two resets fall on the encode path after the top
+  MB's record of an MBAFF pair was taken on ``s_axis`` and before the
+  bottom's first beat, in CABAC and in CAVLC. The packet then waits up to
+  the reset, for no cycle, a random count or until the coder is quiet. Two
+  fall on the decode path while a skipped top MB's record is held. In CAVLC
+  the decoder has handed on the top's header beat but not the bottom's, and
+  in CABAC the arithmetic decoder has taken 3 to 5 requests after the top
+  MB's neighbor update, with at least 24 bins left in the bottom MB. The
+  fifth falls inside a field picture slice at a random ``m_axis`` beat. The
+  other path codes a heavy progressive, MBAFF or field slice with no stall
+  at the time, and the test fails if it was idle for more than 200 cycles.
+  After each reset the register port and ``s_axis`` are used in the first
+  cycle, no burst or ``m_axis`` beat may come before new jobs are posted,
+  and writes to any buffer of the cut traffic and ``m_axis`` beats of its
+  queues fail the test. Six progressive, MBAFF and field slices then run on
+  each path, to memory and to the streams, with the model and ffmpeg
+  checks.
 - The units' own testbenches take field and MBAFF slices from the model:
   the binarizer's (``encbin``) with the standard's neighbor locations in its
   case generator, the record reader's (in ``encbin``) with 21 directed jobs
