@@ -24,6 +24,7 @@ package ez_tb_pkg;
   `include "ez_tests_early_init.svh"
   `include "ez_tests_interlaced.svh"
   `include "ez_tests_il_rules.svh"
+  `include "ez_tests_il_reset.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -207,6 +208,7 @@ package ez_tb_pkg;
           "il_gate_dec":
       return make_interlaced_test(name, env);
       "il_rules", "il_rules_faults": return make_il_rules_test(name, env);
+      "il_reset": return make_il_reset_test(name, env);
       default: return null;
     endcase
   endfunction
