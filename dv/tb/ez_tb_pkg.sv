@@ -205,6 +205,7 @@ package ez_tb_pkg;
           "il_interleave", "il_perf_enc", "il_perf_dec", "il_fixtures", "il_gate_enc",
           "il_gate_dec":
       return make_interlaced_test(name, env);
+      "il_cavlc_perf": return make_interlaced_test(name, env);
       default: return null;
     endcase
   endfunction

@@ -52,17 +52,76 @@ class ez_test_interlaced extends ez_test;
     return slice;
   endfunction
 
+  // RECORD WALK
+  // PCM, MVD and level beats carry no tag, and their top bits can read as the MB tag, so a header
+  // beat must also hold the address of the next MB.
+  function bit next_header(const ref bit [127:0] records[$], input int i, int count);
+    return records[i][EZ_R_TAG+:4] == EZ_TAG_MB &&
+        records[i][EZ_R_MB_ADDR+:18] == records[0][EZ_R_MB_ADDR+:18] + count;
+  endfunction
+
+  // Record of MB k: the header beat's index and the index past its last beat.
+  function void record_span(bit [127:0] records[$], int k, output int start, output int stop);
+    int count = -1;
+    start = -1;
+    stop  = records.size();
+    foreach (records[i])
+    if (next_header(records, i, count + 1)) begin
+      count++;
+      if (count == k) start = i;
+      else if (count == k + 1) begin
+        stop = i;
+        return;
+      end
+    end
+  endfunction
+
+  function int mb_records(bit [127:0] records[$]);
+    int count = 0;
+    foreach (records[i]) if (next_header(records, i, count)) count++;
+    return count;
+  endfunction
+
+  function void header_beats(const ref bit [127:0] records[$], ref int headers[$]);
+    headers.delete();
+    foreach (records[i]) if (next_header(records, i, headers.size())) headers.push_back(i);
+  endfunction
+
+  // Index of the inter beat of the MB whose header is at i, or -1. Only a skipped MB,
+  // B_Direct_16x16 and the intra types have none.
+  function int inter_beat(const ref bit [127:0] records[$], input int i, int slice_type);
+    int mb_type = records[i][EZ_R_MB_TYPE+:6];
+    if (records[i][EZ_R_SKIP]) return -1;
+    if (!(slice_type == EZ_SLICE_P && mb_type <= 4) &&
+        !(slice_type == EZ_SLICE_B && mb_type >= 1 && mb_type <= 22))
+      return -1;
+    if (i + 1 >= records.size() || records[i+1][EZ_R_TAG+:4] != EZ_TAG_INTER) begin
+      ez_log::error($sformatf("%s: MB %0d of mb_type %0d has no inter beat after its header", name,
+                              records[i][EZ_R_MB_ADDR+:18], mb_type));
+      return -1;
+    end
+    return i + 1;
+  endfunction
+
+  // COUNTS
   function void tally(ez_slice slice, bit [127:0] records[$]);
+    int headers[$];
     if (slice.field_pic) field_parity[slice.bottom_field]++;
     if (slice.mbaff) begin
       if (!mbaff_width.exists(slice.width)) mbaff_width[slice.width] = 0;
       mbaff_width[slice.width]++;
     end
-    foreach (records[i])
-    if (records[i][EZ_R_TAG+:4] == EZ_TAG_INTER)
-      for (int k = 0; k < 8; k++)
-      if (records[i][(k<4?EZ_R_REF_L0 : EZ_R_REF_L1)+EZ_R_REF_W*(k%4)+:EZ_R_REF_W] == 31)
+    header_beats(records, headers);
+    if (headers.size() != slice.mb_count)
+      ez_log::error($sformatf("%s: %0d MB headers found in the records of a %0d-MB slice", name,
+                              headers.size(), slice.mb_count));
+    foreach (headers[k]) begin
+      int i = inter_beat(records, headers[k], slice.slice_type);
+      if (i < 0) continue;
+      for (int p = 0; p < 8; p++)
+      if (records[i][(p<4?EZ_R_REF_L0 : EZ_R_REF_L1)+EZ_R_REF_W*(p%4)+:EZ_R_REF_W] == 31)
         ref_idx_31++;
+    end
   endfunction
 
   function bit ok(ez_job job);
@@ -223,7 +282,7 @@ class ez_test_interlaced extends ez_test;
       env.model_setup(slices[i]);
       void'(ez_model_gen_slice(slices[i].gen_seed));
       env.read_beats(EZ_BUF_REC, records);
-      set_ref_31(records, slices[i].mbaff);
+      set_ref_31(records, slices[i]);
       job = env.records_encode_job(slices[i], records, "ref31_");
       job.write_out = 0;
       tally(slices[i], records);
@@ -233,17 +292,15 @@ class ez_test_interlaced extends ez_test;
   endtask
 
   // P_L0_16x16 codes one ref_idx_l0. In MBAFF only a field pair has the range up to 31.
-  function void set_ref_31(ref bit [127:0] records[$], input bit mbaff);
-    for (int i = 0; i + 1 < records.size(); i++) begin
-      bit [127:0] header = records[i];
-      if (header[EZ_R_TAG+:4] != EZ_TAG_MB || header[EZ_R_SKIP] || header[EZ_R_MB_TYPE+:6] != 0)
-        continue;
-      if (mbaff && !header[EZ_R_FIELD]) continue;
-      for (int k = i + 1; k < records.size() && records[k][EZ_R_TAG+:4] != EZ_TAG_MB; k++)
-      if (records[k][EZ_R_TAG+:4] == EZ_TAG_INTER) begin
-        records[k][EZ_R_REF_L0+:EZ_R_REF_W] = 31;
-        return;
-      end
+  function void set_ref_31(ref bit [127:0] records[$], input ez_slice slice);
+    int headers[$];
+    header_beats(records, headers);
+    foreach (headers[k]) begin
+      bit [127:0] header = records[headers[k]];
+      int i = inter_beat(records, headers[k], slice.slice_type);
+      if (i < 0 || header[EZ_R_MB_TYPE+:6] != 0 || (slice.mbaff && !header[EZ_R_FIELD])) continue;
+      records[i][EZ_R_REF_L0+:EZ_R_REF_W] = 31;
+      return;
     end
   endfunction
 
@@ -312,6 +369,7 @@ class ez_test_interlaced extends ez_test;
   // m_axis and memory.
   task gate_slices(bit decode);
     ez_job jobs[$];
+    int headers[$];
     int field_mbs = 0;
     int passed = 0;
     for (int i = 0; i < 16; i++) begin
@@ -324,8 +382,8 @@ class ez_test_interlaced extends ez_test;
         ez_log::error($sformatf(
                       "%s: the model refuses its own slice with status %h", job.name, job.status));
       tally(slice, job.records);
-      foreach (job.records[k])
-      if (job.records[k][EZ_R_TAG+:4] == EZ_TAG_MB && job.records[k][EZ_R_FIELD]) field_mbs++;
+      header_beats(job.records, headers);
+      foreach (headers[k]) if (job.records[headers[k]][EZ_R_FIELD]) field_mbs++;
       jobs.push_back(job);
       env.post(decode ? ((i / 2) % 2 ? dec_stream_q : dec_memory_q) : enc_q, job);
     end
@@ -366,35 +424,6 @@ class ez_test_interlaced_errors extends ez_test_interlaced;
   function new(ez_env env, string name);
     super.new(env, name);
     decode_errors = name == "il_dec_errors";
-  endfunction
-
-  // PCM, MVD and level beats carry no tag, and their top bits can read as the MB tag, so a header
-  // beat must also hold the address of the next MB.
-  function bit next_header(bit [127:0] records[$], int i, int count);
-    return records[i][EZ_R_TAG+:4] == EZ_TAG_MB &&
-        records[i][EZ_R_MB_ADDR+:18] == records[0][EZ_R_MB_ADDR+:18] + count;
-  endfunction
-
-  // Record of MB k: the header beat's index and the index past its last beat.
-  function void record_span(bit [127:0] records[$], int k, output int start, output int stop);
-    int count = -1;
-    start = -1;
-    stop  = records.size();
-    foreach (records[i])
-    if (next_header(records, i, count + 1)) begin
-      count++;
-      if (count == k) start = i;
-      else if (count == k + 1) begin
-        stop = i;
-        return;
-      end
-    end
-  endfunction
-
-  function int mb_records(bit [127:0] records[$]);
-    int count = 0;
-    foreach (records[i]) if (next_header(records, i, count)) count++;
-    return count;
   endfunction
 
   function void expect_model(ez_job job, bit [7:0] status, int err_mb, string what);
@@ -792,6 +821,136 @@ class ez_test_interlaced_perf extends ez_test_perf;
   endtask
 endclass
 
+// CAVLC THROUGHPUT
+// Coefficient-heavy MBAFF and field I and P slices at QP 22 and below, decoded to m_axis and
+// encoded from memory one at a time, with 10% stall on m_axis and W. Coefficients per cycle are
+// counted at the ports as in cavlc_perf. CAVLC has no rate target, so the rates are not judged.
+// CABAC progressive and CAVLC interlaced slices of different queues are then interleaved on both
+// paths, and the gap between them must stay at or below 100 cycles.
+class ez_test_interlaced_cavlc_perf extends ez_test_interlaced_mix;
+  ez_port_probe probe;
+  ez_cavlc_test outputs;
+
+  function new(ez_env env, string name);
+    super.new(env, name);
+    outputs = new(env);
+  endfunction
+
+  function ez_slice heavy_slice(int i);
+    ez_slice slice = new();
+    slice.gen_seed = $urandom;
+    slice.entropy = 1;
+    slice.width = 11;
+    slice.height = 4;
+    slice.mbaff = i % 2 == 0;
+    slice.field_pic = i % 2 == 1;
+    slice.bottom_field = (i / 2) % 2;
+    slice.first_mb = 0;
+    slice.mb_count = 44;
+    slice.qp = $urandom_range(22, 12);
+    slice.heavy = 1;
+    slice.pcm_pct = 0;
+    if (i % 4 >= 2) begin
+      slice.slice_type = EZ_SLICE_P;
+      slice.idr = 0;
+      slice.nref0 = $urandom_range(3);
+    end
+    return slice;
+  endfunction
+
+  // The window runs from the first input beat read to the trailer on m_axis (decode) or to the
+  // write of the last output byte (encode), both counted.
+  task run_alone(ez_job job, int queue, int coefficients, string shape, ref real rates[$]);
+    longint first;
+    longint last;
+    env.post(queue, job);
+    env.wait_done(max_cycles * 2);
+    first = probe.first_read(job.in_addr());
+    if (job.decode) last = probe.trailer(queue, job.index);
+    else last = probe.last_write(job.out_addr() + job.completion[EZ_C_OUT_BYTES+:32] - 1);
+    if (!ok(job) || first < 0 || last <= first) begin
+      ez_log::error($sformatf("%s: not measured, status %h, first input at cycle %0d, end at %0d",
+                              job.name, job.completion[EZ_C_STATUS+:8], first, last));
+      return;
+    end
+    rates.push_back(real'(coefficients) / real'(last - first + 1));
+    $display("%s: %s, %0d MBs, %0d coefficients in %0d cycles", job.name, shape, job.mb_count,
+             coefficients, last - first + 1);
+  endtask
+
+  function void report_rates(string path, real rates[$]);
+    real low = 1.0e9;
+    real sum = 0.0;
+    if (rates.size() == 0) begin
+      ez_log::error($sformatf("no CAVLC interlaced %s slice measured", path));
+      return;
+    end
+    foreach (rates[i]) begin
+      $display("METRIC il_cavlc_%s_coeffs_per_cycle_slice%0d %0.3f", path, i, rates[i]);
+      sum += rates[i];
+      if (rates[i] < low) low = rates[i];
+    end
+    $display("METRIC il_cavlc_%s_coeffs_per_cycle_min %0.3f", path, low);
+    $display("METRIC il_cavlc_%s_coeffs_per_cycle_mean %0.3f", path, sum / rates.size());
+  endfunction
+
+  virtual task body();
+    int enc_queues[4] = '{0, 1, 2, 3};
+    int dec_queues[4] = '{8, 9, 10, 11};
+    real encode_rates[$];
+    real decode_rates[$];
+    ez_job encodes[$];
+    ez_job decodes[$];
+    probe = new(env.mem.vif, env.sink.vif);
+    fork
+      probe.run();
+    join_none
+    foreach (enc_queues[k]) env.host.setup_queue(enc_queues[k], 0, 0, 0, 1, 4, 4);
+    foreach (dec_queues[k]) env.host.setup_queue(dec_queues[k], 1, 1, 0, 1, 4, 4);
+
+    // THROUGHPUT
+    env.read_latency(10, 20);
+    env.mem.write_latency_min = 10;
+    env.mem.write_latency_max = 10;
+    env.mem.w_stall_pct = 10;
+    env.sink.stall_pct = 10;
+    for (int i = 0; i < 8; i++) begin
+      ez_slice slice = heavy_slice(i);
+      string shape = $sformatf("%s %s QP %0d", slice.mbaff ? "MBAFF" : "field",
+                               slice.slice_type == EZ_SLICE_P ? "P" : "I", slice.qp);
+      ez_job job;
+      int coefficients;
+      job = env.decode_job(slice, 1);
+      coefficients = ez_model_rec_coeffs(EZ_BUF_DEC);
+      run_alone(job, dec_queues[1], coefficients, shape, decode_rates);
+      job = env.encode_job(slice, 0);
+      coefficients = ez_model_rec_coeffs(EZ_BUF_REC);
+      outputs.encodes.push_back(job);
+      run_alone(job, enc_queues[0], coefficients, shape, encode_rates);
+    end
+    report_rates("enc", encode_rates);
+    report_rates("dec", decode_rates);
+    outputs.check_outputs();
+
+    // BESIDE CABAC PROGRESSIVE SLICES
+    // Queues 0 and 2 of a path take CABAC progressive slices, 1 MBAFF and 3 field CAVLC slices.
+    env.read_latency(40, 60);
+    for (int round = 0; round < 3; round++)
+    for (int k = 0; k < 4; k++) begin
+      int kind = k % 2 == 0 ? 0 : (k + 1) / 2;
+      encodes.push_back(short_job(kind, 0, kind != 0));
+      env.post(enc_queues[k], encodes[$], 0);
+      decodes.push_back(short_job(kind, 1, kind != 0));
+      env.post(dec_queues[k], decodes[$], 0);
+    end
+    foreach (enc_queues[k]) env.host.write_tail(enc_queues[k]);
+    foreach (dec_queues[k]) env.host.write_tail(dec_queues[k]);
+    env.wait_done(max_cycles);
+    measure("il_enc_cavlc_cabac", encodes);
+    measure("il_dec_cavlc_cabac", decodes);
+  endtask
+endclass
+
 // LIBX264 MBAFF SLICES
 // Every MBAFF slice of the fixture lists is decoded by the RTL, to memory and to m_axis, and those
 // decoded to memory are encoded again by the RTL and compared with the fixture.
@@ -840,6 +999,7 @@ function automatic ez_test make_interlaced_test(string name, ez_env env);
   ez_test_interlaced_errors errors;
   ez_test_interlaced_mix mix;
   ez_test_interlaced_perf perf;
+  ez_test_interlaced_cavlc_perf cavlc_perf;
   ez_test_interlaced_fixtures fixtures;
   case (name)
     "il_enc_errors", "il_dec_errors": begin
@@ -853,6 +1013,10 @@ function automatic ez_test make_interlaced_test(string name, ez_env env);
     "il_perf_enc", "il_perf_dec": begin
       perf = new(env, name == "il_perf_dec");
       return perf;
+    end
+    "il_cavlc_perf": begin
+      cavlc_perf = new(env, name);
+      return cavlc_perf;
     end
     "il_fixtures": begin
       fixtures = new(env);
