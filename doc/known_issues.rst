@@ -43,7 +43,10 @@ kinds.
        coefficient-heavy fixtures reach 0.95 coefficients per cycle at the
        lowest (``cavlc_perf``). The CAVLC decoder takes one coeff_token,
        level, total_zeros or run_before per cycle, which is 0.54
-       coefficients per cycle on the same slices.
+       coefficients per cycle on the same slices. On random heavy MBAFF and
+       field slices at QP 12 to 22 (``il_cavlc_perf``, seed 314) the lowest
+       slice gives 0.933 on encode and 0.589 on decode. Those are P slices,
+       and no I slice falls below 0.974 on encode or 0.622 on decode.
    * - Bank-served decode bins take two cycles
      - A bin whose context is in no requester's window waits one cycle
        while the arithmetic decoder loads it into a slot, so that the bank
@@ -133,19 +136,8 @@ kinds.
        exactly once, or the pair checks of the record reader. Rows M62 to
        M73 of the planted-fault table lie on the interlaced lines, and
        simulation and the bound checkers are the other checks.
-   * - CAVLC interlaced rates measured only in the units' testbenches
-     - ``il_perf_enc`` and ``il_perf_dec`` measure CABAC slices. The CAVLC
-       encoder's testbench reports 0.940 coefficients per cycle at the
-       lowest on field and MBAFF slices (0.946 on progressive slices of the
-       same run, ``cavlc_enc_1``), and no top-level test rates CAVLC on
-       interlaced slices.
    * - Neighbor edges of an unavailable MBAFF neighbor not checked
      - The users of the neighbor store read an edge only when its neighbor
        is available, and ``nbr_mbaff_1`` and ``nbr_mbaff_2`` do not check
        the edge of an unavailable neighbor in MBAFF responses.
-   * - Interlaced cover counts of ref_idx 31 read data beats as well
-     - The interlaced tests count ref_idx 31 from every beat whose tag field
-       reads as an inter beat, and PCM, MVD and level beats carry no tag,
-       so a data beat can add to the count. The error tests find MB headers
-       by their address, but ``set_ref_31`` and the count do not.
 

@@ -394,10 +394,19 @@ Interlaced coding
 - ``il_enc_errors`` and ``il_dec_errors`` run each error of the interlaced
   rules and the interlaced DESC_ERR cases on one path while the other codes
   heavy slices at its throughput target. ``il_interleave`` interleaves
-  progressive, MBAFF and field slices of different queues and holds the gap
-  to 100 cycles. ``il_perf_enc`` and ``il_perf_dec`` measure heavy MBAFF and
-  field I and P slices at QP 22 and below, and ``il_fixtures`` decodes and
-  re-encodes the libx264 MBAFF slices.
+  progressive, MBAFF and field slices of different queues, all CABAC and
+  then all CAVLC, and holds the gap to 100 cycles. ``il_perf_enc`` and
+  ``il_perf_dec`` measure heavy MBAFF and field I and P slices at QP 22 and
+  below, and ``il_fixtures`` decodes and re-encodes the libx264 MBAFF
+  slices.
+- ``il_cavlc_perf`` counts coefficients per cycle on the same kind of
+  slices in CAVLC, as ``cavlc_perf`` counts them, with 10% stall on
+  ``m_axis`` and W. CAVLC has no rate target, so the rates are reported and
+  not judged, while records, bitstreams and est_bits are compared with the
+  model. It then interleaves CABAC progressive slices with CAVLC MBAFF and
+  field slices of other queues on both paths, so that every hand-over
+  changes both the entropy mode and the picture structure, and holds the
+  gap to 100 cycles.
 - The units' own testbenches take field and MBAFF slices from the model:
   the binarizer's (``encbin``) with the standard's neighbor locations in its
   case generator, the record reader's (in ``encbin``) with 21 directed jobs
@@ -413,6 +422,12 @@ Interlaced coding
 
 Field parity and ref_idx 31 are not visible at the top's ports or the
 neighbor stores, so the tests count them themselves and print the counts.
+The tests walk the records by MB header, and a header must carry the MB tag
+and the address of the next MB, because PCM, MVD and level beats carry no
+tag and can read as one. ref_idx 31 is then read only from the inter beat
+after the header of an inter MB, and a slice whose header count differs
+from its MB count fails the test. ``il_random`` fails unless it codes both
+field parities and ref_idx 31, which seeds 301 and 302 code 12 and 6 times.
 
 CAVLC
 -----
@@ -427,7 +442,11 @@ CAVLC
   jobs on both engines, ``cavlc_corners`` covers nC at slice and picture
   edges, escape codes, maximum trailing ones, skip runs across rows and
   I_PCM neighbors, and ``cavlc_errors`` damages and cuts slices while the
-  encoder runs. ``cavlc_perf`` reports coefficients per cycle.
+  encoder runs. ``cavlc_perf`` reports coefficients per cycle on the
+  heavy libx264 slices, with one slice on the engine at a time. A slice's
+  window runs from its first input beat to its trailer on ``m_axis``
+  (decode) or its last byte written (encode), both counted, and the model
+  counts its coefficients.
 - The units' own testbenches (``cavlc_enc_1/2``, ``cavlc_dec_1/2``,
   ``cavlc_dec_x264``) compare against the model with random stall.
 

@@ -150,13 +150,14 @@ release.
 | Encode bins per cycle per slice, coefficient-heavy P slices | at least 2.0 | 2.74 lowest on random slices, 2.12 on the libx264 P stream | `make test` (`perf_enc_p`) |
 | Decode bins per cycle per slice, same I streams, 10% m_axis stall | at least 1.4 | 1.59 lowest on random slices, 1.70 on the libx264 I streams | `make test` (`perf_dec`) |
 | Decode bins per cycle per slice, same P streams | at least 1.4 | 1.61 lowest on random slices, 1.63 on the libx264 P stream | `make test` (`perf_dec_p`) |
-| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 84 largest stream-fed, 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC | `make test` (`gap`, `perf_enc`) |
+| Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 89 largest, from a CABAC progressive to a CAVLC MBAFF slice, 84 stream-fed, 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC | `make test` (`gap`, `perf_enc`, `il_cavlc_perf`) |
 | Slice gap, decode | at most 100 cycles | 42 largest on CABAC, 39 on CAVLC | `make test` (`gap`, `perf_dec`) |
 | First input beat to first output beat, reported without a target | | up to 4,533 cycles on encode and 31,444 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
 | Slice estimate against coded slice data | within 2% | 0.42% largest on I and P slices at QP 22 and below, 0.72% on any slice of 1,024 bits or more, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.06% (see the known issues) | `make test` (scoreboard) |
 | Slice estimate width, 46 bits | | all 46 bits compared with an independent sum, bits 32 to 40 seen set and clear | `make test` (`rate_wide_1`) |
 | Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 6,261 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
+| CAVLC coefficients per cycle, coefficient-heavy MBAFF and field I and P slices | | 0.933 lowest encode, 0.589 lowest decode | `make test` (`il_cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
 | Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +125.6 ps of setup slack at WC at the least (`ez_sched`) | `make pnr` |
 | Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 111 ps to spare, 97 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
