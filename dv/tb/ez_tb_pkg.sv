@@ -209,6 +209,7 @@ package ez_tb_pkg;
       return make_interlaced_test(name, env);
       "il_rules", "il_rules_faults": return make_il_rules_test(name, env);
       "il_reset": return make_il_reset_test(name, env);
+      "il_cavlc_perf": return make_interlaced_test(name, env);
       default: return null;
     endcase
   endfunction
