@@ -1,0 +1,22 @@
+# Bounded: 13 steps from reset. Jobs on free ports with free capacities and
+# back-pressure, the MB buffer keeping the low two bits of 16 beats a slot.
+[options]
+mode bmc
+depth 13
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I. ez_ram_1r1w_slot_fv.sv ez_fifo.v ez_dec_rec.v ez_dec_rec_fv.sv --top ez_dec_rec_fv
+prep -top ez_dec_rec_fv
+flatten
+opt -fast
+setundef -undriven -anyseq
+
+[files]
+../rtl/ez_defs.vh
+../rtl/ez_fifo.v
+../rtl/ez_dec_rec.v
+ez_ram_1r1w_slot_fv.sv
+ez_dec_rec_fv.sv
