@@ -125,12 +125,15 @@ kinds.
        the first slot load. No output or handshake depends on them before
        that load, and ``make gate-test`` passes from X, but no proof covers
        it.
-   * - Interlaced logic proved only in the neighbor store, and only bounded
+   * - Interlaced logic proved only in two units, and only bounded
      - The neighbor store's MBAFF response order and line buffer use are
        proved bounded at 30 steps (``ez_nbr_store``), on pictures one to
-       three pairs wide. No proof covers the rest of the interlaced logic,
-       for example that a held skipped top record leaves the record emitter
-       exactly once, or the pair checks of the record reader. Rows M62 to
+       three pairs wide. The record emitter's held skipped top MB is proved
+       bounded at 13 steps (``ez_dec_rec``): sent once after its bottom MB's
+       header, or dropped with it. Each step past 13 takes minutes, so that
+       proof reaches the first pairs of a job, and longer slices rest on its
+       twin in ``dec_rec_sva_1``. No proof covers the rest of the interlaced
+       logic, for example the pair checks of the record reader. Rows M62 to
        M73 of the planted-fault table lie on the interlaced lines, and
        simulation and the bound checkers are the other checks.
    * - CAVLC interlaced rates measured only in the units' testbenches

@@ -384,6 +384,12 @@ Interlaced coding
   per request within 3 cycles of the last update below it, and the line
   buffer read and written once per pair (once per MB in progressive slices)
   at its column.
+- ``dec_rec_sva_1`` binds the concurrent twin of the record emitter proof
+  (``formal/ez_dec_rec_sva.sv``) in the decode engine testbench on field and
+  MBAFF slices: every beat sent in release order with its data in full, a
+  held skipped top MB sent only after its bottom MB's header and never after
+  a drop, overflow at the MB that does not fit (the held top MB when there is
+  one) and the trailer and done with the MBs and bytes sent.
 - ``il_random``, ``il_single_ref``, ``il_wide`` and ``il_narrow`` code MBAFF
   and field slices (I, P and B, CABAC and CAVLC) on both paths. The RTL's
   bitstream is decoded by the RTL with the banks compared after every MB,
@@ -635,8 +641,9 @@ Formal proofs
 -------------
 
 SymbiYosys proves the scheduler's ordering rules, the ``s_axis`` port
-filter and the neighbor store's MBAFF response order at small sizes, and each property has a concurrent twin bound in
-every top-level test (``formal/README.rst`` lists both). The bounded proofs
+filter, the neighbor store's MBAFF response order and the decode record
+emitter's held MBs at small sizes, and each property has a concurrent twin bound in
+every top-level test or in a unit run (``formal/README.rst`` lists both). The bounded proofs
 start from reset, and an undecided or timed-out run fails.
 
 .. list-table::
@@ -661,6 +668,10 @@ start from reset, and an undecided or timed-out run fails.
    * - ``ez_nbr_store``
      - MBAFF slices 1 to 3 pairs wide, line buffer with free data
      - bounded, 30 steps
+   * - ``ez_dec_rec``
+     - back-to-back jobs, free capacities and back-pressure, one beat
+       followed
+     - bounded, 13 steps
 
 The depths cover one whole job or packet of each kind. On both engines the
 reach runs show a completed job and a completion after an abort pulse to a
@@ -670,6 +681,9 @@ step 4. The encoder also completes a job with a header tail read at step 7.
 The port filter's reach run delivers a whole packet, a beat after a dropped
 packet and a beat after a discarded packet at step 8, and a cut marker at
 step 9.
+The record emitter's reach run sends a held top MB after its bottom MB and
+puts the trailer in the place of a dropped one at step 7, so the proof covers
+the first pairs of a job and the start of the next.
 In the whole-scheduler proof the decoder gets its first job at step 20, the
 first completion record is written at step 22 and the encoder gets its first
 job at step 30, so within its depth that proof covers the first jobs of
@@ -705,6 +719,10 @@ We hold these rules as follows:
 - The port filter drops exactly the beats of disabled or aborted queues up to
   ``tlast`` and passes every other beat once and in order. The port filter
   proof holds this up to 11 steps and its twin in every test.
+- A decoded MB's record leaves the emitter once, in order and only when it
+  fits, and a held skipped top MB leaves only after its bottom MB's header,
+  or never when the bottom MB fails. The record emitter proof holds this up
+  to 13 steps and its twin in ``dec_rec_sva_1``.
 
 - Once the running job is done, the engine is offered its lookahead job
   within two cycles while the command ports take commands and the header
