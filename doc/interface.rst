@@ -820,7 +820,10 @@ the pair's mb_field_decoding_flag is known (after the bottom MB's
 mb_skip_flag, and its mb_field_decoding_flag when coded) and carries that
 flag. If the job fails in the bottom MB of such a pair, the held top record is
 dropped and err_mb is the top MB's address, so the records output are exactly
-those of the MBs below err_mb, and mb_count counts them. After the last record the engine emits the trailer
+those of the MBs below err_mb, and mb_count counts them. This holds for every
+failure in the bottom MB, DEC_OUT_OVERFLOW included: when the bottom MB's
+record does not fit in out_cap, the held top record is dropped even if it
+would fit. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
 or failed one too. A job completed without running (a descriptor error, a
