@@ -208,8 +208,12 @@ module ez_bin_inter (
   endfunction
 
   // REF_IDX
+  // A ref_idx that the syntax does not code is taken as 0, whatever the record
+  // holds, because a field MB beside this one still reads it.
+  wire [3:0] coded_gt0_0 = ref0_coded ? ref_gt0_0 : 4'd0;
+  wire [3:0] coded_gt0_1 = ref1_coded ? ref_gt0_1 : 4'd0;
   wire [1:0] ref_b8 = part_b8;
-  wire [3:0] cur_ref_gt0 = list_reg ? ref_gt0_1 : ref_gt0_0;
+  wire [3:0] cur_ref_gt0 = list_reg ? coded_gt0_1 : coded_gt0_0;
   wire ref_a = ref_b8[0] ? cur_ref_gt0[ref_b8-1'b1] : left_avail && left_ref[{list_reg, ref_b8[1]}];
   wire ref_b = ref_b8[1] ? cur_ref_gt0[ref_b8-2'd2] : top_avail && top_ref[{list_reg, ref_b8[0]}];
   wire [4:0] ref_value = list_reg ? ref1_reg[5*b8_part[2*ref_b8+:2]+:5] : ref0_reg[5*b8_part[2*ref_b8+:2]+:5];
@@ -469,8 +473,8 @@ module ez_bin_inter (
 
   assign right_mvd  = right_word;
   assign bottom_mvd = bottom_word;
-  assign right_ref  = {ref_gt0_1[3], ref_gt0_1[1], ref_gt0_0[3], ref_gt0_0[1]};
-  assign bottom_ref = {ref_gt0_1[3], ref_gt0_1[2], ref_gt0_0[3], ref_gt0_0[2]};
+  assign right_ref  = {coded_gt0_1[3], coded_gt0_1[1], coded_gt0_0[3], coded_gt0_0[1]};
+  assign bottom_ref = {coded_gt0_1[3], coded_gt0_1[2], coded_gt0_0[3], coded_gt0_0[2]};
 
   // REF_IDX ABOVE 1
   // Block 0 is on neither outgoing edge.
@@ -485,7 +489,8 @@ module ez_bin_inter (
     end
   end
 
-  assign right_ref_gt1  = {ref_gt1_1[3], ref_gt1_1[1], ref_gt1_0[3], ref_gt1_0[1]};
-  assign bottom_ref_gt1 = {ref_gt1_1[3], ref_gt1_1[2], ref_gt1_0[3], ref_gt1_0[2]};
+  wire [3:0] coded_lists = {ref1_coded, ref1_coded, ref0_coded, ref0_coded};
+  assign right_ref_gt1  = {ref_gt1_1[3], ref_gt1_1[1], ref_gt1_0[3], ref_gt1_0[1]} & coded_lists;
+  assign bottom_ref_gt1 = {ref_gt1_1[3], ref_gt1_1[2], ref_gt1_0[3], ref_gt1_0[2]} & coded_lists;
 
 endmodule
