@@ -18,7 +18,8 @@ pair's flag is known, the field context offsets, mvd scaling, the ref_idx
 rule for a frame MB with a field neighbor, the missing end_of_slice_flag
 after top MBs, te() ranges and the Table 6-4 neighbor selection, and found
 them sound. Row 39 is a handshake fault that a hunt over new seeds of the
-interlaced error tests found through the binarizer's checker. "Not yet" means the covering test or run
+interlaced error tests found through the binarizer's checker, and row 40 a
+data fault that directed cases of every interlaced rule found. "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
 .. list-table::
@@ -393,3 +394,13 @@ does not exist in the repository, with the reason.
        read, and the next slice start clears the store
      - The binarizer checker's ``req_held`` assertion in ``il_enc_errors``
        seed 5110, which failed before the fix
+   * - 40. A CABAC MBAFF P slice with one reference per list codes no
+       ref_idx for a frame MB, and the encoder ignores fields that the syntax
+       does not code. A frame MB whose record carries ref_idx_l0 1 there
+       wrote ref_idx above 0 into its neighbor edges, so a field MB beside it,
+       which codes its ref_idx, took another context than a decoder does
+     - High
+     - The binarizer takes a ref_idx of a list that the MB does not code as
+       0 in its own contexts and in the edges it writes
+     - Tests ``il_rules`` seed 314 and ``il_rules_faults`` seed 315, which
+       failed before the fix

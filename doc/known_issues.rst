@@ -143,25 +143,6 @@ kinds.
      - The users of the neighbor store read an edge only when its neighbor
        is available, and ``nbr_mbaff_1`` and ``nbr_mbaff_2`` do not check
        the edge of an unavailable neighbor in MBAFF responses.
-   * - Encoder reads a neighbor's ref_idx that the syntax does not code
-     - A CABAC MBAFF slice with one reference per list codes no ref_idx for
-       a frame MB, and the specification has the encoder ignore such fields.
-       When a frame MB carries ref_idx 1 there, the RTL still completes OK,
-       but a field MB that codes its ref_idx beside it takes a different
-       context, so the bits differ from the model's, which codes the slice
-       as with ref_idx 0. ``il_rules_faults`` seed 315 gives a frame
-       P_L0_16x16 top MB ref_idx_l0 1 with a field P_L0_16x16 top MB to its
-       right, twice. The encode bank after that field MB differs from the
-       model's at ctxIdx 54 (ref_idx, first bin), the NAL units differ from
-       bytes 156 of 308 and 567 of 679, and est_bits reads 612,093 against
-       612,015 and 1,371,753 against 1,371,427. ``il_rules`` seed 314 hits
-       the same in list 1 (case ``rule_ref0_l1_1_of_0_20``, from byte 206 of
-       544), and under Verilator, which draws other slices, in list 0 (case
-       ``rule_ref0_l0_1_of_0_16``, from byte 551 of 845). Both runs of
-       ``il_rules_faults`` fail the same way. A standard decoder takes that
-       context from ref_idx 0, so it
-       cannot follow the slice from that MB on. Records that keep uncoded
-       fields at zero, as the record format requires, are not affected.
    * - Decoder pair checker fires when neighbor updates run ahead of the
        record output
      - ``il_rules`` seed 5314: ``pair_flags_agree`` of
