@@ -162,16 +162,6 @@ kinds.
        context from ref_idx 0, so it
        cannot follow the slice from that MB on. Records that keep uncoded
        fields at zero, as the record format requires, are not affected.
-   * - Decoder pair checker fires when neighbor updates run ahead of the
-       record output
-     - ``il_rules`` seed 5314: ``pair_flags_agree`` of
-       ``ez_cavlc_dec_chk`` fires at 993,885,650 ps in a CAVLC MBAFF P slice
-       (width 5, first MB 6). The updates of the skipped pair 10 and 11
-       (flag 0) are taken before the header beat of MB 9, the bottom of the
-       skipped pair 8 and 9 (flag 1), and the checker compares that header
-       with the last bottom update it saw. Every record equals the model's,
-       so the checker, not the decoder, is wrong. Under Verilator the seed
-       draws other slices and passes.
    * - Held top and out_cap, RTL and model differ
      - ``il_rules_faults`` seed 315: a decode to memory whose out_cap holds
        the records below a pair, its skipped top record and the trailer,

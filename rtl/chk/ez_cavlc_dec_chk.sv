@@ -108,22 +108,59 @@ module ez_cavlc_dec_chk (
 
   // MB PAIRS
   // Both headers of a pair carry the flag that went to the store with the
-  // bottom MB's update, and an MBAFF slice ends after a bottom MB.
+  // bottom MB's update, and an MBAFF slice ends after a bottom MB. While the
+  // output register holds a header, the updates of the next pair can already
+  // be taken, so the flags of bottom updates are queued with their pair
+  // addresses until the bottom headers.
+  localparam [2:0] PAIR_DEPTH = 3'd4;
+
   wire header_fire = beat_valid && beat_ready && beat_kind == 2'd1;
+  wire bottom_update = upd_valid && upd_ready && mbaff && upd_mb_addr[0];
+  wire bottom_header = header_fire && mbaff && beat_data[0];
   reg header_field_reg;
   reg [17:0] header_addr_reg;
-  reg bottom_field_reg;
+  reg [16:0] pair_addr_reg[0:PAIR_DEPTH-1];
+  reg pair_field_reg[0:PAIR_DEPTH-1];
+  reg [1:0] pair_read_reg;
+  reg [1:0] pair_write_reg;
+  reg [2:0] pair_count_reg;
+  wire pair_pop = bottom_header && pair_count_reg != 3'd0;
+  wire [16:0] pair_addr = pair_addr_reg[pair_read_reg];
+  wire pair_field = pair_field_reg[pair_read_reg];
+  wire top_known = header_seen_reg && header_addr_reg == {beat_data[17:1], 1'b0};
+
+  integer index;
   always @(posedge clk) begin
     if (!aresetn) begin
       header_field_reg <= 1'b0;
       header_addr_reg  <= 18'd0;
-      bottom_field_reg <= 1'b0;
+      for (index = 0; index < PAIR_DEPTH; index = index + 1) begin
+        pair_addr_reg[index]  <= 17'd0;
+        pair_field_reg[index] <= 1'b0;
+      end
+      pair_read_reg  <= 2'd0;
+      pair_write_reg <= 2'd0;
+      pair_count_reg <= 3'd0;
     end else begin
       if (header_fire) begin
         header_field_reg <= beat_data[EZ_R_FIELD];
         header_addr_reg  <= beat_data[17:0];
       end
-      if (upd_valid && upd_ready && upd_mb_addr[0]) bottom_field_reg <= upd_field;
+
+      // Bottom updates of a failed job have no headers.
+      if (start && idle) begin
+        pair_read_reg  <= 2'd0;
+        pair_write_reg <= 2'd0;
+        pair_count_reg <= 3'd0;
+      end else begin
+        if (bottom_update) begin
+          pair_addr_reg[pair_write_reg]  <= upd_mb_addr[17:1];
+          pair_field_reg[pair_write_reg] <= upd_field;
+          pair_write_reg <= pair_write_reg + 2'd1;
+        end
+        if (pair_pop) pair_read_reg <= pair_read_reg + 2'd1;
+        pair_count_reg <= pair_count_reg + {2'd0, bottom_update} - {2'd0, pair_pop};
+      end
     end
   end
 
@@ -135,11 +172,21 @@ module ez_cavlc_dec_chk (
   assert property (@(posedge clk) disable iff (!aresetn) beat_valid && beat_kind == 2'd1 && beat_data[EZ_R_FIELD] |-> mbaff)
   else $error("mb_field_decoding_flag set in a record outside MBAFF");
 
+  // The decoder's single output register keeps this to two pairs.
+  pair_queue_room :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      bottom_update |-> pair_count_reg < PAIR_DEPTH || pair_pop)
+  else $error("more bottom MB updates ahead of their headers than the checker holds");
+
+  pair_update_first :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      bottom_header |-> pair_count_reg != 3'd0 && pair_addr == beat_data[17:1])
+  else $error("bottom MB header without its pair's neighbor update");
+
   pair_flags_agree :
   assert property (@(posedge clk) disable iff (!aresetn)
-      header_fire && mbaff && beat_data[0] && header_seen_reg && header_addr_reg == {beat_data[17:1], 1'b0}
-      |-> beat_data[EZ_R_FIELD] == header_field_reg && beat_data[EZ_R_FIELD] == bottom_field_reg)
-  else $error("records of a pair with different field flags");
+      pair_pop |-> beat_data[EZ_R_FIELD] == pair_field && (!top_known || beat_data[EZ_R_FIELD] == header_field_reg))
+  else $error("records of a pair and its bottom update with different field flags");
 
   held_top_only :
   assert property (@(posedge clk) disable iff (!aresetn) held |-> mbaff && held_addr[0])
