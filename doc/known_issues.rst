@@ -128,9 +128,14 @@ kinds.
    * - Interlaced logic proved only in the neighbor store, and only bounded
      - The neighbor store's MBAFF response order and line buffer use are
        proved bounded at 30 steps (``ez_nbr_store``), on pictures one to
-       three pairs wide. No proof covers the rest of the interlaced logic,
-       for example that a held skipped top record leaves the record emitter
-       exactly once, or the pair checks of the record reader. Rows M62 to
+       three pairs wide. The record reader's pair, flag and address checks
+       and its end after a top MB are proved bounded at 16 steps
+       (``ez_enc_rec``), for one job of one-beat records on pictures one to
+       three MBs wide and up to four rows, which reaches the done of a slice
+       of two pairs but not of a slice failing in its second pair. Its
+       ref_idx check is not proved, and ``il_enc_errors`` holds it. No proof
+       covers the rest of the interlaced logic, for example that a held
+       skipped top record leaves the record emitter exactly once. Rows M62 to
        M73 of the planted-fault table lie on the interlaced lines, and
        simulation and the bound checkers are the other checks.
    * - CAVLC interlaced rates measured only in the units' testbenches

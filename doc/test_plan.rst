@@ -398,6 +398,9 @@ Interlaced coding
   to 100 cycles. ``il_perf_enc`` and ``il_perf_dec`` measure heavy MBAFF and
   field I and P slices at QP 22 and below, and ``il_fixtures`` decodes and
   re-encodes the libx264 MBAFF slices.
+- ``il_enc_errors_sva`` runs ``il_enc_errors`` at seed 306 with the
+  concurrent twin of the record reader proof (``formal/ez_enc_rec_sva.sv``)
+  bound.
 - The units' own testbenches take field and MBAFF slices from the model:
   the binarizer's (``encbin``) with the standard's neighbor locations in its
   case generator, the record reader's (in ``encbin``) with 21 directed jobs
@@ -635,7 +638,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves the scheduler's ordering rules, the ``s_axis`` port
-filter and the neighbor store's MBAFF response order at small sizes, and each property has a concurrent twin bound in
+filter, the neighbor store's MBAFF response order and the record reader's
+pair checks at small sizes, and each property has a concurrent twin bound in
 every top-level test (``formal/README.rst`` lists both). The bounded proofs
 start from reset, and an undecided or timed-out run fails.
 
@@ -661,6 +665,10 @@ start from reset, and an undecided or timed-out run fails.
    * - ``ez_nbr_store``
      - MBAFF slices 1 to 3 pairs wide, line buffer with free data
      - bounded, 30 steps
+   * - ``ez_enc_rec``
+     - one job of one-beat records, MBAFF or progressive, pictures 1 to 3
+       MBs wide and up to 4 MB rows
+     - bounded, 16 steps
 
 The depths cover one whole job or packet of each kind. On both engines the
 reach runs show a completed job and a completion after an abort pulse to a
@@ -705,6 +713,15 @@ We hold these rules as follows:
 - The port filter drops exactly the beats of disabled or aborted queues up to
   ``tlast`` and passes every other beat once and in order. The port filter
   proof holds this up to 11 steps and its twin in every test.
+
+- The record reader passes every record of a good slice once and in
+  order, and passes no record from the first one that breaks a pair, flag
+  or address rule or ends an MBAFF slice after a top MB, which ends the
+  slice with ENC_RECORD at that MB. The record reader proof holds this on
+  one-beat records for up to 16 steps, and its twin
+  ``formal/ez_enc_rec_sva.sv`` holds it on whole slices in
+  ``il_enc_errors_sva``. The ref_idx check is held by ``il_enc_errors``
+  alone.
 
 - Once the running job is done, the engine is offered its lookahead job
   within two cycles while the command ports take commands and the header
