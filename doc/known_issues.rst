@@ -128,15 +128,21 @@ kinds.
        the first slot load. No output or handshake depends on them before
        that load, and ``make gate-test`` passes from X, but no proof covers
        it.
-   * - Interlaced logic proved only in two units, and only bounded
+   * - Interlaced logic proved only in three units, and only bounded
      - The neighbor store's MBAFF response order and line buffer use are
        proved bounded at 30 steps (``ez_nbr_store``), on pictures one to
        three pairs wide. The record emitter's held skipped top MB is proved
        bounded at 13 steps (``ez_dec_rec``): sent once after its bottom MB's
        header, or dropped with it. Each step past 13 takes minutes, so that
        proof reaches the first pairs of a job, and longer slices rest on its
-       twin in ``dec_rec_sva_1``. No proof covers the rest of the interlaced
-       logic, for example the pair checks of the record reader. Rows M62 to
+       twin in ``dec_rec_sva_1``. The record reader's pair, flag and address
+       checks and its end after a top MB are proved bounded at 16 steps
+       (``ez_enc_rec``), for one job of one-beat records on pictures one to
+       three MBs wide and up to four rows, which reaches the done of a slice
+       of two pairs but not of a slice failing in its second pair. Its
+       ref_idx check is not proved, and ``il_enc_errors`` holds it. No proof
+       covers the rest of the interlaced logic, for example the binarizer's
+       and the decoder's field contexts. Rows M62 to
        M73 of the planted-fault table lie on the interlaced lines, and
        simulation and the bound checkers are the other checks.
    * - Neighbor edges of an unavailable MBAFF neighbor not checked

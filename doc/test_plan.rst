@@ -431,6 +431,9 @@ Interlaced coding
   field slices of other queues on both paths, so that every hand-over
   changes both the entropy mode and the picture structure, and holds the
   gap to 100 cycles.
+- ``il_enc_errors_sva`` runs ``il_enc_errors`` at seed 306 with the
+  concurrent twin of the record reader proof (``formal/ez_enc_rec_sva.sv``)
+  bound.
 - The units' own testbenches take field and MBAFF slices from the model:
   the binarizer's (``encbin``) with the standard's neighbor locations in its
   case generator, the record reader's (in ``encbin``) with 21 directed jobs
@@ -754,9 +757,10 @@ Formal proofs
 -------------
 
 SymbiYosys proves the scheduler's ordering rules, the ``s_axis`` port
-filter, the neighbor store's MBAFF response order and the decode record
-emitter's held MBs at small sizes, and each property has a concurrent twin bound in
-every top-level test or in a unit run (``formal/README.rst`` lists both). The bounded proofs
+filter, the neighbor store's MBAFF response order, the decode record
+emitter's held MBs and the record reader's pair checks at small sizes, and
+each property has a concurrent twin bound in every top-level test or in a
+unit run (``formal/README.rst`` lists both). The bounded proofs
 start from reset, and an undecided or timed-out run fails.
 
 .. list-table::
@@ -785,6 +789,10 @@ start from reset, and an undecided or timed-out run fails.
      - back-to-back jobs, free capacities and back-pressure, one beat
        followed
      - bounded, 13 steps
+   * - ``ez_enc_rec``
+     - one job of one-beat records, MBAFF or progressive, pictures 1 to 3
+       MBs wide and up to 4 MB rows
+     - bounded, 16 steps
 
 The depths cover one whole job or packet of each kind. On both engines the
 reach runs show a completed job and a completion after an abort pulse to a
@@ -836,6 +844,15 @@ We hold these rules as follows:
   fits, and a held skipped top MB leaves only after its bottom MB's header,
   or never when the bottom MB fails. The record emitter proof holds this up
   to 13 steps and its twin in ``dec_rec_sva_1``.
+
+- The record reader passes every record of a good slice once and in
+  order, and passes no record from the first one that breaks a pair, flag
+  or address rule or ends an MBAFF slice after a top MB, which ends the
+  slice with ENC_RECORD at that MB. The record reader proof holds this on
+  one-beat records for up to 16 steps, and its twin
+  ``formal/ez_enc_rec_sva.sv`` holds it on whole slices in
+  ``il_enc_errors_sva``. The ref_idx check is held by ``il_enc_errors``
+  alone.
 
 - Once the running job is done, the engine is offered its lookahead job
   within two cycles while the command ports take commands and the header
