@@ -738,6 +738,13 @@ therefore bounds its waits in cycles. The decoder, CAVLC and packer
 testbenches size the limit from each job's bins, bytes, beats or MBs and name
 the wait that ran out, and the others bound each job or the whole run.
 
+A mutant can make a checker report an error on every cycle until the
+watchdog ends the run, which once left several gigabytes of log per row.
+The simulator's output of a mutant run is therefore cut as it is written
+(``dv/scripts/log_cap.sh``) to its first and last 5000 lines. Between them,
+every pass line and the first 5000 fail lines are kept, so the test reads
+the same verdict from the shortened log.
+
 The rewrites of the read client, the packer and the residual decoder removed
 the lines of M06, M46 (``ez_dma_rd_client.v``), M24 (``ez_packer.v``) and
 M29 (``ez_dec_resid.v``), so those rows and the proof of M46 were removed.

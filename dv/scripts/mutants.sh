@@ -8,6 +8,9 @@ table=$1
 build=${BUILD:-build}/mutants
 jobs=${JOBS:-4}
 : "${SIM:?SIM must name the simulator command}"
+# A mutant can make its test report an error every cycle up to the watchdog, so the simulator's
+# output is cut to its head and tail as it is written.
+SIM="$PWD/dv/scripts/log_cap.sh $SIM"
 mkdir -p "$build"
 
 run_mutant() {
@@ -42,8 +45,6 @@ run_mutant() {
     echo "NOTRUN $id (time-out is no kill)"
   else
     echo "KILLED $id $test"
-    # A killed mutant's logs can run to gigabytes, so each is cut to its first megabyte.
-    find "$dir" -name '*.log' -size +1M -exec truncate -s 1M {} +
   fi
 }
 export -f run_mutant
