@@ -522,7 +522,11 @@ module tb_enc_rec_init;
           beats[top][EZ_R_FIELD] = !beats[top][EZ_R_FIELD];
           beats[bottom][EZ_R_FIELD] = !beats[bottom][EZ_R_FIELD];
         end
-        3: if (mbs >= 2) beats = beats[0:ez_model_rec_start(EZ_BUF_REC, mbs-1)-1];
+        3:
+        if (mbs >= 2) begin
+          int last = ez_model_rec_start(EZ_BUF_REC, mbs - 1);
+          beats = beats[0:last-1];
+        end
         4: begin
           int inters[$];
           foreach (beats[j]) if (beats[j][EZ_R_TAG+:4] == EZ_TAG_INTER) inters.push_back(j);

@@ -126,15 +126,11 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 
 ## Measured results
 
-Release 1.0 is tagged. On its RTL every unit passed `make pnr` at both
-corners with its routed netlist proved equal to its RTL, `make equiv` proved
-every unit and the top's glue, and both gate-level targets passed from X.
-Interlaced coding has been added since and passes CI, but of the units it
-changed only the neighbor store has been laid out again, and `make synth`,
-`make equiv` and the gate-level targets have not been run on it, so no
-release is claimed for it and the layout, synthesis, equivalence and
-gate-level rows below are those of release 1.0 except the neighbor store's.
-The missed figures, the checks that are only bounded and the checks not yet
+This is release 1.1, which adds interlaced coding to release 1.0. Every
+unit passes `make pnr` at both corners with its routed netlist proved equal
+to its RTL (the units that interlaced coding changed were laid out again),
+`make equiv` proves every unit and the top's glue, both gate-level targets
+pass from X, and CI passes. The missed figures, the checks that are only bounded and the checks not yet
 run are listed in the known issues. The figures below come from the runs
 named in the last column, on the seeds of the test lists, and targets are
 those of the requirements.
@@ -160,11 +156,11 @@ release.
 | CAVLC coefficients per cycle, coefficient-heavy MBAFF and field I and P slices | | 0.933 lowest encode, 0.589 lowest decode | `make test` (`il_cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
 | Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +125.6 ps of setup slack at WC at the least (`ez_sched`) | `make pnr` |
-| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 111 ps to spare, 97 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
-| Size, full design | | 339,192 cells, 61,224 registers, 69,775 um2 | `make synth` |
+| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 106 ps to spare, 102 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
+| Size, full design | | 340,274 cells, 61,225 registers, 69,840 um2 | `make synth` |
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit) | `make pnr` |
-| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 334,577 cells in all, in about 9 minutes with three threads for each tool | `make equiv` |
-| Gate-level test and reset from X | pass | the reset check and all four tests pass (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`), and ffmpeg decodes the 18 encoded slices | `make gate-test`, `make gate-reset` |
+| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved on the interlaced RTL (the binarizer again after its last change), 351,258 cells in all, in about 15 minutes with three threads for each tool | `make equiv` |
+| Gate-level test and reset from X | pass | the reset check and all six tests pass (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`), and ffmpeg decodes the 34 encoded slices | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 253 of 253 | `make coverage` |
 | Formal proofs | | 19 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
@@ -202,7 +198,7 @@ other row is from the RTL of release 1.0.
 | `ez_enc_bae` | 19,642 | 24,259 | 206 (0.8%) | 3,061.5 | 149.6 | 10.8 | 19.8 | 0 | 0 | 416 | proved | met |
 | `ez_nbr_store` | 8,740 | 12,325 | 328 (2.7%) | 8,216.4 | 542.6 | 14.1 | 21.5 | 0 | 0 | 227 | proved | met |
 | `ez_rate_est` | 30,738 | 39,582 | 357 (0.9%) | 4,942.5 | 753.3 | 6.8 | 6.3 | 0 | 0 | 404 | proved | met |
-| `ez_enc_bin` | 28,030 | 33,721 | 1,079 (3.2%) | 11,049.0 | 405.2 | 10.4 | 15.4 | 0 | 0 | 504 | proved | met |
+| `ez_enc_bin` | 27,733 | 33,401 | 1,039 (3.1%) | 11,026.7 | 424.8 | 13.6 | 34.0 | 0 | 0 | 873 | proved | met |
 | `ez_ctx_mem` | 48,474 | 61,670 | 83 (0.1%) | 7,910.0 | 807.7 | 12.0 | 45.9 | 0 | 0 | 239 | proved | met |
 | `ez_cavlc_enc` | 47,596 | 50,304 | 318 (0.6%) | 7,066.1 | 394.5 | 13.3 | 39.4 | 0 | 0 | 487 | proved | met |
 | `ez_sched` | 46,185 | 52,069 | 785 (1.5%) | 7,912.1 | 125.6 | 11.1 | 21.7 | 0 | 0 | 330 | proved | met |
