@@ -621,6 +621,8 @@ typedef struct {
     snapshots *snap;
     ez_beats *out;
     int decode;
+    int records;     /* records output */
+    int last_start;  /* first beat of the last record */
     uint32_t out_bytes;
     int pcm_count;
     int *pcm_align_bits;
@@ -657,8 +659,10 @@ static int snap_hook(void *user, int k, const ez_cabac *c, const ez_mb *mb)
             ez_beats_free(&tmp);
             return EZ_ST_DEC_OUT_OVERFLOW;
         }
+        r->last_start = r->out->count;
         for (int i = 0; i < tmp.count; i++)
             ez_beats_push(r->out, tmp.beat[i]);
+        r->records++;
         r->out_bytes += bytes;
         ez_beats_free(&tmp);
     }
@@ -961,6 +965,10 @@ int ez_model_decode(void)
                 status = ez_decode_slice_data(&m.s, rbsp, rbsp_len * 8, pos, &res, snap_hook, &r);
             mb_count = res.mb_count;
             err_mb = res.err_mb;
+
+            /* a held top MB written ahead of its failing bottom MB is dropped */
+            if (r.records > mb_count)
+                m.dec.count = r.last_start;
         }
     }
     free(rbsp);

@@ -643,10 +643,11 @@ int ez_cavlc_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, i
     return EZ_ST_OK;
 }
 
-/* Hand a record to the hook, the held top MB of the pair first. Returns the hook's status. */
+/* Hand a record to the hook, the held top MB of the pair first. Returns the hook's status, and a
+   failing bottom MB leaves k and err_mb at the held top MB. */
 static int emit(cav *x, pair_state *ps, ez_mb *mb, ez_mb_hook hook, void *user, volatile int *k, int *err_mb)
 {
-    int st;
+    int st, released = ps->held;
 
     if (ps->held) {
         ps->held = 0;
@@ -663,7 +664,9 @@ static int emit(cav *x, pair_state *ps, ez_mb *mb, ez_mb_hook hook, void *user, 
         return 0;
     }
     if (hook && (st = hook(user, *k, NULL, mb)) != 0) {
-        *err_mb = mb->addr;
+        /* a bottom MB that fails takes the released top MB with it */
+        *k -= released;
+        *err_mb = mb->addr - released;
         return st;
     }
     (*k)++;

@@ -1053,9 +1053,56 @@ static int cut_pairs(int *cases, int *failed)
     return hits;
 }
 
+/* Decode the slice to memory with every out_cap up to its records and trailer. An overflow in the bottom MB
+   of a pair whose top is skipped must report the top MB and drop its record, also where the record fits.
+   Returns the number of such overflows with room for the top record. */
+static int cap_pairs(int *cases, int *failed)
+{
+    int count = ez_model_get(EZ_RES_MB_COUNT), first = 2 * ez_model_get(EZ_P_FIRST_MB);
+    int beats = ez_model_buf_len(EZ_BUF_REC), hits = 0;
+    int skipped[64];
+    uint32_t beat[4], want[4];
+
+    for (int k = 0; k < count && k < 64; k++) {
+        ez_model_buf_beat(EZ_BUF_REC, ez_model_rec_start(EZ_BUF_REC, k), beat);
+        skipped[k] = (beat[0] >> 24) & 1;
+    }
+    ez_model_set(EZ_P_STREAM, 0);
+    for (int cap = 16; cap <= 16 * (beats + 1); cap += 16) {
+        int st, err, k, keep, bad;
+        ez_model_set(EZ_P_OUT_CAP, cap);
+        st = ez_model_decode();
+        err = ez_model_get(EZ_RES_ERR_MB) - first;
+        if (st != EZ_ST_DEC_OUT_OVERFLOW || err < 0 || err + 1 >= count || err >= 64)
+            continue;
+        k = err & ~1;
+        if (!skipped[k])
+            continue;
+        (*cases)++;
+        keep = ez_model_rec_start(EZ_BUF_REC, k);
+        bad = err != k || ez_model_get(EZ_RES_MB_COUNT) != k || ez_model_get(EZ_RES_OUT_BYTES) != 16 * (keep + 1) ||
+              ez_model_buf_len(EZ_BUF_DEC) != keep + 1;
+        for (int i = 0; i < keep && !bad; i++) {
+            ez_model_buf_beat(EZ_BUF_DEC, i, beat);
+            ez_model_buf_beat(EZ_BUF_REC, i, want);
+            bad = memcmp(beat, want, sizeof beat) != 0;
+        }
+        if (bad) {
+            printf("errcheck: out_cap %d: err_mb %d after %d records, %d bytes, top MB %d below %d bytes\n", cap,
+                   err + first, ez_model_get(EZ_RES_MB_COUNT), ez_model_get(EZ_RES_OUT_BYTES), k + first,
+                   16 * (keep + 1));
+            (*failed)++;
+        }
+        if (cap >= 16 * (ez_model_rec_start(EZ_BUF_REC, k + 1) + 1))
+            hits++;
+    }
+    ez_model_set(EZ_P_OUT_CAP, -1);
+    return hits;
+}
+
 static void errcheck_interlaced(int *cases, int *failed)
 {
-    int count, hits = 0, start;
+    int count, hits = 0, cap_hits = 0, start;
 
     /* descriptors */
     for (int d = 0; d < 2; d++) {
@@ -1151,11 +1198,17 @@ static void errcheck_interlaced(int *cases, int *failed)
             /* the decoder drops a held top MB when the bottom fails */
             mbaff_slice(entropy, seed, 50, 50);
             if (ez_model_encode() == EZ_ST_OK)
+                cap_hits += cap_pairs(cases, failed);
+            if (ez_model_encode() == EZ_ST_OK)
                 hits += cut_pairs(cases, failed);
         }
     }
     if (hits == 0) {
         printf("errcheck: no cut fell in a pair with a skipped top MB\n");
+        (*failed)++;
+    }
+    if (cap_hits == 0) {
+        printf("errcheck: no out_cap left room for a held top MB but not its bottom MB\n");
         (*failed)++;
     }
 

@@ -243,7 +243,9 @@ typedef struct {
     size_t data_bits;
 } ez_slice_result;
 
-/* Called after initialization (k = -1) and after every MB. A nonzero return ends the slice with that status. */
+/* Called after initialization (k = -1) and after every MB. A nonzero return ends the slice with that status.
+   When it ends at a bottom MB whose held top MB was handed over just before, mb_count leaves that top MB
+   out and the caller must drop what it took from it. */
 typedef int (*ez_mb_hook)(void *user, int k, const ez_cabac *c, const ez_mb *mb);
 
 int ez_encode_slice_data(const ez_slice *s, const ez_mb *mbs, int count, int complete, ez_bitw *out,

@@ -1276,7 +1276,7 @@ static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int
         ez_cabac_start_dec(c, c->rbsp, c->rbsp_bits, c->pos);
 
     for (;;) {
-        int end = 0, bottom;
+        int end = 0, bottom, released;
         ez_mb *mb;
         ez_nbr *cur;
 
@@ -1366,6 +1366,7 @@ static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int
         if (s->mbaff && !bottom)
             ps->top_skipped = mb->skip;
         /* the held top MB leaves ahead of its bottom MB */
+        released = ps->held;
         if (ps->held) {
             int st = hook ? hook(user, ps->k, &ps->held_c, &ps->held_mb) : 0;
             ps->held = 0;
@@ -1380,8 +1381,11 @@ static int code_slice(const ez_slice *s, ez_cabac *c, ez_mb *mbs, int count, int
         if (hook) {
             int st = hook(user, ps->k, c, mb);
             if (st) {
+                /* a bottom MB that fails takes the released top MB with it */
+                ps->k -= released;
+                res->mb_count = ps->k;
                 res->status = st;
-                res->err_mb = x.cur;
+                res->err_mb = x.cur - released;
                 break;
             }
         }
