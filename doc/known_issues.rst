@@ -164,22 +164,13 @@ kinds.
        fields at zero, as the record format requires, are not affected.
    * - Decoder pair checker fires when neighbor updates run ahead of the
        record output
-     - ``il_rules`` seed 5314: ``pair_flags_agree`` of
-       ``ez_cavlc_dec_chk`` fires at 993,885,650 ps in a CAVLC MBAFF P slice
-       (width 5, first MB 6). The updates of the skipped pair 10 and 11
-       (flag 0) are taken before the header beat of MB 9, the bottom of the
-       skipped pair 8 and 9 (flag 1), and the checker compares that header
-       with the last bottom update it saw. Every record equals the model's,
-       so the checker, not the decoder, is wrong. Under Verilator the seed
-       draws other slices and passes.
-   * - Held top and out_cap, RTL and model differ
-     - ``il_rules_faults`` seed 315: a decode to memory whose out_cap holds
-       the records below a pair, its skipped top record and the trailer,
-       but not the coded bottom MB's record. The RTL drops the held top and
-       reports DEC_OUT_OVERFLOW at the top MB, as the specification's rule
-       for a job failing in the bottom MB of such a pair gives it. The model
-       writes the top record, because it fits, and reports the bottom MB.
-       Both keep mb_count and the records written to those below err_mb,
-       and the specification's general rule (records of the MBs before the
-       failing MB are output) reads the model's way, so the specification
-       should state the case. The test expects the RTL's outcome.
+     - ``pair_flags_agree`` of ``ez_cavlc_dec_chk`` fired in ``il_rules``
+       seed 5314 at 993,885,650 ps, in a CAVLC MBAFF P slice (width 5,
+       first MB 6). The updates of the skipped pair 10 and 11 (flag 0) are
+       taken before the header beat of MB 9, the bottom of the skipped pair
+       8 and 9 (flag 1), and the checker compares that header with the last
+       bottom update it saw. Every record equals the model's, so the
+       checker, not the decoder, is wrong. Since the out_cap case with room
+       for the held top record joined ``il_rules`` the seed draws other
+       slices and passes, as it does under Verilator, so no listed seed
+       reaches the checker's fault now.

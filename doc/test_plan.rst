@@ -525,8 +525,8 @@ the RTL fails (see the known issues). The cases are:
        shorter) and after a coded top
      - DEC_SYNTAX at the top MB and at the bottom MB
    * - Records to memory whose out_cap ends at a pair with a skipped top and a
-       coded bottom MB, with no room for the top record, and
-       (``il_rules_faults``) room for it but not for the bottom's
+       coded bottom MB, with no room for the top record, and with room for
+       it but not for the bottom's
      - DEC_OUT_OVERFLOW at the top MB, whose held record is dropped
 
 CAVLC

@@ -146,6 +146,9 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
   function void expect_source(ez_job job, bit [127:0] source[$], int end_mb, int first);
     int keep = source.size();
     if (end_mb - first < mb_records(source)) keep = header_of(source, end_mb - first);
+    if (job.out_bytes != 16 * (keep + 1))
+      ez_log::error($sformatf("%s: the model writes %0d bytes, the source has %0d below MB %0d and the trailer",
+                              job.name, job.out_bytes, 16 * (keep + 1), end_mb));
     if (job.expect_records.size() != keep + 1) begin
       ez_log::error($sformatf("%s: the model decodes %0d beats, the source has %0d below MB %0d",
                               job.name, job.expect_records.size() - 1, keep, end_mb));
@@ -630,8 +633,7 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
 
   // Records to memory whose out_cap ends at a pair with a skipped top and a coded bottom MB,
   // leaving room for the trailer and the MBs below the pair (0) or also for the top record (1).
-  // The job fails in the bottom MB either way, so the held top is dropped. In case 1 the model
-  // writes the top record, because it fits, and gives err_mb at the bottom MB.
+  // The job fails in the bottom MB either way, so the held top is dropped.
   function ez_job out_overflow(bit entropy, int kind);
     for (int draw = 0; draw < 64; draw++) begin
       ez_slice slice = il_slice(1, EZ_SLICE_P, entropy);
@@ -730,17 +732,13 @@ class ez_test_il_rules extends ez_test_interlaced_errors;
   endfunction
 
   function void decode_cases(ref ez_job cases[$]);
-    if (name == "il_rules_faults") begin
-      for (int entropy = 0; entropy < 2; entropy++)
-      for (int kind = 0; kind < 2; kind++) cases.push_back(out_overflow(entropy, kind));
-      return;
-    end
+    if (name == "il_rules_faults") return;
     for (int entropy = 0; entropy < 2; entropy++) begin
       for (int kind = 0; kind < 4; kind++) cases.push_back(ref_decode(entropy, kind, kind % 2));
       cases.push_back(release_held(entropy, entropy));
       for (int kind = 0; kind < 3; kind++) cases.push_back(cut_case(entropy, kind, !entropy));
       for (int kind = 0; kind < 4; kind++) cases.push_back(overrun_case(entropy, kind, kind % 2));
-      cases.push_back(out_overflow(entropy, 0));
+      for (int kind = 0; kind < 2; kind++) cases.push_back(out_overflow(entropy, kind));
       cases.push_back(many_refs(entropy, 1));
     end
     cases.push_back(run_after_top(1));
