@@ -149,14 +149,3 @@ kinds.
      - The users of the neighbor store read an edge only when its neighbor
        is available, and ``nbr_mbaff_1`` and ``nbr_mbaff_2`` do not check
        the edge of an unavailable neighbor in MBAFF responses.
-   * - Held top and out_cap, RTL and model differ
-     - ``il_rules_faults`` seed 315: a decode to memory whose out_cap holds
-       the records below a pair, its skipped top record and the trailer,
-       but not the coded bottom MB's record. The RTL drops the held top and
-       reports DEC_OUT_OVERFLOW at the top MB, as the specification's rule
-       for a job failing in the bottom MB of such a pair gives it. The model
-       writes the top record, because it fits, and reports the bottom MB.
-       Both keep mb_count and the records written to those below err_mb,
-       and the specification's general rule (records of the MBs before the
-       failing MB are output) reads the model's way, so the specification
-       should state the case. The test expects the RTL's outcome.
