@@ -35,7 +35,7 @@ kinds.
        in ``make test`` is 13.06% on a 14-bit slice, and 0.42% at 1,024 bits
        and above. A ``rate_query`` run under Verilator on a seed outside the
        list saw 22.14% on a 9-bit slice. Interlaced tests on seeds outside the lists
-       saw 19.44% on a 9-bit slice. Such slices are reported, not
+       saw 22.79% on a 9-bit slice (``il_narrow`` seed 7025). Such slices are reported, not
        failed.
    * - CAVLC encoder below one coefficient per cycle
      - The walker codes a block of n coefficients in n cycles, but MB header
