@@ -57,6 +57,8 @@ static uint32_t code_u(cav *x, int n, uint32_t v)
     return v;
 }
 
+/* A decoded value of 2^31 and above turns negative where it is kept as an int, so the range checks
+   of those elements reject negative values too. */
 static uint32_t code_ue(cav *x, uint32_t v)
 {
     int zeros = 0;
@@ -420,7 +422,7 @@ static int code_ref(cav *x, int list, int v)
 {
     int range = ez_ref_range(x->s, x->map.cur_field, list);
     int r = code_te(x, v, range);
-    if (r > range)
+    if (r < 0 || r > range)
         fail(x, EZ_ST_DEC_SYNTAX);
     return r;
 }
@@ -435,7 +437,7 @@ static void code_inter(cav *x)
     if (info->p8x8) {
         for (int i = 0; i < 4; i++) {
             mb->sub_type[i] = (int)code_ue(x, (uint32_t)mb->sub_type[i]);
-            if (mb->sub_type[i] > (b_slice ? 12 : 3))
+            if (mb->sub_type[i] < 0 || mb->sub_type[i] > (b_slice ? 12 : 3))
                 fail(x, EZ_ST_DEC_SYNTAX);
         }
     }
@@ -473,7 +475,7 @@ static void code_mb(cav *x)
     ez_mbinfo *info = &x->info;
 
     mb->mb_type = (int)code_ue(x, (uint32_t)mb->mb_type);
-    if (mb->mb_type > ez_mb_type_max(s->slice_type))
+    if (mb->mb_type < 0 || mb->mb_type > ez_mb_type_max(s->slice_type))
         fail(x, EZ_ST_DEC_SYNTAX);
     ez_mb_info(s, mb, info);
     cur->intra = (uint8_t)info->intra;
@@ -507,7 +509,7 @@ static void code_mb(cav *x)
         }
         if (s->chroma) {
             mb->chroma_pred = (int)code_ue(x, (uint32_t)mb->chroma_pred);
-            if (mb->chroma_pred > 3)
+            if (mb->chroma_pred < 0 || mb->chroma_pred > 3)
                 fail(x, EZ_ST_DEC_SYNTAX);
         }
     } else if (!info->b_direct16) {
@@ -522,7 +524,7 @@ static void code_mb(cav *x)
             while (code < entries && map[code] != (mb->cbp & (s->chroma ? 63 : 15)))
                 code++;
         code = (int)code_ue(x, (uint32_t)code);
-        if (code >= entries)
+        if (code < 0 || code >= entries)
             fail(x, EZ_ST_DEC_SYNTAX);
         mb->cbp = map[code];
         ez_mb_info(s, mb, info);
