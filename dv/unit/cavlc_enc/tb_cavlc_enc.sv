@@ -421,6 +421,9 @@ module tb_cavlc_enc;
     // A failing MBAFF slice is either broken or cut after a top MB.
     fail_beat = -1;
     cut = k.fail && k.mbaff && $urandom_range(1, 0);
+    // The first failing slice is always cut and the second always broken, so every seed has both.
+    if (k.fail && k.mbaff && seed % 1000 == 11) cut = 1;
+    if (k.fail && k.mbaff && seed % 1000 == 23) cut = 0;
     if (cut) begin
       beats = ez_model_rec_start(EZ_BUF_REC, 2 * $urandom_range(mbs / 2 - 1, 0) + 1);
       cut_slices++;
@@ -625,10 +628,12 @@ module tb_cavlc_enc;
         k.field_pct = $urandom_range(100, 0);
         k.pair_alt = (index % 9 == 2);
         if ($urandom_range(3, 0) == 0) k.nref0 = 15;
-        // skipped pairs, and coded bottom MBs after a skipped top
+        // skipped pairs, and coded bottom MBs after a skipped top, from the first pair so that a
+        // late start does not leave a single pair to reach them
         if (index % 6 == 5 && !k.fail) begin
           k.slice_type = (index / 6) % 2;
           k.skip_pct = 60;
+          k.first = 0;
         end
       end
       default: ;
