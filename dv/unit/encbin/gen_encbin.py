@@ -1144,6 +1144,9 @@ def main():
             job.update(at=len(per_mb[0]) + 1, count=-1, err=0, bins=[('E', 0, 0)])
         else:
             done = cut_mb if event == 2 else 4
+            # a cut after the header of a one-beat record would fall between records
+            while event == 2 and done < 4 and len(per_mb[done]) == 1:
+                done += 1
             for i in range(done):
                 sl.code_mb(mbs[i], False, mbs[i - 1] if i else None)
             job.update(at=sum(len(b) for b in per_mb[:done]) + (1 if event == 2 else 0),
