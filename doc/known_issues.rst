@@ -162,6 +162,29 @@ kinds.
        context from ref_idx 0, so it
        cannot follow the slice from that MB on. Records that keep uncoded
        fields at zero, as the record format requires, are not affected.
+       ``enc_uncoded`` hits the same fault with random ref_idx in frame MBs.
+       On seed 401 the bank of case ``uncoded_1`` differs after MB 8 at
+       ctxIdx 54, the NAL unit from byte 557 of 716 and est_bits reads
+       1,446,195 against 1,446,433. On seed 403 case ``uncoded_40`` differs
+       from byte 79 of 481, with est_bits 964,631 against 964,715. Under
+       Verilator seed 403 fails the same way in ``uncoded_22``. With
+       ``+NO_FRAME_REF``, which draws the same slices and keeps the ref_idx
+       of MBAFF frame MBs clean, seed 401 passes and seed 403 fails only on
+       the range checks below.
+   * - Encoder range checks on mb_type and mb_qp_delta that are not coded
+     - The RTL refuses a record with ENC_RECORD when a skipped MB carries an
+       mb_type above the slice type's range, or when an MB that codes no
+       mb_qp_delta carries one outside -26 to 25. The model ignores both
+       fields there, as the record rules end by saying of every uncoded
+       field. The rules name these two ranges without limiting them to coded
+       fields, as they do for ref_idx, so the specification should state the
+       case. ``enc_uncoded`` seed 403 draws the two fields over their whole
+       width (``+FILL_OUT_OF_RANGE``), and 22 of its 48 slices end with
+       ENC_RECORD where the model gives OK, each at an MB that holds such a
+       value. Case ``uncoded_0`` is a CABAC P slice whose skipped MB 2 has
+       mb_type 33, and ``uncoded_1`` a CABAC P slice whose skipped MB 0 has
+       mb_qp_delta -28. Under Verilator the seed gives 19 such slices. The
+       same fields within their ranges pass on every seed.
    * - Decoder pair checker fires when neighbor updates run ahead of the
        record output
      - ``il_rules`` seed 5314: ``pair_flags_agree`` of

@@ -21,8 +21,9 @@ Checks
   the stop bit (``reencode``, ``loopback``).
 - Every slice the RTL encodes is wrapped with the model's SPS and PPS and
   decodes in ffmpeg with ``-err_detect explode`` (run by ``make test``).
-  The exception is the slices of ``enc_inter`` with 16 references in a
-  list, which are compared with the model only. The wrapper makes frame_num
+  The exceptions are the slices of ``enc_inter`` with 16 references in a
+  list and some slices of ``enc_uncoded`` (see Uncoded record fields),
+  which are compared with the model only. The wrapper makes frame_num
   reference pictures, and the four-bit frame_num cannot exceed
   num_ref_idx_active_minus1 of 15.
 - Bound checkers assert handshakes, FIFOs, range bounds after every bin, one
@@ -528,6 +529,71 @@ the RTL fails (see the known issues). The cases are:
        coded bottom MB, with no room for the top record, and
        (``il_rules_faults``) room for it but not for the bottom's
      - DEC_OUT_OVERFLOW at the top MB, whose held record is dropped
+
+Uncoded record fields
+---------------------
+
+The encoder must ignore every record field that the syntax does not code,
+while the decoder writes such fields as zero. ``enc_uncoded`` takes 48 random
+legal slices from the model on each seed: progressive frames, MBAFF frames
+and field pictures, I, P and B, CABAC and CAVLC. One slice in five is 4:0:0,
+half of them have one reference per list, and I slices and one P or B slice
+in four carry I_PCM MBs. Before the encode, every field and bit in the table
+below gets a random nonzero value. The model codes the filled records and the
+clean ones, and both must give the same NAL unit, est_bits and bins. The RTL
+must then give that NAL unit bit for bit, status OK and the same est_bits.
+Its NAL unit is decoded by the model, which must return the clean records,
+and by the RTL against the model. Every other slice is fed from ``s_axis``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Filled where
+   * - mb_type
+     - Skipped MBs, within the slice type's range
+   * - coded_block_pattern
+     - Skipped MBs, I_16x16 and I_PCM (all six bits), and the chroma bits of
+       every MB in 4:0:0
+   * - mb_qp_delta
+     - Skipped MBs, I_PCM, and MBs other than I_16x16 whose pattern is 0,
+       from -26 to 25
+   * - intra_chroma_pred_mode
+     - Inter, skipped and I_PCM MBs, and every MB in 4:0:0
+   * - pcm_alignment_bits
+     - Every MB but I_PCM, and in I_PCM the bits past those the model
+       writes, found by coding the slice with all seven bits clear and with
+       all seven set
+   * - Intra beat
+     - Blocks 4 to 15 of I_NxN with transform_size_8x8_flag set, and
+       rem_intra_pred_mode where prev_intra_pred_mode_flag is 1
+   * - sub_mb_type
+     - Every inter beat except P_8x8, P_8x8ref0 and B_8x8
+   * - ref_idx_l0 and ref_idx_l1
+     - Partitions past the MB type's count, lists that a partition does not
+       predict, B_Direct_8x8 sub-MBs, P_8x8ref0, and a list with one
+       reference outside the field MBs of an MBAFF frame (all five bits)
+   * - MVD beats
+     - The unused pairs of the last MVD beat
+   * - Level beats
+     - The unused lanes of the last level beat of a block
+
+mb_addr, mb_skip_flag, mb_field_decoding_flag and the tags keep their values,
+and so does transform_size_8x8_flag, because the record rules refuse it
+where the syntax cannot code it and the model reads that as every MB that
+does not code it. block_count, the significance maps and the PCM samples
+frame the record. Bits that the record format does not name stay zero,
+because the format does not say that the encoder ignores them.
+
+The test prints how many fields of each kind it filled and fails if a kind
+was never filled. Seed 403 runs with ``+FILL_OUT_OF_RANGE``, which draws
+mb_type and mb_qp_delta over the whole field. For triage, ``+FILL_CLASS=n``
+fills kind ``n`` of the printed list alone, and ``+NO_FRAME_REF`` keeps the
+ref_idx of MBAFF frame MBs clean while drawing the same slices. CABAC MBAFF
+slices with one reference in a list skip the ffmpeg check while the ref_idx
+issue of the known issues is open, since that check cannot be listed as a
+known failure. The model still decodes them.
 
 CAVLC
 -----

@@ -25,6 +25,7 @@ package ez_tb_pkg;
   `include "ez_tests_interlaced.svh"
   `include "ez_tests_il_rules.svh"
   `include "ez_tests_il_reset.svh"
+  `include "ez_tests_uncoded.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -210,6 +211,7 @@ package ez_tb_pkg;
       "il_rules", "il_rules_faults": return make_il_rules_test(name, env);
       "il_reset": return make_il_reset_test(name, env);
       "il_cavlc_perf": return make_interlaced_test(name, env);
+      "enc_uncoded": return make_uncoded_test(name, env);
       default: return null;
     endcase
   endfunction
