@@ -792,7 +792,11 @@ one must be below pic_size_in_mbs. A record is invalid (ENC_RECORD) if:
 * a PCM MB appears in a 4:0:0 or 4:2:0 slice with the wrong beat count (this
   is framing, see ENC_SHORT).
 
-Fields that the syntax does not code are ignored by the encoder.
+Fields that the syntax does not code are ignored by the encoder, except
+mb_type and mb_qp_delta. Their rules above hold on every MB, so a skipped MB
+whose mb_type is out of range for the slice type, or is 4 in a CABAC P
+slice, and an MB that codes no mb_qp_delta but carries one outside -26 to
+25, are invalid records.
 
 Decode jobs
 -----------
