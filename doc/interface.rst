@@ -771,7 +771,8 @@ one must be below pic_size_in_mbs. A record is invalid (ENC_RECORD) if:
 * mb_type is out of range for the slice type, or mb_skip_flag is set in an I
   slice,
 * mb_type is 4 (P_8x8ref0) in a CABAC P slice, which CABAC cannot code,
-* transform_size_8x8_flag is set where the syntax cannot code it,
+* transform_size_8x8_flag is set where the syntax does not code it (an inter
+  MB with a luma CBP of 0 included),
 * in a CABAC slice, an MB with transform_size_8x8_flag set has a luma CBP bit
   set but no category 5 block for that 8x8 block, because a CABAC 8x8 block
   carries no coded_block_flag (CAVLC codes such a block as four empty 4x4
