@@ -67,13 +67,13 @@ kinds.
        ``sched_3`` check the scheduler's side of it.
    * - Decode bin loop short of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin),
-       and its estimate of the layout misses that by 102 ps on the
+       and its estimate of the layout misses that by 115 ps on the
        interlaced RTL (58 ps in release 1.0), so the 2,083 ps clock is met
-       with 106 ps to spare. The latest path of that estimate runs from the
-       parser's registered source select (``src_inter_reg``) to its MB
-       address register (``mb_addr_reg``). Before wide nets are buffered the
-       decode engine's worst endpoint is at -287 ps against 2,083 ps, on the
-       residual block parser's level store (``u_resid.u_emit.level_mem``). Two rounds were run on the
+       with 93 ps to spare. The latest path of that estimate runs from the
+       inter parser's window slot (``u_inter.slot_a_reg``) to the parser's
+       MB address register (``mb_addr_reg``). Before wide nets are buffered
+       the decode engine's worst endpoint is at -265 ps against 2,083 ps, on
+       the residual block parser's state (``u_resid.state_a_reg``). Two rounds were run on the
        CABAC loop. The window slots do not hold their rLPS rows, so the
        arithmetic decoder still reads rangeTabLPS after the parser's request
        multiplexer, and the bit buffer hands the loop a 64-bit register
@@ -83,12 +83,13 @@ kinds.
        corners (``make pnr``, +136.8 ps of setup slack at WC).
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run these worst endpoints are short of
-       208 ps against 2,083 ps: the DMA (-10 ps, a write client's
-       ``avail_reg``), the CAVLC encoder (+15 ps), the binarizer (+64 ps,
-       its neighbor store's response), the decoder front end (+64 ps), the
-       scheduler (+69 ps, the head cache's MBAFF row check), the arithmetic
-       encoder (+113 ps), the context memory (+156 ps), the record emitter
-       (+169 ps) and the record reader (+180 ps). Figures of untouched units move by up to 260 ps
+       208 ps against 2,083 ps: the DMA (+22 ps, a read client's
+       ``slot_owed_reg``), the CAVLC encoder (+56 ps), the scheduler (+72 ps,
+       the head cache's MBAFF row count), the binarizer (+120 ps, its
+       neighbor store's column), the arithmetic encoder and the stream input
+       (+128 ps), the decoder front end (+145 ps), the record reader
+       (+158 ps), the record emitter (+164 ps) and the decoder's neighbor
+       store (+184 ps). Figures of untouched units move by up to 260 ps
        between runs of this synthesis, and every unit meets the clock in its
        own layout. The CAVLC decoder sits inside the decode engine and is
        not reported apart.
