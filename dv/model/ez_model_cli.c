@@ -1258,6 +1258,80 @@ static void errcheck_interlaced(int *cases, int *failed)
     }
 }
 
+/* ENCODED BYTES */
+
+static int same_nal(const uint8_t *nal, int len)
+{
+    if (ez_model_buf_len(EZ_BUF_NAL) != len)
+        return 0;
+    for (int i = 0; i < len; i++)
+        if (ez_model_buf_byte(EZ_BUF_NAL, i) != nal[i])
+            return 0;
+    return 1;
+}
+
+/* An uncoded field set in range must leave the NAL unit as it was */
+static void check_ignored(const char *what, const uint8_t *nal, int len, int *cases, int *failed)
+{
+    check_result(what, ez_model_encode(), EZ_ST_OK, 0, 0, cases, failed);
+    if (ez_model_get(EZ_RES_STATUS) == EZ_ST_OK && !same_nal(nal, len)) {
+        printf("errcheck: %s: the NAL unit changes\n", what);
+        (*failed)++;
+    }
+}
+
+/* mb_type of a skipped MB and mb_qp_delta of an MB that codes none, in and out of range. The slice
+   starts at MB 3. */
+static void uncoded_ranges(int type, uint32_t seed, int *cases, int *failed)
+{
+    int max = type == EZ_SLICE_P ? 30 : 48;
+    int cabac_p = type == EZ_SLICE_P && !ez_model_get(EZ_P_ENTROPY);
+    uint8_t *nal;
+    int len;
+
+    /* every MB skipped */
+    ez_model_set(EZ_G_SKIP_PCT, 100);
+    ez_model_gen_slice((int)seed);
+    ez_model_encode();
+    nal_bytes(&nal, &len);
+    patch_header(0, 18, 6, (uint32_t)max);
+    check_ignored("skipped mb_type at the range", nal, len, cases, failed);
+    patch_header(0, 18, 6, (uint32_t)max + 1);
+    check_result("skipped mb_type above the range", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 0, cases, failed);
+    patch_header(0, 18, 6, 4);
+    if (cabac_p)
+        check_result("skipped mb_type 4 in CABAC P", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 0, cases, failed);
+    else
+        check_ignored("skipped mb_type 4", nal, len, cases, failed);
+    patch_header(0, 18, 6, 0);
+    patch_header(0, 32, 7, 25);
+    check_ignored("skipped mb_qp_delta 25", nal, len, cases, failed);
+    patch_header(0, 32, 7, 0x66);
+    check_ignored("skipped mb_qp_delta -26", nal, len, cases, failed);
+    patch_header(0, 32, 7, 26);
+    check_result("skipped mb_qp_delta 26", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 0, cases, failed);
+    patch_header(0, 32, 7, 0x65);
+    check_result("skipped mb_qp_delta -27", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 0, cases, failed);
+    free(nal);
+
+    /* inter MBs of 4:0:0 with no coded_block_pattern bit set */
+    ez_model_set(EZ_P_CHROMA, 0);
+    ez_model_set(EZ_G_SKIP_PCT, 0);
+    ez_model_set(EZ_G_INTRA_PCT, 0);
+    ez_model_set(EZ_G_CBP_PCT, 0);
+    ez_model_gen_slice((int)seed);
+    ez_model_write_header();
+    ez_model_encode();
+    nal_bytes(&nal, &len);
+    patch_header(0, 32, 7, 25);
+    check_ignored("uncoded mb_qp_delta 25", nal, len, cases, failed);
+    patch_header(0, 32, 7, 0x40);
+    check_result("uncoded mb_qp_delta -64", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 0, cases, failed);
+    patch_header(0, 32, 7, 0x3f);
+    check_result("uncoded mb_qp_delta 63", ez_model_encode(), EZ_ST_ENC_RECORD, 3, 0, cases, failed);
+    free(nal);
+}
+
 static int cmd_errcheck(void)
 {
     int failed = 0, cases = 0, len, st;
@@ -1383,6 +1457,8 @@ static int cmd_errcheck(void)
             patch_header(0, 24, 1, 1);
             cases++;
             expect("skip in I", ez_model_encode(), EZ_ST_ENC_RECORD, &failed);
+        } else {
+            uncoded_ranges(type, seed, &cases, &failed);
         }
         free(nal);
     }

@@ -168,7 +168,7 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
         int expected = ez_first_addr(s) + k;
         ez_mb *mb;
         ez_mbinfo info;
-        int qp_raw, block_count, cats[EZ_MAX_BLOCKS], idxs[EZ_MAX_BLOCKS], n_exp, next;
+        int mb_type, qp_raw, block_count, cats[EZ_MAX_BLOCKS], idxs[EZ_MAX_BLOCKS], n_exp, next;
 
         if (k >= cap) {
             cap *= 2;
@@ -188,7 +188,16 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
         mb->addr = expected;
         mb->skip = (int)get_bits(h, 24, 1);
         mb->field = (int)get_bits(h, 54, 1);
+        mb_type = (int)get_bits(h, 18, 6);
+        qp_raw = sign_extend(get_bits(h, 32, 7), 7);
         pos++;
+
+        /* mb_type and mb_qp_delta keep their ranges on MBs that do not code them */
+        if (mb_type > ez_mb_type_max(s->slice_type) ||
+            (s->slice_type == EZ_SLICE_P && s->entropy == 0 && mb_type == 4) || qp_raw < -26 || qp_raw > 25) {
+            status = EZ_ST_ENC_RECORD;
+            break;
+        }
 
         /* the pair's flag */
         if (mb->field && !s->mbaff) {
@@ -212,18 +221,12 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
             k++;
             continue;
         }
-        mb->mb_type = (int)get_bits(h, 18, 6);
+        mb->mb_type = mb_type;
         mb->t8x8 = (int)get_bits(h, 25, 1);
         mb->cbp = (int)get_bits(h, 26, 6);
-        qp_raw = sign_extend(get_bits(h, 32, 7), 7);
         mb->chroma_pred = (int)get_bits(h, 39, 2);
         mb->pcm_align = (int)get_bits(h, 41, 7);
         block_count = (int)get_bits(h, 48, 6);
-        if (mb->mb_type > ez_mb_type_max(s->slice_type) ||
-            (s->slice_type == EZ_SLICE_P && s->entropy == 0 && mb->mb_type == 4)) {
-            status = EZ_ST_ENC_RECORD;
-            break;
-        }
         ez_mb_info(s, mb, &info);
         if (info.i16 || info.pcm)
             mb->cbp = 0;
@@ -236,13 +239,8 @@ int ez_rec_parse(const ez_slice *s, const ez_beats *in, ez_mb **mbs_out, int *co
         if (!info.pcm)
             mb->pcm_align = 0;
         ez_mb_info(s, mb, &info);
-        if (!info.pcm && (info.cbp_luma || info.cbp_chroma || info.i16)) {
-            if (qp_raw < -26 || qp_raw > 25) {
-                status = EZ_ST_ENC_RECORD;
-                break;
-            }
+        if (!info.pcm && (info.cbp_luma || info.cbp_chroma || info.i16))
             mb->qp_delta = qp_raw;
-        }
         if (mb->t8x8 && info.i_nxn && !s->t8x8) {
             status = EZ_ST_ENC_RECORD;
             break;
