@@ -149,17 +149,3 @@ kinds.
      - The users of the neighbor store read an edge only when its neighbor
        is available, and ``nbr_mbaff_1`` and ``nbr_mbaff_2`` do not check
        the edge of an unavailable neighbor in MBAFF responses.
-   * - Encoder range checks on mb_type and mb_qp_delta that are not coded
-     - The RTL refuses a record with ENC_RECORD when a skipped MB carries an
-       mb_type above the slice type's range, or when an MB that codes no
-       mb_qp_delta carries one outside -26 to 25. The model ignores both
-       fields there, as the record rules end by saying of every uncoded
-       field. The rules name these two ranges without limiting them to coded
-       fields, as they do for ref_idx, so the specification should state the
-       case. ``enc_uncoded`` seed 403 draws the two fields over their whole
-       width (``+FILL_OUT_OF_RANGE``), and 22 of its 48 slices end with
-       ENC_RECORD where the model gives OK, each at an MB that holds such a
-       value. Case ``uncoded_0`` is a CABAC P slice whose skipped MB 2 has
-       mb_type 33, and ``uncoded_1`` a CABAC P slice whose skipped MB 0 has
-       mb_qp_delta -28. Under Verilator the seed gives 19 such slices. The
-       same fields within their ranges pass on every seed.

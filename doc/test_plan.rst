@@ -21,9 +21,8 @@ Checks
   the stop bit (``reencode``, ``loopback``).
 - Every slice the RTL encodes is wrapped with the model's SPS and PPS and
   decodes in ffmpeg with ``-err_detect explode`` (run by ``make test``).
-  The exceptions are the slices of ``enc_inter`` with 16 references in a
-  list and some slices of ``enc_uncoded`` (see Uncoded record fields),
-  which are compared with the model only. The wrapper makes frame_num
+  The slices of ``enc_inter`` with 16 references in a list are the
+  exception and are compared with the model only. The wrapper makes frame_num
   reference pictures, and the four-bit frame_num cannot exceed
   num_ref_idx_active_minus1 of 15.
 - Bound checkers assert handshakes, FIFOs, range bounds after every bin, one
@@ -537,16 +536,18 @@ Uncoded record fields
 ---------------------
 
 The encoder must ignore every record field that the syntax does not code,
-while the decoder writes such fields as zero. ``enc_uncoded`` takes 48 random
-legal slices from the model on each seed: progressive frames, MBAFF frames
-and field pictures, I, P and B, CABAC and CAVLC. One slice in five is 4:0:0,
-half of them have one reference per list, and I slices and one P or B slice
-in four carry I_PCM MBs. Before the encode, every field and bit in the table
-below gets a random nonzero value. The model codes the filled records and the
-clean ones, and both must give the same NAL unit, est_bits and bins. The RTL
-must then give that NAL unit bit for bit, status OK and the same est_bits.
-Its NAL unit is decoded by the model, which must return the clean records,
-and by the RTL against the model. Every other slice is fed from ``s_axis``.
+except mb_type and mb_qp_delta, whose ranges hold on every MB. The decoder
+writes such fields as zero. ``enc_uncoded`` takes 48 random legal slices from
+the model on each seed: progressive frames, MBAFF frames and field pictures,
+I, P and B, CABAC and CAVLC. One slice in five is 4:0:0, half of them have one
+reference per list, and I slices and one P or B slice in four carry I_PCM MBs.
+Before the encode, every field and bit in the table below gets a random
+nonzero value, with mb_type and mb_qp_delta within range on seeds 401 and 402.
+The model codes the filled records and the clean ones, and both must give the
+same NAL unit, est_bits and bins. The RTL must then give that NAL unit bit for
+bit, status OK and the same est_bits. Its NAL unit is decoded by the model,
+which must return the clean records, and by the RTL against the model. Every
+other slice is fed from ``s_axis``.
 
 .. list-table::
    :header-rows: 1
@@ -555,7 +556,8 @@ and by the RTL against the model. Every other slice is fed from ``s_axis``.
    * - Field
      - Filled where
    * - mb_type
-     - Skipped MBs, within the slice type's range
+     - Skipped MBs, within the slice type's range and never 4 in a CABAC P
+       slice
    * - coded_block_pattern
      - Skipped MBs, I_16x16 and I_PCM (all six bits), and the chroma bits of
        every MB in 4:0:0
@@ -590,13 +592,26 @@ frame the record. Bits that the record format does not name stay zero,
 because the format does not say that the encoder ignores them.
 
 The test prints how many fields of each kind it filled and fails if a kind
-was never filled. Seed 403 runs with ``+FILL_OUT_OF_RANGE``, which draws
-mb_type and mb_qp_delta over the whole field. For triage, ``+FILL_CLASS=n``
-fills kind ``n`` of the printed list alone, and ``+NO_FRAME_REF`` keeps the
-ref_idx of MBAFF frame MBs clean while drawing the same slices. CABAC MBAFF
-slices with one reference in a list skip the ffmpeg check while the ref_idx
-issue of the known issues is open, since that check cannot be listed as a
-known failure. The model still decodes them.
+was never filled.
+
+Seed 403 runs with ``+FILL_OUT_OF_RANGE``, which lets one of the two ranged
+fields of each skipped MB break its range: mb_type above the slice type's
+range, mb_type 4 (out of range only in CABAC P slices) or mb_qp_delta over the
+whole field. Coded MBs that carry an mb_qp_delta they do not code take it over
+the whole field. A slice with such a value is an invalid record. The test
+finds its first MB that breaks either range and expects ENC_RECORD with err_mb
+at that MB and mb_count the MBs before it. The model must give that outcome,
+and the scoreboard then holds the RTL to the model. Valid slices of the seed
+take the checks above. The test prints how many slices end first at each of
+the four causes (mb_type above the range, mb_type 4, mb_qp_delta of a skipped
+MB, of a coded MB), and on this seed it fails if a cause ends no slice, so an
+encoder that ignores one of these ranges cannot pass. Seed 403 makes 16
+invalid slices in the simulator, 3 to 7 per cause, and 15 under Verilator, 1
+to 9 per cause.
+
+For triage, ``+FILL_CLASS=n`` fills kind ``n`` of the printed list alone,
+and ``+NO_FRAME_REF`` keeps the ref_idx of MBAFF frame MBs clean while
+drawing the same slices.
 
 CAVLC
 -----

@@ -3,6 +3,7 @@ class ez_test_uncoded extends ez_test_interlaced;
   int enc_stream_q = 1;
   int filled[string];
   int slices_posted;
+  int slices_invalid;
   int slices_clean;
   int loops_clean;
   bit skip_frame_refs = $test$plusargs("NO_FRAME_REF");
@@ -11,6 +12,7 @@ class ez_test_uncoded extends ez_test_interlaced;
   int mb_type_max;
   int filling_mb;
   string fills_of_mb[int];
+  int invalid_by[string];  // invalid slices by the cause at their first invalid MB
 
   // B mb_type 4 to 21 by (mb_type - 4) / 2, and sub_mb_type, as 1 L0, 2 L1, 3 Bi
   int b_part_pred[9][2] = '{'{1, 1}, '{2, 2}, '{1, 2}, '{2, 1}, '{1, 3}, '{2, 3}, '{3, 1}, '{3, 2},
@@ -40,20 +42,28 @@ class ez_test_uncoded extends ez_test_interlaced;
       "unused level lanes"
   };
 
+  string causes[$] = '{
+      "mb_type of a skipped MB above the range",
+      "mb_type 4 of a skipped MB in a CABAC P slice",
+      "mb_qp_delta of a skipped MB",
+      "mb_qp_delta of a coded MB"
+  };
+
   function new(ez_env env, string name);
     super.new(env, name);
     foreach (classes[i]) filled[classes[i]] = 0;
+    foreach (causes[i]) invalid_by[causes[i]] = 0;
     void'($value$plusargs("FILL_CLASS=%d", only_class));
   endfunction
 
   // FILLING
-  // A nonzero value in [low, high], or over the whole field when high is below low
+  // A nonzero value in [low, high] other than avoid, or over the whole field when high is below low
   function bit [127:0] fill(bit [127:0] beat, int lo, int width, string what, int low = 1,
-                            int high = 0);
+                            int high = 0, int avoid = 0);
     longint unsigned top = (64'd1 << width) - 1;
     int unsigned value = $urandom_range(top, 1);
     if (high >= low)
-      do value = low + $urandom_range(high - low); while (value == 0);
+      do value = low + $urandom_range(high - low); while (value == 0 || value == avoid);
     if (only_class >= 0 && classes[only_class] != what) return beat;
     if (skip_frame_refs && what == "ref_idx with one reference, MBAFF frame MB") return beat;
     for (int b = 0; b < width; b++) beat[lo+b] = value[b];
@@ -96,6 +106,7 @@ class ez_test_uncoded extends ez_test_interlaced;
     bit [127:0] header = records[h];
     int mb_type = header[EZ_R_MB_TYPE+:6];
     bit field = slice.mbaff && header[EZ_R_FIELD];
+    bit cabac_p = slice.slice_type == EZ_SLICE_P && !slice.entropy;
     bit intra, i_nxn, i16, pcm;
     int itype = 0;
     int cbp_luma, cbp_chroma;
@@ -109,11 +120,20 @@ class ez_test_uncoded extends ez_test_interlaced;
     range[1] = field ? 2 * slice.nref1 + 1 : slice.nref1;
 
     // Skipped MB
+    // The in-range draw leaves out mb_type 4, which is out of range in CABAC P slices. With
+    // +FILL_OUT_OF_RANGE one field may break its range: 0 mb_type above the slice type's range,
+    // 1 mb_type 4, 2 mb_qp_delta over the whole field.
     if (header[EZ_R_SKIP]) begin
-      header = fill(header, EZ_R_MB_TYPE, 6, "mb_type of a skipped MB", 1,
-                    out_of_range ? 0 : mb_type_max);
+      int broken = out_of_range ? $urandom_range(2) : -1;
+      if (broken == 1)
+        header = fill(header, EZ_R_MB_TYPE, 6, "mb_type of a skipped MB", 4, 4);
+      else if (broken == 0)
+        header = fill(header, EZ_R_MB_TYPE, 6, "mb_type of a skipped MB", mb_type_max + 1, 63);
+      else
+        header = fill(header, EZ_R_MB_TYPE, 6, "mb_type of a skipped MB", 1, mb_type_max,
+                      cabac_p ? 4 : 0);
       header = fill(header, EZ_R_CBP, 6, "coded_block_pattern of a skipped MB");
-      header = fill(header, EZ_R_QP_DELTA, 7, "mb_qp_delta", -26, out_of_range ? -27 : 25);
+      header = fill(header, EZ_R_QP_DELTA, 7, "mb_qp_delta", -26, broken == 2 ? -27 : 25);
       header = fill(header, EZ_R_CHROMA_PRED, 2, "intra_chroma_pred_mode");
       header = fill(header, EZ_R_PCM_ALIGN, 7, "pcm_alignment_bits of a non-PCM MB");
       records[h] = header;
@@ -242,6 +262,29 @@ class ez_test_uncoded extends ez_test_interlaced;
     fill_mb(slice, clean, records, headers[k], k + 1 < headers.size() ? headers[k+1] : clean.size());
   endfunction
 
+  // SPECIFICATION
+  // First MB whose mb_type or mb_qp_delta breaks its range, coded or not, with its cause, or -1.
+  // The clean records break neither rule, so this is where the specification ends the job. The
+  // headers are found in the clean records, because a filled level or MVD lane can look like one.
+  function int first_invalid(ez_slice slice, bit [127:0] clean[$], bit [127:0] records[$],
+                             ref string cause);
+    int headers[$];
+    int type_max = slice.slice_type == EZ_SLICE_I ? 25 : slice.slice_type == EZ_SLICE_P ? 30 : 48;
+    header_beats(clean, headers);
+    foreach (headers[k]) begin
+      bit [127:0] header = records[headers[k]];
+      int mb_type = header[EZ_R_MB_TYPE+:6];
+      int qp_delta = header[EZ_R_QP_DELTA+:7];
+      if (qp_delta >= 64) qp_delta -= 128;
+      if (mb_type > type_max) cause = causes[0];
+      else if (slice.slice_type == EZ_SLICE_P && !slice.entropy && mb_type == 4) cause = causes[1];
+      else if (qp_delta < -26 || qp_delta > 25) cause = causes[header[EZ_R_SKIP] ? 2 : 3];
+      else continue;
+      return k;
+    end
+    return -1;
+  endfunction
+
   // MODEL
   function bit model_code(ez_slice slice, bit [127:0] records[$], ref byte unsigned nal[$],
                           ref bit [63:0] estimate, ref int bin_count);
@@ -271,8 +314,9 @@ class ez_test_uncoded extends ez_test_interlaced;
     return slice;
   endfunction
 
-  // The filled records must code as the clean ones, in the model and in the RTL, and the RTL's
-  // NAL unit must decode back to the clean records.
+  // Valid filled records must code as the clean ones, in the model and in the RTL, and the RTL's
+  // NAL unit must decode back to the clean records. Invalid ones must end where the specification
+  // says, in the model and in the RTL.
   task run_slices(int count);
     ez_job jobs[$];
     ez_job loops[$];
@@ -288,6 +332,8 @@ class ez_test_uncoded extends ez_test_interlaced;
       bit [63:0] estimate;
       int bin_count;
       ez_job job;
+      int invalid;
+      string cause;
       env.model_setup(slice);
       void'(ez_model_gen_slice(slice.gen_seed));
       env.read_beats(EZ_BUF_REC, clean);
@@ -298,12 +344,28 @@ class ez_test_uncoded extends ez_test_interlaced;
       fill_slice(slice, clean, records);
       job = env.records_encode_job(slice, records, "uncoded_");
       job.stream = i % 2;
+      invalid = first_invalid(slice, clean, records, cause);
 
-      // ffmpeg is left out where the known ref_idx fault of CABAC MBAFF frame MBs can strike,
-      // because its check cannot be listed as a known failure. The model still decodes them.
-      job.write_out = !(slice.mbaff && !slice.entropy && (slice.nref0 == 0 || slice.nref1 == 0));
-      if (job.status != EZ_ST_OK || job.expect_bytes != nal || job.est_bits != estimate ||
-          job.bin_count != bin_count) begin
+      // Invalid records, checked against the specification's outcome
+      if (invalid >= 0) begin
+        int err_mb = slice.first_address() + invalid;
+        job.write_out = 0;
+        slices_invalid++;
+        invalid_by[cause]++;
+        $display("%s: %s is invalid at MB %0d, %s", name, job.name, err_mb, cause);
+        if (job.status != EZ_ST_ENC_RECORD || job.err_mb != err_mb || job.mb_count != invalid)
+          ez_log::error($sformatf(
+                        "%s: the model gives status %h, err_mb %0d, mb_count %0d, the specification %h, %0d, %0d",
+                        job.name,
+                        job.status,
+                        job.err_mb,
+                        job.mb_count,
+                        EZ_ST_ENC_RECORD,
+                        err_mb,
+                        invalid
+                        ));
+      end else if (job.status != EZ_ST_OK || job.expect_bytes != nal || job.est_bits != estimate ||
+                   job.bin_count != bin_count) begin
         ez_log::error($sformatf(
                       "%s: the model codes the filled records with status %h, %0d bytes, est_bits %0d, the clean ones %0d bytes, est_bits %0d",
                       job.name, job.status, job.expect_bytes.size(), job.est_bits, nal.size(), estimate));
@@ -327,12 +389,13 @@ class ez_test_uncoded extends ez_test_interlaced;
       bit [127:0] clean[$] = clean_of[jobs[i]];
       ez_job loop;
       int err_mb = jobs[i].completion[EZ_C_ERR_MB+:18];
-      if (jobs[i].done && !ok(jobs[i]) && fills_of[jobs[i]].exists(err_mb))
+      if (jobs[i].done && jobs[i].completion[EZ_C_STATUS+:8] != jobs[i].status &&
+          fills_of[jobs[i]].exists(err_mb))
         $display("%s: %s slice type %0d, %s, MB %0d filled with%s", name, jobs[i].name,
                  slice_of[jobs[i]].slice_type,
                  slice_of[jobs[i]].entropy ? "CAVLC" : "CABAC", err_mb,
                  fills_of[jobs[i]][err_mb].substr(1, fills_of[jobs[i]][err_mb].len() - 1));
-      if (!ok(jobs[i])) continue;
+      if (!ok(jobs[i]) || jobs[i].status != EZ_ST_OK) continue;
       slices_clean++;
       env.mem.read_bytes(jobs[i].out_addr(), jobs[i].completion[EZ_C_OUT_BYTES+:32], nal);
       loop = env.decode_nal(slice_of[jobs[i]], nal, i % 2);
@@ -354,8 +417,17 @@ class ez_test_uncoded extends ez_test_interlaced;
     setup_queues();
     env.host.setup_queue(enc_stream_q, 0, 1, 0, 1, 4, 4);
     run_slices(48);
-    $display("%s: %0d slices with filled fields, %0d encoded OK by the RTL, %0d decoded back OK",
-             name, slices_posted, slices_clean, loops_clean);
+    $display("%s: %0d slices with filled fields, %0d invalid, %0d encoded OK by the RTL, %0d decoded back OK",
+             name, slices_posted, slices_invalid, slices_clean, loops_clean);
+    if (!out_of_range && slices_invalid != 0)
+      ez_log::error($sformatf("%s: %0d slices filled in range are invalid", name, slices_invalid));
+
+    // Every rule must end a slice alone, so that an encoder ignoring one of them fails the seed.
+    foreach (causes[i]) begin
+      $display("COVER uncoded invalid by %s: %0d", causes[i], invalid_by[causes[i]]);
+      if (out_of_range && invalid_by[causes[i]] == 0 && only_class < 0)
+        ez_log::error($sformatf("%s: no slice ends first at %s", name, causes[i]));
+    end
     foreach (classes[i]) begin
       $display("COVER uncoded %s: %0d", classes[i], filled[classes[i]]);
       if (filled[classes[i]] == 0 && (only_class < 0 || only_class == i) &&
