@@ -32,7 +32,7 @@ kinds.
      - The estimate prices bins from probabilities, so a slice of a few
        bins can miss by more than 2% however it is priced. After the
        terminate pricing was corrected the largest error below 1,024 bits
-       in ``make test`` is 13.06% on a 14-bit slice, and 0.42% at 1,024 bits
+       in ``make test`` is 14.41% on a 9-bit slice, and 0.72% at 1,024 bits
        and above. A ``rate_query`` run under Verilator on a seed outside the
        list saw 22.14% on a 9-bit slice. Interlaced tests on seeds outside the lists
        saw 22.79% on a 9-bit slice (``il_narrow`` seed 7025). Such slices are reported, not
