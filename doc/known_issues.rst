@@ -93,6 +93,12 @@ kinds.
        between runs of this synthesis, and every unit meets the clock in its
        own layout. The CAVLC decoder sits inside the decode engine and is
        not reported apart.
+   * - CI run longer than half an hour
+     - ``.ci/run`` took 47 minutes on 8 cores for 432 checks, against the
+       half hour that CI aims at (33 minutes in release 1.0). The interlaced
+       tests, their directed rule, reset and uncoded-field tests and three
+       more bounded proofs added the time. The top-level tests and their
+       coverage runs take most of it (45 and 46 minutes, side by side).
    * - Whole-scheduler order proved only near reset
      - The whole-scheduler proofs (``ez_sched_ring2``, ``ez_sched_ring4``)
        are bounded at 31 steps from reset. That reaches the first job of each

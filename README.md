@@ -116,7 +116,7 @@ Four targets run outside CI. `make synth` synthesizes the full design for
 the clock less its 10% margin and reports the worst paths and area of each
 unit against the clock. `make pnr` synthesizes each of the top's 14 units on
 its own, lays it out at the slow and fast corners and checks its routed
-netlist against its RTL. The whole design (about 322,000 cells) is past what
+netlist against its RTL. The whole design (about 339,000 cells) is past what
 the router closes in one piece, so no layout of the whole is made.
 `make pnr PNR_UNIT=ez_dma` takes one unit. `make equiv`
 synthesizes each unit of the top on its own and proves it equal to its RTL,
@@ -146,28 +146,31 @@ release.
 | Encode bins per cycle per slice, coefficient-heavy P slices | at least 2.0 | 2.74 lowest on random slices, 2.12 on the libx264 P stream | `make test` (`perf_enc_p`) |
 | Decode bins per cycle per slice, same I streams, 10% m_axis stall | at least 1.4 | 1.59 lowest on random slices, 1.70 on the libx264 I streams | `make test` (`perf_dec`) |
 | Decode bins per cycle per slice, same P streams | at least 1.4 | 1.61 lowest on random slices, 1.63 on the libx264 P stream | `make test` (`perf_dec_p`) |
+| Encode bins per cycle per slice, coefficient-heavy MBAFF and field I and P slices at QP 22 and below, 10% W stall | at least 2.0 | 2.73 lowest on random slices | `make test` (`il_perf_enc`) |
+| Decode bins per cycle per slice, same MBAFF and field slices, 10% m_axis stall | at least 1.4 | 1.59 lowest on random slices | `make test` (`il_perf_dec`) |
 | Slice gap, encode, slices of different queues, reads of 40 to 60 and of 128 cycles | at most 100 cycles | 89 largest, from a CABAC progressive to a CAVLC MBAFF slice, 84 stream-fed, 83 batch beside an empty live queue, 42 CABAC DRAM-fed, 27 CAVLC | `make test` (`gap`, `perf_enc`, `il_cavlc_perf`) |
 | Slice gap, decode | at most 100 cycles | 42 largest on CABAC, 39 on CAVLC | `make test` (`gap`, `perf_dec`) |
+| Slice gap, progressive, MBAFF and field slices of different queues interleaved | at most 100 cycles | 43 largest on encode and 42 on decode in CABAC, 38 and 40 in CAVLC | `make test` (`il_interleave`) |
 | First input beat to first output beat, reported without a target | | up to 4,533 cycles on encode and 31,444 on decode, on 40-MB heavy slices | `make test` (`perf_enc`, `perf_dec`) |
-| Slice estimate against coded slice data | within 2% | 0.42% largest on I and P slices at QP 22 and below, 0.72% on any slice of 1,024 bits or more, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 13.06% (see the known issues) | `make test` (scoreboard) |
+| Slice estimate against coded slice data | within 2% | 0.42% largest on I and P slices at QP 22 and below, 0.72% on any slice of 1,024 bits or more, and est_bits equal to the model's on every CABAC slice. Below 1,024 bits the largest is 14.41% (see the known issues) | `make test` (scoreboard) |
 | Slice estimate width, 46 bits | | all 46 bits compared with an independent sum, bits 32 to 40 seen set and clear | `make test` (`rate_wide_1`) |
 | Rate query port | 16 lanes per cycle | 16 lanes every cycle, answered in 3 cycles, 6,261 responses checked against the model | `make test` (`rate_query`) |
 | CAVLC coefficients per cycle, coefficient-heavy fixtures | | 0.95 lowest encode, 0.54 lowest decode | `make test` (`cavlc_perf`) |
 | CAVLC coefficients per cycle, coefficient-heavy MBAFF and field I and P slices | | 0.933 lowest encode, 0.589 lowest decode | `make test` (`il_cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
 | Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +125.6 ps of setup slack at WC at the least (`ez_sched`) | `make pnr` |
-| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 106 ps to spare, 102 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
-| Size, full design | | 340,274 cells, 61,225 registers, 69,840 um2 | `make synth` |
+| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets 2,083 ps with 93 ps to spare, 115 ps short of the 1,875 ps that synthesis builds for (see the known issues) | `make synth` |
+| Size, full design | | 338,809 cells, 61,225 registers, 69,797 um2 | `make synth` |
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit) | `make pnr` |
-| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved on the interlaced RTL (the binarizer again after its last change), 351,258 cells in all, in about 15 minutes with three threads for each tool | `make equiv` |
+| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved on the interlaced RTL (the binarizer again after its last change), 351,167 cells in all, in about 15 minutes with three threads for each tool | `make equiv` |
 | Gate-level test and reset from X | pass | the reset check and all six tests pass (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`), and ffmpeg decodes the 34 encoded slices | `make gate-test`, `make gate-reset` |
-| Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.7%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
-| Test plan cover points reached | all | 253 of 253 | `make coverage` |
-| Formal proofs | | 19 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), and reach runs of the engines, the port filter and the DMA clients | `make formal` |
+| Line and branch coverage of rtl/, Verilator on both test lists | 90% | 98.6%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
+| Test plan cover points reached | all | 266 of 266 | `make coverage` |
+| Formal proofs | | 23 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), the neighbor store in MBAFF slices (30), the record reader's pair checks (16) and the decode record emitter's held MBs (13), and reach runs of the engines, the port filter, the DMA clients and the record emitter | `make formal` |
 | Planted faults, 64 rows drawn across the units | each caught or proved equivalent, at most two waived | 56 killed by their tests, 6 proved equivalent, 2 waived with their reasons. 5 rows left the table because their lines were rewritten away, 13 were drawn for the rewritten units and 12 on the interlaced logic | `make mutants` |
-| CI run time | about half an hour | 33 minutes on 8 cores of a machine shared with layout runs, 352 checks passed | `.ci/run` |
+| CI run time | about half an hour | 47 minutes on 8 cores, 432 checks passed (see the known issues) | `.ci/run` |
 
-`make test` passes every unit test and every top-level test (140 runs). Every slice
+`make test` passes every unit test and every top-level test (173 runs). Every slice
 the RTL encodes in the top-level tests, CABAC
 and CAVLC, is wrapped with the testbench's own SPS and PPS and decodes in
 ffmpeg with `-err_detect explode`, except the slices that use 16 reference
@@ -198,7 +201,7 @@ other row is from the RTL of release 1.0.
 | `ez_enc_bae` | 19,642 | 24,259 | 206 (0.8%) | 3,061.5 | 149.6 | 10.8 | 19.8 | 0 | 0 | 416 | proved | met |
 | `ez_nbr_store` | 8,740 | 12,325 | 328 (2.7%) | 8,216.4 | 542.6 | 14.1 | 21.5 | 0 | 0 | 227 | proved | met |
 | `ez_rate_est` | 30,738 | 39,582 | 357 (0.9%) | 4,942.5 | 753.3 | 6.8 | 6.3 | 0 | 0 | 404 | proved | met |
-| `ez_enc_bin` | 27,733 | 33,401 | 1,039 (3.1%) | 11,026.7 | 424.8 | 13.6 | 34.0 | 0 | 0 | 873 | proved | met |
+| `ez_enc_bin` | 27,642 | 33,627 | 1,028 (3.1%) | 11,043.1 | 415.5 | 14.0 | 31.7 | 0 | 0 | 672 | proved | met |
 | `ez_ctx_mem` | 48,474 | 61,670 | 83 (0.1%) | 7,910.0 | 807.7 | 12.0 | 45.9 | 0 | 0 | 239 | proved | met |
 | `ez_cavlc_enc` | 47,596 | 50,304 | 318 (0.6%) | 7,066.1 | 394.5 | 13.3 | 39.4 | 0 | 0 | 487 | proved | met |
 | `ez_sched` | 46,185 | 52,069 | 785 (1.5%) | 7,912.1 | 125.6 | 11.1 | 21.7 | 0 | 0 | 330 | proved | met |
