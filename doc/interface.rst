@@ -156,12 +156,12 @@ So the tag always names the MB that the snapshot prices. A query presented
 in cycle ``t`` is priced from the snapshot bank and tag as they stand after
 the clock edge that ends cycle ``t``: a snapshot taken in cycle ``t`` is seen
 by that query. From reset until the first snapshot, every context has
-pStateIdx 0 and valMPS 0 (every lane costs 256) and the tag is queue 0,
-MB 0. CAVLC jobs, decode jobs and failed encode jobs after their failing MB
-leave the snapshot bank unchanged. An encode job that was aborted or
-replaced before the engine took it leaves the snapshot unchanged too. The
-snapshot of the last MB of a slice is tagged with the address after it,
-which may be pic_size_in_mbs.
+pStateIdx 0 and valMPS 0 (every lane but those of ctxIdx 276 costs 256)
+and the tag is queue 0, MB 0. CAVLC jobs, decode jobs and failed encode jobs
+after their failing MB leave the snapshot bank unchanged. An encode job that
+was aborted or replaced before the engine took it leaves the snapshot
+unchanged too. The snapshot of the last MB of a slice is tagged with the
+address after it, which may be pic_size_in_mbs.
 
 Reset
 -----
@@ -207,7 +207,7 @@ W and AW handshakes have both completed, and its B response follows.
      - ENC_STATUS
      - RO
      - ``[0]`` job running, ``[1]`` lookahead job held, ``[7:4]`` queue of
-       the running job
+       the running job, or of the last one while ``[0]`` is 0
    * - 0x010
      - DEC_STATUS
      - RO
@@ -264,7 +264,8 @@ Queue ``q`` has 64 bytes of registers at ``0x100 + 0x40*q``.
    * - 0x24
      - CPL_TAIL
      - RO
-     - Index of the next completion slot the hardware writes
+     - Index of the next completion slot the hardware writes. A completion
+       is counted only after its write response, with IRQ_STATUS
    * - 0x28
      - CPL_HEAD
      - RW
@@ -288,7 +289,7 @@ bits of CFG are written only while the queue is disabled. Writes to them
 while it is enabled are ignored. Ring indices count modulo the ring size, and
 a ring holds at most its size minus one entries: the descriptor ring is empty
 when DESC_HEAD equals DESC_TAIL, and the completion ring is empty when
-CPL_HEAD equals CPL_TAIL.
+CPL_HEAD equals CPL_TAIL. The host must not move CPL_HEAD past CPL_TAIL.
 
 Jobs and queues
 ---------------
@@ -301,9 +302,10 @@ order the queue's jobs were picked.
 
 * Enabling a queue (CFG bit 0 from 0 to 1) fetches its head descriptor and
   header bits into the head cache again, even if they were cached before.
-* A queue may have a job picked only while it is enabled, a descriptor is
-  posted, and its unread completions plus its picked but uncompleted jobs are
-  fewer than its completion ring size minus one.
+* A queue may have a job picked only while it is enabled, its head
+  descriptor is cached, a descriptor is posted, and its unread completions
+  plus its picked but uncompleted jobs are fewer than its completion ring
+  size minus one.
 * Disabling a queue (writing CFG bit 0 as 0) stops new picks at once. Jobs
   already picked run to completion. The queue's head-cache entry and any
   refill in flight are dropped.
@@ -341,9 +343,12 @@ order the queue's jobs were picked.
   while the engine takes the job, or later, ends it after the hand-over
   with the same completion, as for any running job. Dones and completions
   of an engine stay in pick order.
-* A job whose descriptor fails its checks or whose descriptor read fails
-  completes without running and without any DMA transfer. A stream-fed job
-  that ends so leaves its ``s_axis`` packet to the queue's next job.
+* A job whose descriptor fails its checks, or whose descriptor read or first
+  header read (ID 0) fails, completes without running and without any DMA
+  transfer beyond the head cache's read of its descriptor and, for encode,
+  its first header bits. A refused descriptor completes with DESC_ERR even
+  when that header read fails. A stream-fed job that ends so leaves its
+  ``s_axis`` packet to the queue's next job.
 
 Scheduling
 ~~~~~~~~~~
@@ -415,13 +420,18 @@ A stream-fed encode queue is eligible only when the first beat of the next
 ``s_axis`` packet names it. While any live stream-fed encode queue has a
 descriptor posted, the packet at the head of the stream competes as live,
 whatever the class of its queue. Packets of different ``tid`` never
-interleave on ``s_axis``. A producer must enable a queue before it sends
-beats for it. Beats whose ``tid`` names a disabled queue are accepted and
-dropped up to ``tlast`` and counted in the queue's DROP_COUNT. When a queue
-is disabled or aborted, the port filter drops the rest of its packet in
-flight, the beats of that packet already buffered are discarded, and so are
-whole packets of that queue that are buffered but not picked. Other queues'
-packets are never touched.
+interleave on ``s_axis``. A packet at the head of the stream whose queue
+cannot be picked (its completion ring full, or no descriptor posted) holds
+back every stream-fed queue until that queue can be picked. A producer must
+enable a queue before it sends beats for it. Beats whose ``tid`` names a
+disabled queue, or a queue that is not a stream-fed encode queue, are
+accepted and dropped up to ``tlast`` and counted in the queue's DROP_COUNT.
+When a queue is disabled or aborted, the port filter drops the rest of its
+packet in flight, the beats of that packet already buffered are discarded,
+and so are whole packets of that queue that are buffered but not picked. A
+running job whose queue is disabled without an abort while its packet still
+arrives therefore completes as ENC_SHORT. Other queues' packets are never
+touched.
 
 Ordering where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,7 +465,8 @@ Ordering where requests meet
        client, bursts are issued and complete in order
    * - Stream-fed and DRAM-fed picks on the encode engine
      - A DRAM-fed job may be picked while no ``s_axis`` packet head names an
-       eligible stream-fed queue
+       eligible stream-fed queue. Otherwise the two compete by class as in
+       Scheduling
    * - Abort and a pick of the same queue in one cycle
      - The picked job is aborted too
    * - Abort of the queue of a running encode job in the cycle in which its
@@ -626,10 +637,6 @@ running. The cases are:
 * a bit depth above 14 (bit_depth_luma_minus8 or bit_depth_chroma_minus8
   above 6), or SliceQPY outside -QpBdOffsetY to 51, where QpBdOffsetY is
   6 * bit_depth_luma_minus8,
-* chroma_array_type 2 or 3, or bit_depth_luma_minus8 or
-  bit_depth_chroma_minus8 above 0 with chroma_array_type above 0, or
-  bit_depth_luma_minus8 above 0. This release codes 8-bit 4:0:0 and 4:2:0
-  slices only, and the record format below is fixed for the others already,
 * a first MB (first_mb_in_slice, or 2 * first_mb_in_slice in MBAFF) not
   below pic_size_in_mbs,
 * header_bits 0 for an encode job, in_len 0 for a decode job or a DRAM-fed
@@ -676,8 +683,9 @@ A completion is 32 bytes, aligned to 32 bytes.
      - Bytes written at out_addr, or sent on m_axis
    * - 159:128
      - est_bits[31:0]
-     - Slice estimate in 1/256 bit (encode CABAC), exact coded bits times 256
-       (encode CAVLC), 0 for decode. The field is 46 bits and never wraps
+     - Slice estimate in 1/256 bit (encode CABAC), exact coded bits of
+       slice_data() and the rbsp_stop_one_bit times 256 (encode CAVLC), 0 for
+       decode. The field is 46 bits and never wraps
        (bits 95:82 hold the rest). A regular bin
        is priced like a rate query lane, from the context state that the
        arithmetic encoder reads for that bin. A terminate bin of 0 costs 2.
@@ -692,7 +700,9 @@ A completion is 32 bytes, aligned to 32 bytes.
      - Bins coded or decoded (CABAC), 0 for CAVLC
    * - 223:192
      - cycles
-     - Cycles from the job's first bin to its last bin
+     - Cycles from the job's first bin to its last bin (CABAC), from its
+       first record beat to the end of its slice data (CAVLC encode), 0 for
+       CAVLC decode
    * - 255:224
      - user_tag
      - From the descriptor
@@ -755,15 +765,19 @@ most 2^18 * 49,152 * 1,469, about 1.9 * 10^13, which is below 2^45.
 An encode job whose NAL unit does not fit still codes every record of the
 slice and drops the bytes past out_cap. Its completion reports ENC_OVERFLOW,
 mb_count counts every MB coded and err_mb is the address of the slice's last
-MB. Any other failing job stops at the failing MB. Records of the MBs before it have been
-output, the failing MB's records never are. The rest of the job's input is
-discarded and the engine starts its next job. The other engine never waits.
+MB. A record error after the output has passed out_cap ends the job with
+ENC_RECORD at that MB, and out_bytes is out_cap. Any other failing job stops
+at the failing MB. Records of the MBs before it have been output, the failing
+MB's records never are. The rest of the job's input is discarded and the
+engine starts its next job. The other engine never waits.
 A decode job whose slice goes on past MB pic_size_in_mbs - 1 (a skip run, or
 an end_of_slice_flag of 0 at the last MB) outputs the records of the MBs up
 to pic_size_in_mbs - 1 and ends with DEC_OVERRUN and err_mb equal to
 pic_size_in_mbs.
 The queue's ERR register takes the status and err_mb, and IRQ_STATUS bit
-``16+q`` is set with the completion.
+``16+q`` is set with the completion. A completion write answered with SLVERR
+or DECERR still counts in CPL_TAIL and sets ERR to BUS_ERR with err_mb 0 and
+IRQ_STATUS bit ``16+q``. The record in memory may be lost.
 
 Encode jobs
 -----------
@@ -786,9 +800,10 @@ first MB (first_mb_in_slice, or 2 * first_mb_in_slice in MBAFF), and the last
 one must be below pic_size_in_mbs. A record is invalid (ENC_RECORD) if:
 
 * a tagged beat has the wrong tag for its position,
-* its MB address is out of sequence,
-* mb_type is out of range for the slice type, or mb_skip_flag is set in an I
-  slice,
+* its MB address is out of sequence (err_mb is the address due there),
+* it comes after MB pic_size_in_mbs - 1 (err_mb is pic_size_in_mbs),
+* mb_type or sub_mb_type is out of range for the slice type, or mb_skip_flag
+  is set in an I slice,
 * mb_type is 4 (P_8x8ref0) in a CABAC P slice, which CABAC cannot code,
 * transform_size_8x8_flag is set where the syntax does not code it (an inter
   MB with a luma CBP of 0 included),
@@ -825,7 +840,8 @@ Decode jobs
 -----------
 
 A decode job reads in_len bytes at in_addr. They hold one NAL unit: zero
-bytes, the start code 0x000001, the NAL header byte and the EBSP. The decoder
+bytes, the start code 0x000001, the NAL header byte and the EBSP. A byte
+other than zero before the start code is DEC_START_CODE. The decoder
 removes emulation prevention bytes, skips header_bits bits of the RBSP and
 decodes slice_data() with the descriptor's parameters. For CABAC the
 cabac_alignment_one_bits up to the next byte boundary must be ones. A CABAC
@@ -840,7 +856,8 @@ their component's bit depth). In a CAVLC MBAFF slice, slice data that ends after
 a top MB (the RBSP has no more data where a bottom MB must follow) is
 DEC_SYNTAX at the bottom MB. An mvd component must also fit the record's 16-bit
 field, from -32768 to 32767. An element outside its range ends the job with
-DEC_SYNTAX at its MB.
+DEC_SYNTAX at its MB, and so does an Exp-Golomb code with more than 31
+leading zeros, mb_skip_run included.
 
 Each decoded MB is emitted as one record, in MB address order, only after all
 of it has been decoded. In MBAFF the record of a skipped top MB is held until
@@ -854,9 +871,10 @@ record does not fit in out_cap, the held top record is dropped even if it
 would fit. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
-or failed one too. A job completed without running (a descriptor error, a
-failed descriptor read, or an abort of a DRAM queue before the engine took
-the job) emits none.
+or failed one too. A DRAM decode job whose out_cap is below 16 writes nothing
+and completes as DEC_OUT_OVERFLOW with out_bytes 0. A job completed without
+running (a descriptor error, a failed descriptor read, or an abort of a DRAM
+queue before the engine took the job) emits none.
 
 Records
 -------
@@ -900,7 +918,8 @@ have it in ``[127:124]``.
      - coded_block_pattern
      - Luma in ``[29:26]``, chroma in ``[31:30]``. Zero for I_16x16 (whose
        pattern is in mb_type), I_PCM and skipped MBs. Chroma is zero in 4:0:0
-       and 4:4:4
+       and 4:4:4. Chroma 3 is forbidden, and the encoder's output for it is
+       undefined
    * - 38:32
      - mb_qp_delta
      - Two's complement, zero when not coded
@@ -1100,9 +1119,7 @@ The ref_idx fields of the inter beat are 5 bits and hold 0 to 31.
 
 The record format, the descriptor and the rules below cover ChromaArrayType 0
 to 3 and bit depths from 8 to 14, following ITU-T Rec. H.264 for the High 10,
-High 4:2:2 and High 4:4:4 Predictive profiles. This release refuses
-descriptors of 4:2:2, 4:4:4 and depths above 8 with DESC_ERR (see Descriptor),
-so the rules take effect as each path is built. A picture coded with
+High 4:2:2 and High 4:4:4 Predictive profiles. A picture coded with
 separate_colour_plane_flag 1 is sent as one job of chroma_array_type 0 for
 each slice of each colour plane, because each plane uses the 4:0:0 syntax.
 The transform bypass of lossless coding changes no syntax element.

@@ -39,11 +39,15 @@ kinds.
        failed.
    * - CAVLC encoder below one coefficient per cycle
      - The walker codes a block of n coefficients in n cycles, but MB header
-       items and MB boundaries take cycles of their own, so the
-       coefficient-heavy fixtures reach 0.95 coefficients per cycle at the
-       lowest (``cavlc_perf``). The CAVLC decoder takes one coeff_token,
-       level, total_zeros or run_before per cycle, which is 0.54
-       coefficients per cycle on the same slices. On random heavy MBAFF and
+       items and MB boundaries take cycles of their own. The heavy libx264
+       CAVLC slices of ``cavlc_perf`` (I slices, and P slices in which most
+       MBs are intra, with 99% to 100% of their blocks coded) reach 0.95
+       nonzero coefficients per cycle at the lowest, counted over the same
+       span as bins per cycle. Other heavy slices (50% to 95% of their
+       blocks coded, 4:0:0 I slices, P and B slices with many partitions)
+       give 0.84 to 0.96. The CAVLC decoder takes one coeff_token, level,
+       total_zeros or run_before per cycle, which is 0.54 coefficients per
+       cycle on the ``cavlc_perf`` slices. On random heavy MBAFF and
        field slices at QP 12 to 22 (``il_cavlc_perf``, seed 314) the lowest
        slice gives 0.933 on encode and 0.589 on decode. Those are P slices,
        and no I slice falls below 0.974 on encode or 0.622 on decode.
