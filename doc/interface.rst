@@ -149,8 +149,9 @@ only as a whole, in one cycle, in two cases:
   the MB after that one.
 * Once a CABAC encode job has started and its context initialization has
   completed, in whichever order, it takes the initialized bank. The tag
-  becomes the job's queue and first_mb_in_slice. The initialization can run
-  before the engine takes the job, while the slice ahead of it drains.
+  becomes the job's queue and the address of the slice's first MB. The
+  initialization can run before the engine takes the job, while the slice
+  ahead of it drains.
 
 So the tag always names the MB that the snapshot prices. A query presented
 in cycle ``t`` is priced from the snapshot bank and tag as they stand after
@@ -289,7 +290,9 @@ bits of CFG are written only while the queue is disabled. Writes to them
 while it is enabled are ignored. Ring indices count modulo the ring size, and
 a ring holds at most its size minus one entries: the descriptor ring is empty
 when DESC_HEAD equals DESC_TAIL, and the completion ring is empty when
-CPL_HEAD equals CPL_TAIL. The host must not move CPL_HEAD past CPL_TAIL.
+CPL_HEAD equals CPL_TAIL. Writing DESC_SIZE sets DESC_HEAD and DESC_TAIL to
+0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. The host must not
+move CPL_HEAD past CPL_TAIL.
 
 Jobs and queues
 ---------------
@@ -545,7 +548,7 @@ within the 512-bit little-endian vector.
      - 0 P, 1 B, 2 I
    * - 5:4
      - cabac_init_idc
-     - 0 to 2, ignored in I slices
+     - 0 to 2, ignored in I slices and CAVLC slices
    * - 11:6
      - slice_qp
      - SliceQPY bits 5:0. SliceQPY is a 7-bit two's complement value from
@@ -634,6 +637,7 @@ A descriptor with a field out of range completes with DESC_ERR without
 running. The cases are:
 
 * slice_type 3, or pic_width_in_mbs 0 or above 512,
+* cabac_init_idc 3 in a CABAC P or B slice,
 * a bit depth above 14 (bit_depth_luma_minus8 or bit_depth_chroma_minus8
   above 6), or SliceQPY outside -QpBdOffsetY to 51, where QpBdOffsetY is
   6 * bit_depth_luma_minus8,
@@ -868,7 +872,8 @@ dropped and err_mb is the top MB's address, so the records output are exactly
 those of the MBs below err_mb, and mb_count counts them. This holds for every
 failure in the bottom MB, DEC_OUT_OVERFLOW included: when the bottom MB's
 record does not fit in out_cap, the held top record is dropped even if it
-would fit. After the last record the engine emits the trailer
+would fit. A held top record is checked against out_cap together with its
+bottom MB's record. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
 or failed one too. A DRAM decode job whose out_cap is below 16 writes nothing
