@@ -43,9 +43,10 @@ kinds.
        CAVLC slices of ``cavlc_perf`` (I slices, and P slices in which most
        MBs are intra, with 99% to 100% of their blocks coded) reach 0.95
        nonzero coefficients per cycle at the lowest, counted over the same
-       span as bins per cycle. Other heavy slices (50% to 95% of their
-       blocks coded, 4:0:0 I slices, P and B slices with many partitions)
-       give 0.84 to 0.96. The CAVLC decoder takes one coeff_token, level,
+       span as bins per cycle. No listed test measures lighter or smaller
+       slices, and they fall lower: the 2-MB 4:0:0 and 12-MB libx264 I
+       slices gave 0.76 to 0.85 in a ``cavlc_perf`` run on those fixtures
+       outside the test lists. The CAVLC decoder takes one coeff_token, level,
        total_zeros or run_before per cycle, which is 0.54 coefficients per
        cycle on the ``cavlc_perf`` slices. On random heavy MBAFF and
        field slices at QP 12 to 22 (``il_cavlc_perf``, seed 314) the lowest

@@ -168,7 +168,7 @@ Performance defines them, with bins from the model.
 | Slice estimate against coded slice data | within 2% | 0.42% largest on I and P slices at QP 22 and below, 0.72% on any slice of 1,024 bits or more, and est_bits equal to the model's on every CABAC slice. 0.09% largest on the 4:2:2 and 4:4:4 throughput slices. Below 1,024 bits the largest is 14.41% (see the known issues) | `make test` (scoreboard) |
 | Slice estimate width, 46 bits | | all 46 bits compared with an independent sum, bits 32 to 40 seen set and clear | `make test` (`rate_wide_1`) |
 | Rate query port | 16 lanes per cycle | 16 lanes of 10-bit ctxIdx every cycle, answered in 3 cycles, checked against the model over ctxIdx 0 to 1023 | `make test` (`rate_query`, `rate_query_444`) |
-| CAVLC coefficients per cycle per slice, the nonzero coefficients of the slice counted over the same span as bins per cycle, one slice at a time, on the five 88-MB slices of the heavy libx264 CAVLC streams (`cavlc_i_heavy_qp18`, `cavlc_p_heavy_qp20`), three I slices and two P slices in which most MBs are intra, with 99% to 100% of their blocks coded | | 0.95 lowest encode, 0.54 lowest decode. Other heavy slices (50% to 95% of their blocks coded, 4:0:0 I slices, P and B slices with many partitions) give 0.84 to 0.96 on encode, seen outside the test lists | `make test` (`cavlc_perf`) |
+| CAVLC nonzero coefficients per cycle per slice, counted over the same span as bins per cycle, on the five 88-MB heavy libx264 CAVLC slices (`cavlc_i_heavy_qp18`, `cavlc_p_heavy_qp20`: three I slices and two mostly intra P slices, 99% to 100% of blocks coded) | | 0.95 lowest encode, 0.54 lowest decode. Lighter and smaller slices fall lower (see the known issues) | `make test` (`cavlc_perf`) |
 | CAVLC coefficients per cycle, coefficient-heavy MBAFF and field I and P slices | | 0.933 lowest encode, 0.589 lowest decode | `make test` (`il_cavlc_perf`) |
 | CAVLC coefficients per cycle, coefficient-heavy 4:2:2 and 4:4:4 I and P slices at 8 and 10 bits | | 0.957 lowest encode (4:2:2 10-bit), 0.621 lowest decode (4:2:2, 8 and 10 bits) | `make test` (`hi_cavlc_perf`) |
 | CAVLC coefficients per cycle, libx264 4:2:2 and 4:4:4 CAVLC fixtures (16-MB pictures, so per-slice overhead weighs in) | | mean 0.605 to 0.921 encode and 0.352 to 0.548 decode by format and depth | `make test` (`hi_cavlc_perf`) |
