@@ -102,11 +102,19 @@ static int code_vlc(cav *x, const char *const *codes, int n, int v)
         return v;
     }
     while (len < 19) {
+        int open = 0;
         got[len++] = (char)('0' + read_bit(x));
         got[len] = 0;
-        for (int i = 0; i < n; i++)
+        for (int i = 0; i < n; i++) {
             if (codes[i] && !strcmp(codes[i], got))
                 return i;
+            if (codes[i] && !strncmp(codes[i], got, (size_t)len))
+                open = 1;
+        }
+        /* A code is refused at its first bit that no code continues, so a stop bit after that bit leaves
+           the error DEC_SYNTAX. */
+        if (!open)
+            break;
     }
     fail(x, EZ_ST_DEC_SYNTAX);
     return 0;
@@ -241,9 +249,12 @@ static int code_level(cav *x, int level, int *suffix_length, int bump, int32_t l
             code_u(x, suffix_size, (uint32_t)suffix);
         value = level;
     } else {
+        /* A level_prefix is refused at the first zero past the longest that the depth allows, because no
+           suffix brings such a level back into range. */
+        int longest = ez_cavlc_level_prefix(2 * limit - 1, sl);
         prefix = 0;
         while (!read_bit(x))
-            if (++prefix > 28)
+            if (++prefix > longest)
                 fail(x, EZ_ST_DEC_SYNTAX);
         code = (prefix < 15 ? prefix : 15) << sl;
         if (sl > 0 || prefix >= 14) {
