@@ -1084,6 +1084,52 @@ The units that changed have their own tests of the new formats.
   ``packer_1`` to ``packer_3`` send raw tokens of every length from 1 to 16
   bytes at every byte of the word.
 
+Decode error rules
+------------------
+
+These tests build decode slices whose error lies where the status rules of
+the interface specification meet: a held top record against out_cap, and a
+refused CAVLC code just ahead of the stop bit. Each case states the outcome
+that the specification gives (status, err_mb, mb_count, the trailer and the
+records of the MBs below err_mb) and checks the model against it, and the
+scoreboard then checks the completion, the trailer and the records of the
+RTL against the model. A legal slice follows every fourth case, and the
+cases go to memory unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``dec_rules_held``
+     - MBAFF P and B slices from MB 0, two MBs wide, of one or two pairs,
+       whose top MB is skipped and whose bottom MB is I_NxN with mb_qp_delta
+       30 (coded at 14 bits luma and decoded at 8 bits), in CABAC and CAVLC,
+       and in CAVLC also with a bottom mb_type coded as a value above the
+       slice type's range. Each runs with out_cap 16, 17, 24, 31, 32, 47,
+       48, 51, 63, 66, 80, 96, 112 and 4,096 and once to ``m_axis``. Every
+       case is DEC_SYNTAX at MB 0 with mb_count 0 and the trailer alone
+   * - ``dec_rules_pair_cap``
+     - MBAFF P and B slices of four pairs from MB 0, two MBs wide, whose
+       first pair is one mb_skip_run and whose other MBs are coded, in CAVLC
+       and CABAC, with every out_cap from 32 to 47 (room for the top record
+       and the trailer, not for the bottom record). Every case is
+       DEC_OUT_OVERFLOW at MB 0 with mb_count 0 and the trailer alone
+   * - ``dec_rules_refused``
+     - CAVLC I slices of one MB, or of two MBs whose first holds a luma
+       block of 1 to 16 levels left of the second's Intra16x16DC block.
+       The last element before the stop bit is swapped for a refused code:
+       a coeff_token that begins no code of nC 0 to 1, 2 to 3, 4 to 7 or 8
+       up with the stop bit 16, 17 or 18 bits after its first bit, a
+       total_zeros of nine zero bits for TotalCoeff 1 with the stop bit 9
+       to 18 bits after it, a run_before of eleven zero bits with 14 zeros
+       left and the stop bit 11 to 18 bits after it, and a chroma DC
+       level_prefix one zero longer than the longest of 8 bits with the
+       stop bit up to two bits later. Every case is DEC_SYNTAX at the last
+       MB. The 4:2:0 chroma DC coeff_token table holds every pattern and
+       4:2:2 is refused by the descriptor checks, so nC -1 and -2 have no
+       case. The cases alternate at random between memory and ``m_axis``
+
 Formal proofs
 -------------
 
