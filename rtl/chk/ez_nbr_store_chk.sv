@@ -85,6 +85,12 @@ module ez_nbr_store_chk (
   wire  [16:0] rsp_pair = rsp_addr[17:1];
   wire  [16:0] first_pair = first_mb[17:1];
 
+  // The first MB or pair of the row below the slice start. It is one bit
+  // wider than an address, since the sum passes 2^18 MBs (2^17 pairs) in the
+  // last row of the largest pictures.
+  wire  [18:0] below_first = {1'b0, first_mb} + {9'd0, width_mbs};
+  wire  [17:0] below_first_pair = {1'b0, first_pair} + {8'd0, width_mbs};
+
   always_ff @(posedge clk) begin
     if (!aresetn) begin
       in_slice       <= 1'b0;
@@ -184,12 +190,12 @@ module ez_nbr_store_chk (
   else $error("left pair availability wrong");
 
   rsp_top_rule :
-  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && !mbaff |-> rsp_top_avail == (rsp_addr >= first_mb + width_mbs))
+  assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && !mbaff |-> rsp_top_avail == ({1'b0, rsp_addr} >= below_first))
   else $error("top availability wrong");
 
   rsp_top_pair_rule :
   assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && mbaff |->
-      rsp_top_avail == (rsp_pair >= first_pair + width_mbs || (rsp_addr[0] && !rsp_field)))
+      rsp_top_avail == ({1'b0, rsp_pair} >= below_first_pair || (rsp_addr[0] && !rsp_field)))
   else $error("top pair availability wrong");
 
   rsp_pair_flags_zero :
@@ -199,7 +205,7 @@ module ez_nbr_store_chk (
 
   rsp_pair_flags_avail :
   assert property (@(posedge clk) disable iff (!aresetn) rsp_valid && mbaff |->
-      (!rsp_left_pair_field || rsp_left_avail) && (!rsp_top_pair_field || rsp_pair >= first_pair + width_mbs))
+      (!rsp_left_pair_field || rsp_left_avail) && (!rsp_top_pair_field || {1'b0, rsp_pair} >= below_first_pair))
   else $error("pair flag of a pair outside the slice");
 
   // A new slice drops the pending response.

@@ -284,6 +284,51 @@ module tb_nbr_store;
     end
     @(posedge clk);
 
+    // LAST ROWS OF THE LARGEST PICTURES
+    // Short slices end at the last MB of a 511 x 513 picture and at the last
+    // pair of a 140 x 1,872 MBAFF frame, where an address plus the width runs
+    // past 18 bits (17 for pairs).
+    if ($test$plusargs("last_rows")) begin
+      for (int s = 0; s < 12; s++) begin
+        width = 511;
+        count = (s % 6) + 1;
+        first = 511 * 513 - count;
+        stall_max = (s % 3 == 0) ? 0 : 3;
+        rsp_done = first - 1;
+        slice_chroma <= 2'(s % 4);
+        slice_start <= 1'b1;
+        slice_first_mb <= first;
+        slice_width_mbs <= width[9:0];
+        @(posedge clk);
+        slice_start <= 1'b0;
+        fork
+          requests();
+          responses();
+        join
+        idle(5);
+      end
+      for (int s = 0; s < 8; s++) begin
+        width = 140;
+        first = 140 * 936 - 2;
+        stall_max = (s % 3 == 0) ? 0 : 3;
+        pair_field.delete();
+        slice_chroma <= 2'(s % 4);
+        slice_start <= 1'b1;
+        slice_mbaff <= 1'b1;
+        slice_first_mb <= 2 * first;
+        slice_width_mbs <= width[9:0];
+        @(posedge clk);
+        slice_start <= 1'b0;
+        mbaff_slice(2, 1'b0);
+        idle(5);
+      end
+      $display("METRIC nbr_store_mbs %0d", mbs_checked);
+      $display("METRIC nbr_store_mbaff_requests %0d", mbaff_checked);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+
     for (int s = 0; s < SLICES; s++) begin
       width = widths[$urandom_range(7, 0)];
       first = $urandom_range(3 * width, 0);
