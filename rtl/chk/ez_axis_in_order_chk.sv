@@ -12,6 +12,7 @@ module ez_axis_in_order_chk (
     input wire [127:0] sx_data,
     input wire         sx_last,
     input wire         sx_cut,
+    input wire         discard,        // head beat popped without being offered
     input wire [ 15:0] sx_q_enabled,
     input wire [ 15:0] sx_purge,
     input wire [ 15:0] sx_drop_inc
@@ -48,70 +49,71 @@ module ez_axis_in_order_chk (
   wire           ref_marker = !first && port_pass && closed_now;
 
   // BEATS PASSED AND NOT YET OUT
-  // A purge marks the queue's beats held at that time. A marked packet may be
-  // discarded, and then as a whole, with any marker that follows it. A marked
-  // packet can still come out, because a packet already claimed or being read
-  // is kept.
+  // A purge marks the packets of the queue held at that time, the beats and
+  // any marker that arrive later included. The buffer pops every held beat in
+  // order, either out on sx or discarded. Only a marked packet may be
+  // discarded, and then as a whole. A marked packet can still come out,
+  // because a packet already claimed or being read is kept.
   entry_t        held                                                                 [$];
-  int            skipped                                                              [$];
+  logic          purged_packet                                                        [int];
   logic          out_open;
-  int            match;
-
-  function automatic logic was_skipped(input int number);
-    foreach (skipped[i]) if (skipped[i] == number) return 1'b1;
-    return 1'b0;
-  endfunction
+  logic          discard_open;
 
   function automatic logic fits_entry(input entry_t entry);
     return sx_cut == entry.cut && sx_last == entry.last && (sx_cut || sx_data === entry.data);
   endfunction
 
-  // Position of the entry the output beat matches, past discarded packets only
-  function automatic int find_match();
-    automatic int index = 0;
-    while (index < held.size()) begin
-      if (fits_entry(held[index])) return index;
-      if (!held[index].purged || out_open) return -1;
-      begin
-        automatic int number = held[index].packet;
-        while (index < held.size() && held[index].packet == number) index++;
-      end
-    end
-    return -1;
+  int            popped_packet;  // packet of the last entry popped
+
+  function automatic logic out_fits();
+    return held.size() > 0 && !discard_open && fits_entry(held[0]);
   endfunction
 
-  // The match is found at the clock edge and its result is checked a cycle later.
+  // A discard starts at a packet's first held beat, which is a first beat.
+  function automatic logic discard_fits();
+    return held.size() > 0 && !out_open && held[0].purged &&
+        (discard_open || held[0].packet != popped_packet);
+  endfunction
+
+  // Both checks are made at the clock edge and reported a cycle later.
   logic         miss;
   logic [129:0] miss_beat;
+  logic         stray;
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      port_open   <= 1'b0;
-      port_tid    <= 4'd0;
-      port_pass   <= 1'b0;
-      port_closed <= 1'b0;
-      packet      <= 0;
-      out_open    <= 1'b0;
-      miss        <= 1'b0;
-      miss_beat   <= 130'd0;
+      port_open     <= 1'b0;
+      port_tid      <= 4'd0;
+      port_pass     <= 1'b0;
+      port_closed   <= 1'b0;
+      packet        <= 0;
+      out_open      <= 1'b0;
+      discard_open  <= 1'b0;
+      popped_packet <= 0;
+      miss          <= 1'b0;
+      miss_beat     <= 130'd0;
+      stray         <= 1'b0;
       held.delete();
-      skipped.delete();
+      purged_packet.delete();
     end else begin
-      // Output side, discarded packets first
-      match = out_beat ? find_match() : -1;
-      miss      <= out_beat && match < 0;
+      // Output side
+      miss      <= out_beat && !out_fits();
       miss_beat <= {sx_cut, sx_last, sx_data};
-      if (out_beat && match >= 0) begin
-        for (int i = 0; i < match; i++) begin
-          if (!was_skipped(held[0].packet)) skipped.push_back(held[0].packet);
-          void'(held.pop_front());
-        end
+      stray     <= discard && !discard_fits();
+      if ((out_beat || discard) && held.size() > 0) begin
+        if (held[0].last) purged_packet.delete(held[0].packet);
+        popped_packet <= held[0].packet;
         void'(held.pop_front());
       end
       if (out_beat) out_open <= !sx_last;
+      if (discard) discard_open <= !sx_last;
 
       // Purge marks
-      foreach (held[i]) if (sx_purge[held[i].tid]) held[i].purged = 1'b1;
+      foreach (held[i])
+      if (sx_purge[held[i].tid]) begin
+        held[i].purged = 1'b1;
+        purged_packet[held[i].packet] = 1'b1;
+      end
 
       // Port side
       if (port_open && !queue_open[port_tid]) port_closed <= 1'b1;
@@ -122,9 +124,9 @@ module ez_axis_in_order_chk (
         port_pass <= ref_pass;
         packet    <= number;
         if (first) port_closed <= 1'b0;
-        if ((ref_pass || ref_marker) && !was_skipped(number))
+        if (ref_pass || ref_marker)
           held.push_back('{s_axis_tdata, beat_tid, s_axis_tlast || ref_marker, ref_marker, number,
-                         1'b0});
+                         purged_packet.exists(number)});
       end
     end
   end
@@ -141,7 +143,7 @@ module ez_axis_in_order_chk (
   else $error("drop counted for a beat that passed");
 
   // ORDER
-  // Every beat out is the next passed beat, or follows only discarded packets.
+  // Every beat out is the next passed beat.
   beat_in_order :
   assert property (@(posedge clk) disable iff (!aresetn) !miss)
   else
@@ -158,6 +160,10 @@ module ez_axis_in_order_chk (
         )
     );
 
+  discard_whole_purged :
+  assert property (@(posedge clk) disable iff (!aresetn) !stray)
+  else $error("discarded a beat that is not the next beat of a purged packet");
+
 endmodule
 
 bind ez_axis_in ez_axis_in_order_chk u_axis_in_order_chk (
@@ -173,6 +179,7 @@ bind ez_axis_in ez_axis_in_order_chk u_axis_in_order_chk (
     .sx_data      (sx_data),
     .sx_last      (sx_last),
     .sx_cut       (sx_cut),
+    .discard      (discarding),
     .sx_q_enabled (sx_q_enabled),
     .sx_purge     (sx_purge),
     .sx_drop_inc  (sx_drop_inc)

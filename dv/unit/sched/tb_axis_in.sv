@@ -57,8 +57,10 @@ module tb_axis_in;
   logic in_taken = 1'b0;
   always @(posedge clk) in_taken <= s_axis_tvalid && s_axis_tready;
 
-  task automatic send_packet(input int q, input int beats, input bit expect_it);
-    int id = packet_count++;
+  // A copy repeats the data of an earlier packet beat for beat.
+  task automatic send_packet(input int q, input int beats, input bit expect_it,
+                             input int copy_of = -1);
+    int id = (copy_of >= 0) ? copy_of : packet_count++;
     lengths[id] = beats;
     if (expect_it) expected.push_back(id);
     #0.1;
@@ -162,6 +164,7 @@ module tb_axis_in;
   int start_time;
   int beats_before;
   int reset_beats;
+  int copied;
 
   initial begin
     s_axis_tvalid = 1'b0;
@@ -290,6 +293,28 @@ module tb_axis_in;
     step(4);
     ready_percent = 100;
     wait_drained(500);
+
+    // A packet cut by a purge is discarded, and the same packet sent again
+    // whole comes out whole
+    if ($test$plusargs("resend")) begin
+      copied = packet_count;
+      ready_percent = 0;
+      fork
+        send_packet(2, 28, 0);
+        begin
+          step(12);
+          sx_q_enabled = 16'h000b;
+          sx_purge = 16'h0004;
+          step(1);
+          sx_purge = 16'h0000;
+        end
+      join
+      step(20);
+      sx_q_enabled  = 16'h000f;
+      ready_percent = 100;
+      send_packet(2, 28, 1, copied);
+      wait_drained(500);
+    end
 
     // Reset inside a packet: its rest is a new packet, dropped for a disabled queue
     ready_percent = 0;
