@@ -1,4 +1,4 @@
-// Checker bound onto ez_sched for ring order, job ownership and completion room at its ports.
+// Checker bound onto ez_sched for ring order, job ownership and completion room.
 module ez_sched_order_chk #(
     parameter integer JOB_W = 534
 ) (
@@ -25,7 +25,10 @@ module ez_sched_order_chk #(
     input wire             dec_job_valid,
     input wire             dec_job_ready,
     input wire [JOB_W-1:0] dec_job,
-    input wire             dec_done_valid
+    input wire             dec_done_valid,
+    input wire             enc_take,        // loader picks a job for an engine
+    input wire             dec_take,
+    input wire [      3:0] pick_queue
 );
 
   `include "ez_defs.vh"
@@ -105,6 +108,14 @@ module ez_sched_order_chk #(
   logic        enc_key_held;
   logic        dec_key_held;
 
+  // Queue of each engine's last pick, with its enable and direction then.
+  // The direction may change while a picked job waits as the lookahead, and
+  // that job still goes to the engine that picked it.
+  logic [ 3:0] enc_pick_queue;
+  logic        enc_pick_encode;
+  logic [ 3:0] dec_pick_queue;
+  logic        dec_pick_decode;
+
   always_comb begin
     enc_key_held = 1'b0;
     dec_key_held = 1'b0;
@@ -128,10 +139,6 @@ module ez_sched_order_chk #(
   wire [15:0] dec_ring_mask = cpl_mask[dec_queue];
   wire        enc_checked = enc_handover && !unchecked[enc_queue];
   wire        dec_checked = dec_handover && !unchecked[dec_queue];
-  wire        enc_used = used[enc_queue];
-  wire        dec_used = used[dec_queue];
-  wire        enc_decode = decode[enc_queue];
-  wire        dec_decode = decode[dec_queue];
   wire [15:0] cpl_expected = next_index[cpl_queue];
   wire [39:0] cpl_slot_addr = cpl_base[cpl_queue] + {19'd0, cpl_slot[cpl_queue], 5'd0};
   wire [15:0] cpl_room_mask = cpl_mask[cpl_queue];
@@ -140,8 +147,12 @@ module ez_sched_order_chk #(
     if (!aresetn) begin
       aw_seen <= 1'b0;
       w_seen <= 1'b0;
-      enc_held_count <= 0;
-      dec_held_count <= 0;
+      enc_held_count  <= 0;
+      dec_held_count  <= 0;
+      enc_pick_queue  <= 4'd0;
+      enc_pick_encode <= 1'b0;
+      dec_pick_queue  <= 4'd0;
+      dec_pick_decode <= 1'b0;
       for (int q = 0; q < QUEUES; q++) begin
         enabled[q]     <= 1'b0;
         decode[q]      <= 1'b0;
@@ -215,6 +226,16 @@ module ez_sched_order_chk #(
           end
           default: ;
         endcase
+      end
+
+      // Picks
+      if (enc_take) begin
+        enc_pick_queue  <= pick_queue;
+        enc_pick_encode <= used[pick_queue] && !decode[pick_queue];
+      end
+      if (dec_take) begin
+        dec_pick_queue  <= pick_queue;
+        dec_pick_decode <= used[pick_queue] && decode[pick_queue];
       end
 
       // Completions
@@ -307,12 +328,15 @@ module ez_sched_order_chk #(
     );
 
   // HAND-OVER
+  // A job is judged by its queue's direction when it was picked.
   enc_job_of_encode_queue :
-  assert property (@(posedge clk) disable iff (!aresetn) enc_handover |-> enc_used && !enc_decode)
+  assert property (@(posedge clk) disable iff (!aresetn)
+      enc_handover |-> enc_pick_queue == enc_queue && enc_pick_encode)
   else $error("encode engine took a job of queue %0d", $sampled(enc_queue));
 
   dec_job_of_decode_queue :
-  assert property (@(posedge clk) disable iff (!aresetn) dec_handover |-> dec_used && dec_decode)
+  assert property (@(posedge clk) disable iff (!aresetn)
+      dec_handover |-> dec_pick_queue == dec_queue && dec_pick_decode)
   else $error("decode engine took a job of queue %0d", $sampled(dec_queue));
 
   enc_job_posted :
@@ -400,5 +424,8 @@ bind ez_sched ez_sched_order_chk #(
     .dec_job_valid (dec_job_valid),
     .dec_job_ready (dec_job_ready),
     .dec_job       (dec_job),
-    .dec_done_valid(dec_done_valid)
+    .dec_done_valid(dec_done_valid),
+    .enc_take      (enc_take),
+    .dec_take      (dec_take),
+    .pick_queue    (pick_queue)
 );

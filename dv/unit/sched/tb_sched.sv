@@ -2303,6 +2303,51 @@ module tb_sched;
       enc_run_cycles = 20;
     end
 
+    // DIRECTION CHANGED UNDER A LOOKAHEAD JOB
+    // A job picked as the lookahead before the direction changes still runs
+    // on the engine that picked it, and the jobs posted after the change run
+    // on the other engine once it completes. Both directions are tried.
+    if ($test$plusargs("direction_lookahead"))
+      for (int old_decode = 0; old_decode < 2; old_decode++) begin
+        automatic int first_enc = enc_jobs.size();
+        automatic int first_dec = dec_jobs.size();
+        automatic int errors_before = errors;
+        automatic int head;
+        automatic int cpl;
+        enc_run_cycles = 600;
+        dec_run_cycles = 600;
+        axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
+        axil_read(qreg(13, EZ_QREG_DESC_HEAD), data);
+        head = data;
+        axil_write(qreg(13, EZ_QREG_DESC_TAIL), head);
+        axil_read(qreg(13, EZ_QREG_CPL_TAIL), data);
+        cpl = data;
+        axil_write(qreg(13, EZ_QREG_CPL_HEAD), cpl);
+        axil_write(qreg(13, EZ_QREG_CFG), {30'd0, 1'(old_decode), 1'b0});
+        axil_write(qreg(13, EZ_QREG_CFG), {30'd0, 1'(old_decode), 1'b1});
+        for (int k = 0; k < 2; k++) put_desc(13, (head + k) % 8, k, 64, 0);
+        axil_write(qreg(13, EZ_QREG_DESC_TAIL), (head + 2) % 8);
+        while (enc_jobs.size() == first_enc && dec_jobs.size() == first_dec) @(posedge clk);
+        wait_lookahead(13);
+
+        axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
+        axil_write(qreg(13, EZ_QREG_CFG), {30'd0, 1'(!old_decode), 1'b0});
+        axil_write(qreg(13, EZ_QREG_CFG), {30'd0, 1'(!old_decode), 1'b1});
+        for (int k = 2; k < 4; k++) put_desc(13, (head + k) % 8, k, 64, 0);
+        axil_write(qreg(13, EZ_QREG_DESC_TAIL), (head + 4) % 8);
+        wait_cpl_tail(13, (cpl + 4) % 8, 1000);
+        for (int k = 0; k < 4; k++) check_cpl(13, (cpl + k) % 8, EZ_ST_OK, k, (k < 2) == old_decode);
+        if (old_decode ? (dec_jobs.size() != first_dec + 2 || enc_jobs.size() != first_enc + 2)
+                       : (enc_jobs.size() != first_enc + 2 || dec_jobs.size() != first_dec + 2))
+          fail("q13 jobs on the wrong engines after the direction change");
+        if (errors == errors_before)
+          $display("direction changed under a %s lookahead job: each job on its picking engine",
+                   old_decode ? "decode" : "encode");
+        axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
+        enc_run_cycles = 20;
+        dec_run_cycles = 20;
+      end
+
     repeat (50) @(posedge clk);
     if (errors == 0) begin
       $display("TEST PASSED");
