@@ -30,6 +30,7 @@ package ez_tb_pkg;
   `include "ez_tests_hi.svh"
   `include "ez_tests_hi_perf.svh"
   `include "ez_tests_cavlc_hi.svh"
+  `include "ez_tests_checkers.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -229,6 +230,7 @@ package ez_tb_pkg;
       return make_hi_perf_test(name, env);
       "cavlc_hi_nc", "cavlc_hi_dc422", "cavlc_hi_levels", "cavlc_hi_ends":
       return make_cavlc_hi_test(name, env);
+      "chk_cavlc_abort": return make_checker_test(name, env);
       default: return null;
     endcase
   endfunction

@@ -128,10 +128,15 @@ module ez_cavlc_enc_chk (
   logic ended;
   logic started;
 
+  // A job's first beat can pass in the cycle of its ej_start, so that
+  // handshake counts for the new job.
   always_ff @(posedge clk) begin
-    if (!aresetn || ej_start) begin
+    if (!aresetn) begin
       ended   <= 1'b0;
       started <= 1'b0;
+    end else if (ej_start) begin
+      ended   <= 1'b0;
+      started <= rb_valid && rb_ready;
     end else begin
       if (end_take) ended <= 1'b1;
       if (rb_valid && rb_ready) started <= 1'b1;
