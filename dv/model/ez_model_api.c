@@ -285,6 +285,10 @@ int ez_model_desc_check(int decode, int in_len, int stream)
         ez_first_addr(s) >= s->pic_size)
         return EZ_ST_DESC_ERR;
 
+    /* cabac_init_idc counts only in CABAC P and B slices */
+    if (!s->entropy && s->slice_type != EZ_SLICE_I && (s->init_idc < 0 || s->init_idc > 2))
+        return EZ_ST_DESC_ERR;
+
     /* depths and SliceQPY */
     if (s->depth_luma < 0 || s->depth_luma > 6 || s->depth_chroma < 0 || s->depth_chroma > 6)
         return EZ_ST_DESC_ERR;

@@ -1460,6 +1460,22 @@ static void errcheck_interlaced(int *cases, int *failed)
         ez_model_set(EZ_P_NREF1, 0);
         ez_model_set(EZ_P_NREF0, 16);
         check_result("frame, 17 references", ez_model_desc_check(d, 1, 0), EZ_ST_DESC_ERR, 0, 0, cases, failed);
+        ez_model_set(EZ_P_NREF0, 0);
+
+        /* cabac_init_idc 3 */
+        ez_model_set(EZ_P_INIT_IDC, 3);
+        for (int type = 0; type < 3; type++) {
+            ez_model_set(EZ_P_SLICE_TYPE, type);
+            ez_model_set(EZ_P_ENTROPY, 0);
+            check_result("CABAC, cabac_init_idc 3", ez_model_desc_check(d, 1, 0),
+                         type == EZ_SLICE_I ? EZ_ST_OK : EZ_ST_DESC_ERR, 0, 0, cases, failed);
+            ez_model_set(EZ_P_ENTROPY, 1);
+            check_result("CAVLC, cabac_init_idc 3", ez_model_desc_check(d, 1, 0), EZ_ST_OK, 0, 0, cases, failed);
+        }
+        ez_model_set(EZ_P_ENTROPY, 0);
+        ez_model_set(EZ_P_SLICE_TYPE, EZ_SLICE_P);
+        ez_model_set(EZ_P_INIT_IDC, 2);
+        check_result("CABAC P, cabac_init_idc 2", ez_model_desc_check(d, 1, 0), EZ_ST_OK, 0, 0, cases, failed);
     }
 
     for (int entropy = 0; entropy < 2; entropy++) {
