@@ -228,6 +228,53 @@ and run on both engines.
      - Three always-ready live queues of different weights take one slice
        each in turn
 
+Register, record and descriptor rules
+-------------------------------------
+
+These tests take the outcome of each case from the interface specification
+and check the model against it, and the scoreboard then checks the RTL
+against the model. A good job follows every refused or failing job on its
+queue and must complete within the cycle limit of ``wait_done``, so a hung
+engine fails the test by the cycle count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``ring_resize``
+     - An encode queue (7) and a decode queue (12) run 12 one-MB jobs in
+       16-entry rings, are disabled, given 4-entry rings, DESC_TAIL 0 and
+       CPL_HEAD 0, and enabled with nothing posted. For 4,000 cycles no job
+       of either queue may run or be held as the lookahead, and then
+       DESC_HEAD, DESC_TAIL, CPL_TAIL and CPL_HEAD must read 0. Two laps of
+       jobs must complete in the new rings, and size writes to the enabled
+       queue must change neither the size nor the indices. A monitor on
+       ``m_axi`` fails the test on any ID 0 read or write inside the old
+       ring's span but past the new ring's end
+   * - ``enc_missing_8x8``
+     - The first job after reset is a CABAC B slice record in 4:2:0
+       (B_L1_16x16, transform_size_8x8_flag, coded_block_pattern 40, chroma
+       DC and AC blocks, no luma block), which must end with ENC_RECORD,
+       err_mb 0 and mb_count 0. Records of random slice types with one luma
+       8x8 block missing must end the same way. In 4:4:4 a missing luma, Cb
+       or Cr 8x8 block and in CAVLC a missing luma block are legal and the
+       job runs OK. Records come from ``s_axis``, or from memory with
+       ``+DRAM``, and each of the eight seeds starts the design from its own
+       random register state
+   * - ``rate_first_mb``
+     - ``rate_query`` over nine CABAC encode slices from first_mb_in_slice
+       1, progressive, field and MBAFF, of types I, P and B. The tag of the
+       initialized bank must be the slice's first MB (MB 2 in an MBAFF
+       frame), and the tag of each MB snapshot the MB after it
+   * - ``desc_init_idc``
+     - CABAC P and B descriptors with cabac_init_idc 3, on stream-fed and
+       DRAM-fed encode and decode queues, complete with DESC_ERR and
+       mb_count 0. No burst may touch their buffers, their output buffers
+       must keep their fill and a decode job must send no ``m_axis`` packet.
+       The same value in CABAC I slices and in CAVLC P and B slices is
+       ignored and those jobs run OK
+
 Cover points
 ------------
 

@@ -30,6 +30,7 @@ package ez_tb_pkg;
   `include "ez_tests_hi.svh"
   `include "ez_tests_hi_perf.svh"
   `include "ez_tests_cavlc_hi.svh"
+  `include "ez_tests_host_rules.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -229,6 +230,8 @@ package ez_tb_pkg;
       return make_hi_perf_test(name, env);
       "cavlc_hi_nc", "cavlc_hi_dc422", "cavlc_hi_levels", "cavlc_hi_ends":
       return make_cavlc_hi_test(name, env);
+      "ring_resize", "enc_missing_8x8", "rate_first_mb", "desc_init_idc":
+      return make_host_rules_test(name, env);
       default: return null;
     endcase
   endfunction
