@@ -32,6 +32,7 @@ package ez_tb_pkg;
   `include "ez_tests_cavlc_hi.svh"
   `include "ez_tests_dec_rules.svh"
   `include "ez_tests_checkers.svh"
+  `include "ez_tests_host_rules.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -234,6 +235,8 @@ package ez_tb_pkg;
       "dec_rules_held", "dec_rules_pair_cap", "dec_rules_refused":
       return make_dec_rules_test(name, env);
       "chk_cavlc_abort": return make_checker_test(name, env);
+      "ring_resize", "enc_missing_8x8", "rate_first_mb", "desc_init_idc":
+      return make_host_rules_test(name, env);
       default: return null;
     endcase
   endfunction
