@@ -448,10 +448,15 @@ module ez_enc_rec (
   // A CABAC 8x8 block whose CBP bit is set always holds a coefficient. CAVLC
   // codes it as four 4x4 blocks, which may all be zero, and 4:4:4 CABAC codes
   // its coded_block_flag.
+  // A block beat past the slot of a missing 8x8 block fails the record at
+  // once, because the binarizer starts that slot as soon as a later beat is
+  // offered and has no bins for an absent 8x8 block outside 4:4:4.
   wire header_t8x8 = (parse_reg == P_HDR) ? h_t8x8 && !h_bad : t8x8_reg;
   wire [3:0] header_cbp = (parse_reg == P_HDR) ? hold_data_reg[EZ_R_CBP+:4] : cbp_reg[3:0];
-  wire missing_8x8 = beat_ends && header_t8x8 && !cavlc && !format_444 &&
-      ((header_cbp & ~seen_after) != 4'd0);
+  wire [3:0] groups_before = {b_order > 6'd13, b_order > 6'd9, b_order > 6'd5, b_order > 6'd1};
+  wire [3:0] groups_due = beat_ends ? 4'hf : (parse_reg == P_BLOCK) ? groups_before : 4'h0;
+  wire missing_8x8 = header_t8x8 && !cavlc && !format_444 &&
+      ((header_cbp & ~seen_after & groups_due) != 4'd0);
 
   // The input ends inside a record, on a cut, short or with a bus error.
   wire end_error = hold_last_reg && (!beat_ends || hold_cut_reg || hold_short_reg || hold_err_reg);
