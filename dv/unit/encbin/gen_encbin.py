@@ -1269,6 +1269,54 @@ def main():
             jobs.append(interlaced_job(rng, slice_type, True, True, 3, rng.randint(0, 2), 2,
                                        (1, 0), True, 1, True, cut_top=True))
 
+    # 8x8 blocks that the CBP codes and the record leaves out, with later blocks behind them:
+    # the job fails at that MB, and the job after it runs
+    def chroma_blocks(mb):
+        mb.cbp_chroma = 2
+        mb.blocks[(CAT_CDC, 0)] = [0, 3, 0, 0]
+        for k in (0, 1, 2, 3, 6):
+            mb.blocks[(CAT_CAC, k)] = [0] * k + [-1] + [0] * (14 - k)
+
+    def b_l1_no_luma(addr):
+        mb = Mb(addr, 'inter')
+        mb.itype = 2
+        mb.setup_motion('B')
+        mb.mvds = [(3, -2)]
+        mb.t8x8 = True
+        mb.cbp_luma = 8
+        mb.qpd = 2
+        chroma_blocks(mb)
+        return mb
+
+    jobs.append(dict(stream=1, chroma=1, t8x8=1, width=1, size=2, first=0,
+                     beats=mb_beats(b_l1_no_luma(0), True, 'B') + mb_beats(Mb(1, 'skip'), True, 'B'),
+                     bins=[('E', 0, 0)], status=ST_RECORD, count=0, err=0, prefix=True,
+                     slice_type=1, direct8=0))
+    mbs = [random_mb(rng, i, True, True, 0.3, 0.0) for i in range(2)]
+    bins, beats = build_job(True, True, 2, 0, mbs)
+    jobs.append(dict(stream=0, chroma=1, t8x8=1, width=2, size=4, first=0, beats=beats,
+                     bins=bins, status=ST_OK, count=2, err=0))
+
+    def nxn_gap_8x8(present, coded, chroma):
+        def make(addr):
+            mb = Mb(addr, 'nxn')
+            mb.t8x8 = True
+            mb.pred = [(1, 0)] * 4
+            mb.cbp_luma = coded
+            for b8 in present:
+                mb.blocks[(CAT_8X8, b8)] = [0] * b8 + [1 + b8] + [0] * (63 - b8)
+            if chroma:
+                chroma_blocks(mb)
+            return mb
+        return make
+
+    broken('8x8 block 1 missing before chroma', nxn_gap_8x8((0,), 0b0011, True),
+           lambda b: b, False)
+    broken('8x8 block 0 missing before block 2', nxn_gap_8x8((2,), 0b0101, False),
+           lambda b: b, False)
+    broken('8x8 blocks 1 and 3 missing before chroma', nxn_gap_8x8((0, 2), 0b1111, True),
+           lambda b: b, False)
+
     write_jobs(args.out, jobs)
 
 
