@@ -366,6 +366,7 @@ module ez_cabac_top (
   // ENCODE PATH WIRES
   wire ej_start;
   wire [EZ_JOB_W-1:0] ej_job;
+  wire [EZ_MB_ADDR_W-1:0] ej_first_mb;
   wire enc_init_start;
   wire enc_init_islice;
   wire [1:0] enc_init_idc;
@@ -496,6 +497,7 @@ module ez_cabac_top (
       .rd_flush          (rd1_flush),
       .ej_start          (ej_start),
       .ej_job            (ej_job),
+      .ej_first_mb       (ej_first_mb),
       .ej_ctx_init_start (enc_init_start),
       .ej_ctx_init_islice(enc_init_islice),
       .ej_ctx_init_idc   (enc_init_idc),
@@ -868,7 +870,7 @@ module ez_cabac_top (
       .snap_take        (snap_take),
       .snap_take_mb_addr(snap_take_mb_addr),
       .snap_job_queue   (ej_job[EZ_J_QUEUE+:EZ_QUEUE_W]),
-      .snap_job_first_mb(ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W]),
+      .snap_job_first_mb(ej_first_mb),
       .snap_hold        (enc_snap_hold),
       .snap_load        (enc_snap_load),
       .snap_state       (snap_state),

@@ -30,6 +30,7 @@ module ez_enc_rec (
     rd_flush,
     ej_start,
     ej_job,
+    ej_first_mb,
     ej_ctx_init_start,
     ej_ctx_init_islice,
     ej_ctx_init_idc,
@@ -96,6 +97,7 @@ module ez_enc_rec (
   output wire rd_flush;
   output reg ej_start;
   output reg [EZ_JOB_W-1:0] ej_job;
+  output wire [EZ_MB_ADDR_W-1:0] ej_first_mb;  // address of the slice's first MB
   output reg ej_ctx_init_start;
   output reg ej_ctx_init_islice;
   output reg [1:0] ej_ctx_init_idc;
@@ -784,6 +786,9 @@ module ez_enc_rec (
   always @(posedge clk) begin
     if (job_take) ej_job <= job;
   end
+
+  wire [EZ_MB_ADDR_W-1:0] first_mb_in_slice = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+  assign ej_first_mb = mbaff ? {first_mb_in_slice[EZ_MB_ADDR_W-2:0], 1'b0} : first_mb_in_slice;
 
   always @(posedge clk) begin
     if (!aresetn) begin
