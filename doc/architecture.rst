@@ -428,6 +428,7 @@ buffer's next beat is the first beat of a packet.
 Encode job control (ez_enc_rec) to the rest of the encode path::
 
   ej_start, ej_job[EZ_JOB_W-1:0]         (pulse and the job, held)
+  ej_first_mb[EZ_MB_ADDR_W-1:0]          (address of the slice's first MB)
   ej_ctx_init_start, ej_ctx_init_busy, ej_ctx_free
   ej_snap_hold, ej_snap_load
   pk_done_valid, pk_done_bytes[31:0], pk_done_overflow
@@ -468,9 +469,9 @@ is a copy of the encode bank and is only ever loaded whole, in one of these
 cycles:
 
 * the cycle after ``enc_init_busy`` falls while ``snap_hold`` is low, when
-  the tag becomes the running job's queue and first_mb_in_slice
-  (``snap_job_queue``, ``snap_job_first_mb``, held by the record reader for
-  the whole job),
+  the tag becomes the running job's queue and the address of the slice's
+  first MB, 2 * first_mb_in_slice in MBAFF (``snap_job_queue``,
+  ``snap_job_first_mb``, held by the record reader for the whole job),
 * the cycle of ``snap_load``, the job start of a job whose bank was loaded
   before it was taken, with the same tag,
 * the cycle of ``snap_take`` from the arithmetic encoder, when the tag becomes

@@ -149,8 +149,9 @@ only as a whole, in one cycle, in two cases:
   the MB after that one.
 * Once a CABAC encode job has started and its context initialization has
   completed, in whichever order, it takes the initialized bank. The tag
-  becomes the job's queue and first_mb_in_slice. The initialization can run
-  before the engine takes the job, while the slice ahead of it drains.
+  becomes the job's queue and the address of the slice's first MB. The
+  initialization can run before the engine takes the job, while the slice
+  ahead of it drains.
 
 So the tag always names the MB that the snapshot prices. A query presented
 in cycle ``t`` is priced from the snapshot bank and tag as they stand after
