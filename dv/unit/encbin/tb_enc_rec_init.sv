@@ -32,6 +32,7 @@ module tb_enc_rec_init;
   logic [       127:0] rd_data = '0;
   logic                ej_start;
   logic [EZ_JOB_W-1:0] ej_job;
+  logic [        17:0] ej_first_mb;
   logic                ej_ctx_init_start;
   logic                ej_ctx_init_islice;
   logic [         1:0] ej_ctx_init_idc;
@@ -74,6 +75,7 @@ module tb_enc_rec_init;
       .rd_flush          (),
       .ej_start          (ej_start),
       .ej_job            (ej_job),
+      .ej_first_mb       (ej_first_mb),
       .ej_ctx_init_start (ej_ctx_init_start),
       .ej_ctx_init_islice(ej_ctx_init_islice),
       .ej_ctx_init_idc   (ej_ctx_init_idc),
@@ -186,6 +188,30 @@ module tb_enc_rec_init;
     else beat[EZ_R_SKIP] = 1'b1;
     return beat;
   endfunction
+
+  // SNAPSHOT TAG
+  // The initialized bank is tagged with the slice's first MB, which is 2 * first_mb_in_slice in
+  // MBAFF.
+  int tag_checks = 0;
+  int tag_mbaff_checks = 0;
+
+  always @(negedge clk) begin
+    if (ej_start) begin
+      logic [17:0] first;
+      logic [17:0] expected;
+      bit mbaff;
+      first = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:18];
+      mbaff = ej_job[EZ_J_DESC+EZ_D_MBAFF];
+      expected = mbaff ? {first[16:0], 1'b0} : first;
+      tag_checks++;
+      if (mbaff && first != 18'd0) tag_mbaff_checks++;
+      if (ej_first_mb !== expected) begin
+        errors++;
+        $error("%0s job from first_mb_in_slice %0d: first MB %0d, expected %0d",
+               mbaff ? "MBAFF" : "non-MBAFF", first, ej_first_mb, expected);
+      end
+    end
+  end
 
   logic [EZ_JOB_W-1:0] running = '0;
   logic sx_take = 1'b0;
@@ -912,6 +938,12 @@ module tb_enc_rec_init;
     end
     $display("%0d record check jobs, %0d of formats, %0d model slices refused", rec_jobs, fmt_jobs,
              model_fails);
+    if (tag_mbaff_checks == 0) begin
+      errors++;
+      $error("no MBAFF job after the first pair had its first MB checked");
+    end
+    $display("%0d first MB addresses checked, %0d of MBAFF jobs after the first pair", tag_checks,
+             tag_mbaff_checks);
     repeat (10) @(posedge clk);
 
     if (errors == 0) $display("TEST PASSED");
