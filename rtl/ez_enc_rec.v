@@ -30,6 +30,7 @@ module ez_enc_rec (
     rd_flush,
     ej_start,
     ej_job,
+    ej_first_mb,
     ej_ctx_init_start,
     ej_ctx_init_islice,
     ej_ctx_init_idc,
@@ -96,6 +97,7 @@ module ez_enc_rec (
   output wire rd_flush;
   output reg ej_start;
   output reg [EZ_JOB_W-1:0] ej_job;
+  output wire [EZ_MB_ADDR_W-1:0] ej_first_mb;  // address of the slice's first MB
   output reg ej_ctx_init_start;
   output reg ej_ctx_init_islice;
   output reg [1:0] ej_ctx_init_idc;
@@ -448,10 +450,15 @@ module ez_enc_rec (
   // A CABAC 8x8 block whose CBP bit is set always holds a coefficient. CAVLC
   // codes it as four 4x4 blocks, which may all be zero, and 4:4:4 CABAC codes
   // its coded_block_flag.
+  // A block beat past the slot of a missing 8x8 block fails the record at
+  // once, because the binarizer starts that slot as soon as a later beat is
+  // offered and has no bins for an absent 8x8 block outside 4:4:4.
   wire header_t8x8 = (parse_reg == P_HDR) ? h_t8x8 && !h_bad : t8x8_reg;
   wire [3:0] header_cbp = (parse_reg == P_HDR) ? hold_data_reg[EZ_R_CBP+:4] : cbp_reg[3:0];
-  wire missing_8x8 = beat_ends && header_t8x8 && !cavlc && !format_444 &&
-      ((header_cbp & ~seen_after) != 4'd0);
+  wire [3:0] groups_before = {b_order > 6'd13, b_order > 6'd9, b_order > 6'd5, b_order > 6'd1};
+  wire [3:0] groups_due = beat_ends ? 4'hf : (parse_reg == P_BLOCK) ? groups_before : 4'h0;
+  wire missing_8x8 = header_t8x8 && !cavlc && !format_444 &&
+      ((header_cbp & ~seen_after & groups_due) != 4'd0);
 
   // The input ends inside a record, on a cut, short or with a bus error.
   wire end_error = hold_last_reg && (!beat_ends || hold_cut_reg || hold_short_reg || hold_err_reg);
@@ -779,6 +786,9 @@ module ez_enc_rec (
   always @(posedge clk) begin
     if (job_take) ej_job <= job;
   end
+
+  wire [EZ_MB_ADDR_W-1:0] first_mb_in_slice = ej_job[EZ_J_DESC+EZ_D_FIRST_MB+:EZ_MB_ADDR_W];
+  assign ej_first_mb = mbaff ? {first_mb_in_slice[EZ_MB_ADDR_W-2:0], 1'b0} : first_mb_in_slice;
 
   always @(posedge clk) begin
     if (!aresetn) begin
