@@ -94,8 +94,8 @@ module ez_dec_rec_fv (
 
   // JOB REFERENCE
   // An MB fits when the job's released beats, its own and the trailer fit in
-  // out_cap. The held top MB counts against the room from its header on and
-  // gives its beat back when it is dropped.
+  // out_cap. A held top MB is taken without a check, and its beat counts
+  // with its bottom MB's beats.
   reg        in_job_reg;  // started, trailer not yet taken
   reg  [1:0] jobs_reg;  // started, trailer not yet sent
   reg        job_stream_reg;
@@ -113,11 +113,11 @@ module ez_dec_rec_fv (
   reg  [7:0] queued_reg;  // beats released and not yet sent, trailers included
 
   wire [ 7:0] mb_beats = {1'b0, body_beats_reg} + 8'd1;
-  wire [32:0] mb_need = {25'd0, job_beats_reg} + {25'd0, mb_beats} + 33'd1;
+  wire [32:0] mb_need = {25'd0, job_beats_reg} + {25'd0, mb_beats} + {32'd0, held_reg} + 33'd1;
   wire [32:0] trailer_need = {25'd0, job_beats_reg} + 33'd1;
   wire fits = job_stream_reg || mb_need <= {5'd0, cap_beats_reg};
   wire trailer_fits = job_stream_reg || trailer_need <= {5'd0, cap_beats_reg};
-  wire release_in = header_in && !over_reg && fits;
+  wire release_in = header_in && !over_reg && (fits || hold_in);
   wire commit_in = release_in && !hold_in;
   wire [7:0] queued_after = queued_reg - {7'd0, out_fire};
   wire [7:0] commit_beats = mb_beats + {7'd0, held_reg};
@@ -166,8 +166,8 @@ module ez_dec_rec_fv (
       if (header_in || drop_in) body_beats_reg <= 7'd0;
       if (header_in) next_addr_reg <= next_addr_reg + 8'd1;
 
-      if (release_in) job_beats_reg <= job_beats_reg + mb_beats;
-      if (header_in && !over_reg && !fits) begin
+      if (commit_in) job_beats_reg <= job_beats_reg + commit_beats;
+      if (header_in && !over_reg && !hold_in && !fits) begin
         over_reg <= 1'b1;
         over_mb_reg <= held_reg ? held_addr_reg : next_addr_reg;
       end
@@ -182,7 +182,6 @@ module ez_dec_rec_fv (
       if (drop_in) begin
         dropped_reg <= 1'b1;
         held_reg <= 1'b0;
-        if (held_reg) job_beats_reg <= job_beats_reg - 8'd1;
       end
       if (trailer_in) in_job_reg <= 1'b0;
 

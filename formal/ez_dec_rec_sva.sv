@@ -65,7 +65,8 @@ module ez_dec_rec_sva #(
 
   // JOB STATE
   // An MB fits when the job's released beats, its own and the trailer fit in
-  // out_cap. The held top MB counts against the room from its header on.
+  // out_cap. A held top MB is taken without a check, and its beat counts
+  // with its bottom MB's beats.
   logic job_stream;
   logic [3:0] job_queue_now;
   int cap_beats;
@@ -96,9 +97,9 @@ module ez_dec_rec_sva #(
   int held_sent;
 
   wire [31:0] mb_beats = 32'(body_beats + 1);
-  wire fits = job_stream || job_beats + mb_beats + 1 <= cap_beats;
+  wire fits = job_stream || job_beats + mb_beats + (held ? 1 : 0) + 1 <= cap_beats;
   wire trailer_fits = job_stream || job_beats + 1 <= cap_beats;
-  wire release_in = header_in && !over && fits;
+  wire release_in = header_in && !over && (fits || hold_in);
   wire [31:0] mb_place = 32'(due_tail + (held ? 1 : 0));
   wire [127:0] trailer_due = {
     rec_data[127:48], job_queue_now, rec_data[43:26], 18'(job_mbs), rec_data[7:0]
@@ -132,7 +133,7 @@ module ez_dec_rec_sva #(
 
       if (body_in && !over) taken_data.push_back(rec_data);
       if (header_in && !over) taken_data.push_back(rec_data & ~(128'd1 << HOLD_BIT));
-      if (header_in && !over && !fits || drop_in) begin
+      if (header_in && !over && !hold_in && !fits || drop_in) begin
         foreach (taken_data[i]) gone_data.push_back(taken_data[i]);
         if (drop_in && held) gone_data.push_back(held_data);
       end
@@ -161,11 +162,11 @@ module ez_dec_rec_sva #(
         due_stream[mb_place%LIST] <= job_stream;
         due_queue[mb_place%LIST] <= job_queue_now;
       end
-      if (header_in && !over && !fits) begin
+      if (header_in && !over && !hold_in && !fits) begin
         over <= 1'b1;
         over_mb <= held ? held_addr : rec_addr;
       end
-      if (release_in) job_beats <= job_beats + mb_beats;
+      if (release_in && !hold_in) job_beats <= job_beats + mb_beats + (held ? 1 : 0);
       if (release_in && hold_in) begin
         held <= 1'b1;
         held_place <= due_tail;
@@ -182,7 +183,6 @@ module ez_dec_rec_sva #(
         dropped <= held;
         dropped_place <= held_place;
         held <= 1'b0;
-        if (held) job_beats <= job_beats - 1;
       end
 
       if (trailer_in) begin

@@ -118,7 +118,9 @@ module ez_dec_rec #(
   // that runs out of room can always end with its trailer. The room is kept
   // in whole beats, as the capacity's beats less the trailer and the released
   // MBs, so the check is a short compare instead of a full-width sum.
-  wire [MB_W:0] mb_beats = {1'b0, write_count_reg} + 1'b1;
+  // A held top header is taken without the check and counted with its
+  // bottom MB, because a bottom MB that fails must report its own status.
+  wire [MB_W:0] mb_beats = {1'b0, write_count_reg} + {{(MB_W - 1) {1'b0}}, held_reg, !held_reg};
   wire room_negative = room_reg[EZ_LEN_W-4];
   wire room_large = |room_reg[EZ_LEN_W-5:MB_W+1];
   wire mb_fits = stream_reg || (!room_negative && (room_large || mb_beats <= room_reg[MB_W:0]));
@@ -238,19 +240,15 @@ module ez_dec_rec #(
     end else begin
       if (store_body) write_count_reg <= write_count_reg + 1'b1;
       if (take_drop) write_count_reg <= {MB_W{1'b0}};
-      if (store_header) begin
-        write_count_reg <= {MB_W{1'b0}};
+      if (store_header) write_count_reg <= {MB_W{1'b0}};
+      if (store_header && !hold_header) begin
         if (mb_fits) begin
           room_reg <= room_reg - {{(EZ_LEN_W - MB_W - 4) {1'b0}}, mb_beats};
-          mb_count_reg <= mb_count_reg + 1'b1;
+          mb_count_reg <= mb_count_reg + {{(EZ_MB_ADDR_W - 2) {1'b0}}, held_reg, !held_reg};
         end else begin
           overflow_reg <= 1'b1;
           overflow_mb_reg <= rec_data[EZ_R_MB_ADDR+:EZ_MB_ADDR_W] - {{(EZ_MB_ADDR_W - 1) {1'b0}}, held_reg};
         end
-      end
-      if (drop_held) begin
-        room_reg <= room_reg + 1'b1;
-        mb_count_reg <= mb_count_reg - 1'b1;
       end
     end
   end
@@ -261,7 +259,7 @@ module ez_dec_rec #(
   // follows it unless the MB is held. An MB that does not fit or is dropped
   // gives its places back by moving the fill place to the base, and a drop
   // with a held MB moves the base back to the read limit.
-  wire release_mb = store_header && mb_fits;
+  wire release_mb = store_header && (mb_fits || hold_header);
   wire commit_mb = release_mb && !hold_header;
   wire take_trailer = rec_fire && rec_kind == KIND_TRAILER;
   wire [PTR_W-1:0] fill_plus = fill_reg + PTR_ONE;
