@@ -545,7 +545,7 @@ module ez_cavlc_dec (
         own_data[EZ_R_SKIP] = 1'b1;
         own_data[EZ_R_FIELD] = field_reg;
         own_data[EZ_R_TAG+:4] = EZ_TAG_MB;
-        own_data[EZ_DEC_HOLD] = state_reg == M_HELD;
+        own_data[EZ_DEC_HOLD] = held_reg;
       end
       M_COMMIT: begin
         own_valid = !resid_emitting && (one_after_pos || (stop_known && one_at_pos));
