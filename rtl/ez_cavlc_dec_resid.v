@@ -89,9 +89,6 @@ module ez_cavlc_dec_resid (
   localparam [2:0] R_PLACE = 3'd4;
   localparam [2:0] R_HAND = 3'd5;  // waits to hand the block to the beat stage
 
-  localparam [6:0] NO_MATCH_LEN = 7'd19;  // bits a failed table search reads
-  localparam [6:0] PREFIX_FAIL_LEN = 7'd29;
-  localparam [5:0] PREFIX_LIMIT = 6'd29;
   localparam integer CODE_W = EZ_LEVEL_W + 1;  // levelCode of the widest legal level
   localparam [CODE_W-1:0] CODE_ONE = 1;
   localparam [EZ_LEVEL_W-1:0] LEVEL_ONE = 1;
@@ -236,33 +233,39 @@ module ez_cavlc_dec_resid (
   wire [4:0] token_len;
   wire [4:0] token_total;
   wire [1:0] token_ones;
+  wire [4:0] token_miss_len;  // bits that refuse a code matching no entry
   wire zeros_hit;
   wire [3:0] zeros_len;
   wire [3:0] zeros_value;
+  wire [3:0] zeros_miss_len;
   wire run_hit;
   wire [3:0] run_len;
   wire [3:0] run_value;
+  wire [3:0] run_miss_len;
   wire [2:0] run_table = zeros_left_reg > 5'd6 ? 3'd6 : zeros_left_reg[2:0] - 3'd1;
 
   ez_cavlc_dec_vlc u_vlc (
-      .token_class(token_class),
-      .token_bits (window[63:48]),
-      .token_hit  (token_hit),
-      .token_len  (token_len),
-      .token_total(token_total),
-      .token_ones (token_ones),
-      .zeros_index(total_reg[3:0]),
-      .zeros_dc   (max_reg == 5'd4),
-      .zeros_dc422(max_reg == 5'd8),
-      .zeros_bits (window[63:55]),
-      .zeros_hit  (zeros_hit),
-      .zeros_len  (zeros_len),
-      .zeros_value(zeros_value),
-      .run_table  (run_table),
-      .run_bits   (window[63:53]),
-      .run_hit    (run_hit),
-      .run_len    (run_len),
-      .run_value  (run_value)
+      .token_class   (token_class),
+      .token_bits    (window[63:48]),
+      .token_hit     (token_hit),
+      .token_len     (token_len),
+      .token_total   (token_total),
+      .token_ones    (token_ones),
+      .token_miss_len(token_miss_len),
+      .zeros_index   (total_reg[3:0]),
+      .zeros_dc      (max_reg == 5'd4),
+      .zeros_dc422   (max_reg == 5'd8),
+      .zeros_bits    (window[63:55]),
+      .zeros_hit     (zeros_hit),
+      .zeros_len     (zeros_len),
+      .zeros_value   (zeros_value),
+      .zeros_miss_len(zeros_miss_len),
+      .run_table     (run_table),
+      .run_bits      (window[63:53]),
+      .run_hit       (run_hit),
+      .run_len       (run_len),
+      .run_value     (run_value),
+      .run_miss_len  (run_miss_len)
   );
 
   // Leading zeros of a word, 32 when it is zero. Each count bit comes from
@@ -294,7 +297,10 @@ module ez_cavlc_dec_resid (
   wire [5:0] prefix = leading_zeros(window[63:32]);
   integer i;
 
-  wire prefix_fail = prefix >= PREFIX_LIMIT;
+  // A prefix above 19 + depth leaves the range whatever its suffix, so it
+  // is refused at its 20 + depth zero bits, before the suffix is read.
+  wire [5:0] prefix_top = 6'd19 + {3'd0, depth_reg};
+  wire prefix_fail = prefix > prefix_top;
   wire [4:0] suffix_size = (prefix == 6'd14 && suffix_reg == 3'd0) ? 5'd4 :
       (prefix >= 6'd15) ? prefix[4:0] - 5'd3 : {2'b00, suffix_reg};
   // The suffix ends 63 - prefix - size bits above the window's bottom, so
@@ -318,10 +324,10 @@ module ez_cavlc_dec_resid (
   wire level_neg = level_code[0];
 
   // RANGE
-  // Only a prefix of 19 + depth and above can leave the range. With that
-  // prefix the suffix lies at fixed bits of the window and levelCode is
-  // 2^(16 + depth) - 4096 + suffix + base, so the check skips the level's
-  // adders. Each depth has its own check on its own window bits.
+  // Below the refused prefixes only a prefix of 19 + depth can leave the
+  // range. With that prefix the suffix lies at fixed bits of the window and
+  // levelCode is 2^(16 + depth) - 4096 + suffix + base, so the check skips
+  // the level's adders. Each depth has its own check on its own window bits.
   wire [9:0] code_base = ({6'd0, 4'd15} << suffix_reg) + (suffix_reg == 3'd0 ? 10'd15 : 10'd0) +
       (bump ? 10'd2 : 10'd0);
   // Depth codes above 6 never run, and their entries are zero.
@@ -333,7 +339,6 @@ module ez_cavlc_dec_resid (
       assign range_top[g] = window[43-g:40-2*g] == 0 && !code_low[12] && code_low[11:0] != 12'hffe;
     end
   endgenerate
-  wire [5:0] prefix_top = 6'd19 + {3'd0, depth_reg};
   wire level_range = prefix < prefix_top || (prefix == prefix_top && range_top[depth_reg]);
   // A negative level is -(levelCode / 2 + 1), the complement of levelCode / 2.
   wire [EZ_LEVEL_W-1:0] level_value = level_neg ? ~level_code[CODE_W-1:1] : level_mag;
@@ -374,24 +379,27 @@ module ez_cavlc_dec_resid (
 
   /* verilator lint_off PINCONNECTEMPTY */
   ez_cavlc_dec_vlc u_vlc2 (
-      .token_class(3'd0),
-      .token_bits (16'd0),
-      .token_hit  (),
-      .token_len  (),
-      .token_total(),
-      .token_ones (),
-      .zeros_index(4'd0),
-      .zeros_dc   (1'b0),
-      .zeros_dc422(1'b0),
-      .zeros_bits (9'd0),
-      .zeros_hit  (),
-      .zeros_len  (),
-      .zeros_value(),
-      .run_table  (run_table2),
-      .run_bits   (run_bits2),
-      .run_hit    (run_hit2),
-      .run_len    (run_len2),
-      .run_value  (run_value2)
+      .token_class   (3'd0),
+      .token_bits    (16'd0),
+      .token_hit     (),
+      .token_len     (),
+      .token_total   (),
+      .token_ones    (),
+      .token_miss_len(),
+      .zeros_index   (4'd0),
+      .zeros_dc      (1'b0),
+      .zeros_dc422   (1'b0),
+      .zeros_bits    (9'd0),
+      .zeros_hit     (),
+      .zeros_len     (),
+      .zeros_value   (),
+      .zeros_miss_len(),
+      .run_table     (run_table2),
+      .run_bits      (run_bits2),
+      .run_hit       (run_hit2),
+      .run_len       (run_len2),
+      .run_value     (run_value2),
+      .run_miss_len  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -565,7 +573,7 @@ module ez_cavlc_dec_resid (
               sub_total_reg[sub_reg] <= token_total;
               if (!token_hit) begin
                 error_reg <= 1'b1;
-                error_len <= NO_MATCH_LEN;
+                error_len <= {2'b00, token_miss_len};
                 state_reg <= R_IDLE;
               end else if (token_total > max_reg) begin
                 error_reg <= 1'b1;
@@ -587,7 +595,7 @@ module ez_cavlc_dec_resid (
                 count_reg <= {3'd0, ones_reg};
               end else if (prefix_fail) begin
                 error_reg <= 1'b1;
-                error_len <= PREFIX_FAIL_LEN;
+                error_len <= {1'b0, prefix_top} + 7'd1;
                 state_reg <= R_IDLE;
               end else begin
                 // A level out of range has its bits taken and is reported
@@ -620,7 +628,7 @@ module ez_cavlc_dec_resid (
             if (window_ok) begin
               if (!zeros_hit) begin
                 error_reg <= 1'b1;
-                error_len <= NO_MATCH_LEN;
+                error_len <= {3'd0, zeros_miss_len};
                 state_reg <= R_IDLE;
               end else if ({1'b0, zeros_value} > zeros_room) begin
                 error_reg <= 1'b1;
@@ -645,7 +653,7 @@ module ez_cavlc_dec_resid (
                 if (load) for (i = 0; i < 4; i = i + 1) mask_reg[i] <= 16'd0;
               end else if (!run_hit) begin
                 error_reg <= 1'b1;
-                error_len <= NO_MATCH_LEN;
+                error_len <= {3'd0, run_miss_len};
                 state_reg <= R_IDLE;
               end else if ({1'b0, run_value} > zeros_left_reg) begin
                 error_reg <= 1'b1;

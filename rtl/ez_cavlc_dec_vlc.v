@@ -6,6 +6,7 @@ module ez_cavlc_dec_vlc (
     output reg [4:0] token_len,
     output reg [4:0] token_total,
     output reg [1:0] token_ones,
+    output reg [4:0] token_miss_len,
     input wire [3:0] zeros_index,
     input wire zeros_dc,
     input wire zeros_dc422,
@@ -13,19 +14,22 @@ module ez_cavlc_dec_vlc (
     output reg zeros_hit,
     output reg [3:0] zeros_len,
     output reg [3:0] zeros_value,
+    output reg [3:0] zeros_miss_len,
     input wire [2:0] run_table,
     input wire [10:0] run_bits,
     output reg run_hit,
     output reg [3:0] run_len,
-    output reg [3:0] run_value
+    output reg [3:0] run_value,
+    output reg [3:0] run_miss_len
 );
 
   // COEFF_TOKEN
   always @(*) begin
-    token_hit   = 1'b0;
-    token_len   = 5'd0;
+    token_hit = 1'b0;
+    token_len = 5'd0;
     token_total = 5'd0;
-    token_ones  = 2'd0;
+    token_ones = 2'd0;
+    token_miss_len = 5'd0;
     case (token_class)
       3'd0:
       casez (token_bits)
@@ -401,6 +405,7 @@ module ez_cavlc_dec_vlc (
           token_total = 5'd16;
           token_ones  = 2'd3;
         end
+        16'b000000000000000?: token_miss_len = 5'd15;
         default: ;
       endcase
       3'd1:
@@ -777,6 +782,7 @@ module ez_cavlc_dec_vlc (
           token_total = 5'd16;
           token_ones  = 2'd3;
         end
+        16'b0000000000000???: token_miss_len = 5'd13;
         default: ;
       endcase
       3'd2:
@@ -1153,6 +1159,7 @@ module ez_cavlc_dec_vlc (
           token_total = 5'd16;
           token_ones  = 2'd3;
         end
+        16'b0000000000??????: token_miss_len = 5'd10;
         default: ;
       endcase
       3'd3:
@@ -1529,6 +1536,8 @@ module ez_cavlc_dec_vlc (
           token_total = 5'd16;
           token_ones  = 2'd3;
         end
+        16'b000010??????????: token_miss_len = 5'd6;
+        16'b000111??????????: token_miss_len = 5'd6;
         default: ;
       endcase
       3'd4:
@@ -1801,6 +1810,9 @@ module ez_cavlc_dec_vlc (
           token_total = 5'd8;
           token_ones  = 2'd3;
         end
+        16'b00000000000?????: token_miss_len = 5'd11;
+        16'b000000000010????: token_miss_len = 5'd12;
+        16'b0000000000110???: token_miss_len = 5'd13;
         default: ;
       endcase
       default: ;
@@ -1809,9 +1821,10 @@ module ez_cavlc_dec_vlc (
 
   // TOTAL_ZEROS
   always @(*) begin
-    zeros_hit   = 1'b0;
-    zeros_len   = 4'd0;
+    zeros_hit = 1'b0;
+    zeros_len = 4'd0;
     zeros_value = 4'd0;
+    zeros_miss_len = 4'd0;
     case ({
       zeros_dc422, zeros_dc, zeros_index
     })
@@ -1897,6 +1910,7 @@ module ez_cavlc_dec_vlc (
           zeros_len   = 4'd9;
           zeros_value = 4'd15;
         end
+        9'b000000000: zeros_miss_len = 4'd9;
         default: ;
       endcase
       6'd2:
@@ -2816,9 +2830,10 @@ module ez_cavlc_dec_vlc (
 
   // RUN_BEFORE
   always @(*) begin
-    run_hit   = 1'b0;
-    run_len   = 4'd0;
+    run_hit = 1'b0;
+    run_len = 4'd0;
     run_value = 4'd0;
+    run_miss_len = 4'd0;
     case (run_table)
       3'd0:
       casez (run_bits)
@@ -3056,6 +3071,7 @@ module ez_cavlc_dec_vlc (
           run_len   = 4'd11;
           run_value = 4'd14;
         end
+        11'b00000000000: run_miss_len = 4'd11;
         default: ;
       endcase
       default: ;

@@ -48,6 +48,13 @@ def check_prefix_free(codes, what):
                 sys.exit("%s: %s is a prefix of %s" % (what, a, b))
 
 
+def refused(codes):
+    """Shortest bit strings that no code of a prefix-free table starts with."""
+    present = [c for c in codes if c]
+    inner = sorted({c[:k] for c in present for k in range(len(c))}, key=lambda p: (len(p), p))
+    return [p + b for p in inner for b in "01" if not any(c.startswith(p + b) for c in present)]
+
+
 def pattern(code, width):
     return "%d'b%s" % (width, code + "?" * (width - len(code)))
 
@@ -77,6 +84,7 @@ def main():
         ("output reg [4:0]", "token_len"),
         ("output reg [4:0]", "token_total"),
         ("output reg [1:0]", "token_ones"),
+        ("output reg [4:0]", "token_miss_len"),
         ("input wire [3:0]", "zeros_index"),
         ("input wire", "zeros_dc"),
         ("input wire", "zeros_dc422"),
@@ -84,11 +92,13 @@ def main():
         ("output reg", "zeros_hit"),
         ("output reg [3:0]", "zeros_len"),
         ("output reg [3:0]", "zeros_value"),
+        ("output reg [3:0]", "zeros_miss_len"),
         ("input wire [2:0]", "run_table"),
         ("input wire [%d:0]" % (RUN_BITS - 1), "run_bits"),
         ("output reg", "run_hit"),
         ("output reg [3:0]", "run_len"),
         ("output reg [3:0]", "run_value"),
+        ("output reg [3:0]", "run_miss_len"),
     ]
     for number, (kind, name) in enumerate(ports):
         emit("    %s %s%s" % (kind, name, "," if number < len(ports) - 1 else ""))
@@ -101,6 +111,7 @@ def main():
     emit("    token_len = 5'd0;")
     emit("    token_total = 5'd0;")
     emit("    token_ones = 2'd0;")
+    emit("    token_miss_len = 5'd0;")
     emit("    case (token_class)")
     # Class 5 is nC -2, the chroma DC of 4:2:2.
     classes = [[token[(cls * 17 + t) * 4:(cls * 17 + t + 1) * 4] for t in range(17)] for cls in range(5)]
@@ -121,6 +132,8 @@ def main():
                 emit("          token_total = 5'd%d;" % t)
                 emit("          token_ones = 2'd%d;" % o)
                 emit("        end")
+        for code in refused(codes):
+            emit("        %s: token_miss_len = 5'd%d;" % (pattern(code, TOKEN_BITS), len(code)))
         emit("        default: ;")
         emit("      endcase")
     emit("      default: ;")
@@ -133,6 +146,7 @@ def main():
     emit("    zeros_hit = 1'b0;")
     emit("    zeros_len = 4'd0;")
     emit("    zeros_value = 4'd0;")
+    emit("    zeros_miss_len = 4'd0;")
     emit("    case ({zeros_dc422, zeros_dc, zeros_index})")
     tables = [(0, index, zeros[(index - 1) * 16:index * 16]) for index in range(1, 16)]
     tables += [(1, index, zeros_dc[(index - 1) * 4:index * 4]) for index in range(1, 4)]
@@ -149,6 +163,8 @@ def main():
             emit("          zeros_len = 4'd%d;" % len(code))
             emit("          zeros_value = 4'd%d;" % value)
             emit("        end")
+        for code in refused(codes):
+            emit("        %s: zeros_miss_len = 4'd%d;" % (pattern(code, ZEROS_BITS), len(code)))
         emit("        default: ;")
         emit("      endcase")
     emit("      default: ;")
@@ -161,6 +177,7 @@ def main():
     emit("    run_hit = 1'b0;")
     emit("    run_len = 4'd0;")
     emit("    run_value = 4'd0;")
+    emit("    run_miss_len = 4'd0;")
     emit("    case (run_table)")
     for table in range(7):
         codes = runs[table * 15:(table + 1) * 15]
@@ -175,6 +192,8 @@ def main():
             emit("          run_len = 4'd%d;" % len(code))
             emit("          run_value = 4'd%d;" % value)
             emit("        end")
+        for code in refused(codes):
+            emit("        %s: run_miss_len = 4'd%d;" % (pattern(code, RUN_BITS), len(code)))
         emit("        default: ;")
         emit("      endcase")
     emit("      default: ;")
