@@ -90,7 +90,8 @@ static int code_te(cav *x, int v, int range)
     return !code_u(x, 1, !v);
 }
 
-/* one code of a prefix-free table of strings, NULL for unused entries */
+/* one code of a prefix-free table of strings, NULL for unused entries. Bits that no code starts with
+   are refused as soon as they are read. */
 static int code_vlc(cav *x, const char *const *codes, int n, int v)
 {
     char got[20];
@@ -102,11 +103,17 @@ static int code_vlc(cav *x, const char *const *codes, int n, int v)
         return v;
     }
     while (len < 19) {
+        int started = 0;
         got[len++] = (char)('0' + read_bit(x));
         got[len] = 0;
-        for (int i = 0; i < n; i++)
+        for (int i = 0; i < n; i++) {
             if (codes[i] && !strcmp(codes[i], got))
                 return i;
+            if (codes[i] && !strncmp(codes[i], got, (size_t)len))
+                started = 1;
+        }
+        if (!started)
+            break;
     }
     fail(x, EZ_ST_DEC_SYNTAX);
     return 0;
@@ -241,9 +248,14 @@ static int code_level(cav *x, int level, int *suffix_length, int bump, int32_t l
             code_u(x, suffix_size, (uint32_t)suffix);
         value = level;
     } else {
+        /* A level_prefix above 19 + bit_depth_minus8 leaves the range whatever its suffix, so it is
+           refused at its last zero bit. */
+        int depth_minus8 = 0;
+        while ((1 << (15 + depth_minus8)) < limit)
+            depth_minus8++;
         prefix = 0;
         while (!read_bit(x))
-            if (++prefix > 28)
+            if (++prefix > 19 + depth_minus8)
                 fail(x, EZ_ST_DEC_SYNTAX);
         code = (prefix < 15 ? prefix : 15) << sl;
         if (sl > 0 || prefix >= 14) {
