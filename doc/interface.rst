@@ -842,6 +842,14 @@ DEC_SYNTAX at the bottom MB. An mvd component must also fit the record's 16-bit
 field, from -32768 to 32767. An element outside its range ends the job with
 DEC_SYNTAX at its MB.
 
+In CAVLC a code that no entry of its table starts with (a coeff_token,
+total_zeros or run_before) is refused at the first bit that no entry
+continues, and a level_prefix above 19 + bit_depth_minus8 of the block's
+component is refused at its last zero bit, because no suffix brings such a
+level into range. A refused code or out-of-range element whose bits all lie
+before the rbsp_stop_one_bit is DEC_SYNTAX. One that would need the stop bit
+or bits after it is DEC_TRUNC.
+
 Each decoded MB is emitted as one record, in MB address order, only after all
 of it has been decoded. In MBAFF the record of a skipped top MB is held until
 the pair's mb_field_decoding_flag is known (after the bottom MB's
@@ -849,9 +857,11 @@ mb_skip_flag, and its mb_field_decoding_flag when coded) and carries that
 flag. If the job fails in the bottom MB of such a pair, the held top record is
 dropped and err_mb is the top MB's address, so the records output are exactly
 those of the MBs below err_mb, and mb_count counts them. This holds for every
-failure in the bottom MB, DEC_OUT_OVERFLOW included: when the bottom MB's
-record does not fit in out_cap, the held top record is dropped even if it
-would fit. After the last record the engine emits the trailer
+failure in the bottom MB, DEC_OUT_OVERFLOW included. A held top record is
+checked against out_cap together with its bottom MB's record, so when the
+pair's records do not fit the held top record is dropped even if it would fit
+alone, and a bottom MB that fails for another reason reports that status
+whatever out_cap is. After the last record the engine emits the trailer
 beat with ``tlast`` (stream queues) or writes it after the records
 (DRAM queues). Every job handed to the engine emits a trailer, an aborted
 or failed one too. A job completed without running (a descriptor error, a
