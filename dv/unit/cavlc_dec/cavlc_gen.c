@@ -265,6 +265,29 @@ void cv_pad(int bytes, int one_after)
         rbsp[rbsp_len++] = 0x80;
 }
 
+/* Puts the slice data bits given as a string of 0 and 1 (underscores skipped) in place of the coded
+   ones, then the stop bit and zero bits up to the byte boundary. */
+void cv_data(const char *bits)
+{
+    size_t n = strlen(bits), total = (size_t)hdr_bits + n + 1, q;
+    uint8_t *out = (uint8_t *)calloc((total + 7) / 8 + 1, 1);
+
+    for (q = 0; q < (size_t)hdr_bits; q++)
+        if (ez_bit_at(rbsp, q))
+            out[q >> 3] |= (uint8_t)(0x80 >> (q & 7));
+    for (size_t i = 0; i <= n; i++) {
+        if (i < n && bits[i] == '_')
+            continue;
+        if (i == n || bits[i] == '1')
+            out[q >> 3] |= (uint8_t)(0x80 >> (q & 7));
+        q++;
+    }
+    total = q;
+    free(rbsp);
+    rbsp = out;
+    rbsp_len = (total + 7) / 8;
+}
+
 /* Decodes the slice as it now stands; returns the status. */
 int cv_decode(int pic_size)
 {

@@ -47,6 +47,7 @@ module tb_cavlc_dec;
     input int bytes,
     input int one_after
   );
+  import "DPI-C" function void cv_data(input string bits);
   import "DPI-C" function int cv_decode(input int pic_size);
   import "DPI-C" function int cv_err_mb();
   import "DPI-C" function int cv_mb_count();
@@ -514,6 +515,9 @@ module tb_cavlc_dec;
     int loaded;  // taken from files by cv_load
     int kill_at;  // cycles from start to a kill, 0 for none
     int reset_at;  // cycles from start to a reset, 0 for none
+    string data;  // slice data bits in place of the coded ones, the stop bit left out
+    int expect_status;  // status from the interface specification, -1 for none
+    int expect_err_mb;
   } slice_t;
 
   longint metric_coeffs = 0;
@@ -588,6 +592,7 @@ module tb_cavlc_dec;
     if (s.cut > 0) cv_cut(s.cut);
     if (s.pad > 0) cv_pad(s.pad, s.pad_one);
     if (s.zeros > 0) cv_insert_zeros($urandom_range(cv_bits() - 1), s.zeros);
+    if (s.data != "") cv_data(s.data);
     pic = s.decode_pic_size > 0 ? s.decode_pic_size : s.pic_size;
     expected_status = cv_decode(pic);
     expected_mbs = cv_mb_count();
@@ -707,6 +712,12 @@ module tb_cavlc_dec;
     if (expected_status != EZ_ST_OK && flag_status >= 0)
       check(flag_mb == expected_err, s.name, $sformatf(
             "failing MB %0d, expected %0d", flag_mb, expected_err));
+    if (s.expect_status >= 0) begin
+      check(flags == s.expect_status, s.name, $sformatf(
+            "status %0h, the specification gives %0h", flags, s.expect_status));
+      check(flag_mb == s.expect_err_mb, s.name, $sformatf(
+            "failing MB %0d, the specification gives %0d", flag_mb, s.expect_err_mb));
+    end
     check(hold_bad == 0, s.name, "held header with beats before it, or behind another held header");
     check(expected_status != EZ_ST_OK || !hold_valid, s.name, "held header left at the slice end");
     check(headers == expected_mbs, s.name, $sformatf("%0d MBs, expected %0d", headers, expected_mbs
@@ -763,6 +774,9 @@ module tb_cavlc_dec;
     s.loaded = 0;
     s.kill_at = 0;
     s.reset_at = 0;
+    s.data = "";
+    s.expect_status = -1;
+    s.expect_err_mb = -1;
     return s;
   endfunction
 
@@ -1058,6 +1072,34 @@ module tb_cavlc_dec;
     end
   endtask
 
+  // REFUSED CODES AT THE STOP BIT
+  // A one-MB 4:0:0 I slice of I_16x16_0_0_0 (mb_type 1) with mb_qp_delta 0,
+  // whose DC block ends in a code that no table entry starts with, followed
+  // at once by the stop bit. Every bit of such a code lies before the stop
+  // bit, so it is DEC_SYNTAX. A code that reads the stop bit is DEC_TRUNC.
+  task automatic refused_codes();
+    slice_t s;
+    string  names [5] = '{"token_15", "token_16", "total_zeros_16", "run_before_11", "level_prefix_20"};
+    string  tails [5] = '{
+        "000000000000000",
+        "0000000000000000",
+        "010_0000000000000000",
+        "00100_0011_00000000000",
+        "000101_00000000000000000000"
+    };
+    for (int n = 0; n < 6; n++) begin
+      s = random_slice(n < 5 ? {"refused_", names[n]} : "token_past_stop", base_seed * 1000 + 1900 + n);
+      s.slice_type = EZ_SLICE_I;
+      whole_picture(s, 1, 1);
+      s.chroma = EZ_CHROMA_400;
+      // Fourteen zeros start a coeff_token of nC 0 that takes the stop bit.
+      s.data = {"0101", n < 5 ? tails[n] : "00000000000000"};
+      s.expect_status = n < 5 ? EZ_ST_DEC_SYNTAX : EZ_ST_DEC_TRUNC;
+      s.expect_err_mb = 0;
+      run_slice(s);
+    end
+  endtask
+
   // 4:2:2 AND 4:4:4 SLICES
   // They follow the 4:2:0 and 4:0:0 slices, so those keep their stimulus.
   task automatic slices_high(input int format, input int seed);
@@ -1188,6 +1230,7 @@ module tb_cavlc_dec;
     end else begin
       random_slices();
       check_corners();
+      refused_codes();
       slices_high(EZ_CHROMA_422, base_seed * 1000 + 1400);
       check_corners_422();
       slices_high(EZ_CHROMA_444, base_seed * 1000 + 1600);

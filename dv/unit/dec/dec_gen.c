@@ -601,8 +601,10 @@ int dec_gen(int seed, int width, int pic_size, int first_mb, int nmb, int chroma
     if (g_inject_kind == 2) m->blk[0].coeff[0] = g_depth_luma ? 1 << (15 + g_depth_luma) : 40000;
   }
   /* A P slice of skipped MBs up to one whose mvd is out of range: +32768
-   * (kind 3) or a suffix with twelve prefix ones (kind 4). */
-  g_bad_mvd = (g_inject_kind == 3 || g_inject_kind == 4) && g_inject_mb < g_nmb ? g_inject_kind : 0;
+   * (kind 3) or a suffix with twelve prefix ones (kind 4). Kind 5 is an
+   * MBAFF P slice whose first pair has a skipped top MB and a bottom MB with
+   * an mvd of +32768. */
+  g_bad_mvd = g_inject_kind >= 3 && g_inject_kind <= 5 && g_inject_mb < g_nmb ? g_inject_kind : 0;
   g_bad_mb = g_inject_mb;
   g_inject_kind = 0;
   return g_nmb;
@@ -633,8 +635,15 @@ void dec_inject(int kind, int mb_index) {
 /* P slice with an out-of-range mvd: mb_skip_flag and P_L0_16x16 bins, the
  * mvd_l0 x prefix and its UEG3 suffix, then filler bins and the flush. */
 static void enc_bad_mvd(void) {
-  int i, k, ones = g_bad_mvd == 3 ? 11 : 12, bits = g_bad_mvd == 3 ? 14 : 15;
-  for (i = 0; i < g_bad_mb; i++) {
+  int i, k, ones = g_bad_mvd == 4 ? 12 : 11, bits = g_bad_mvd == 4 ? 15 : 14;
+  /* The held top MB is dropped with its bottom MB, so no record is due. The
+   * bottom MB's skip flag and the pair's field flag see no neighbor. */
+  if (g_bad_mvd == 5) {
+    enc_bin(11, 1);
+    enc_bin(11, 0);
+    enc_bin(70, 0);
+  }
+  for (i = 0; i < g_bad_mb && g_bad_mvd != 5; i++) {
     uint32_t *h = new_beat();
     enc_bin(11, 1);
     enc_terminate(0);
@@ -642,7 +651,7 @@ static void enc_bad_mvd(void) {
     set_bits(h, 24, 1, 1);
     set_bits(h, 124, 4, 1);
   }
-  enc_bin(11, 0);
+  if (g_bad_mvd != 5) enc_bin(11, 0);
   enc_bin(14, 0);
   enc_bin(15, 0);
   enc_bin(16, 0);

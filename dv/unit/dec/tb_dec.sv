@@ -599,6 +599,8 @@ module tb_dec;
     int fe_error_at;
     int bad_offset;  // first nine bits set, an offset of 511
     int cavlc;
+    int mbaff;
+    string bits;  // CAVLC slice data bits in place of the generated slice, stop bit included
   } job_t;
 
   logic [127:0] expected[$];
@@ -627,7 +629,7 @@ module tb_dec;
     ));
     nbits = dec_encode();
     expected.delete();
-    record_beats = dec_beat_count();
+    record_beats = j.bits != "" ? 0 : dec_beat_count();
     for (int i = 0; i < record_beats; i++) begin
       logic [127:0] b;
       for (int w = 0; w < 4; w++) b[32*w+:32] = 32'(dec_beat_word(i, w));
@@ -636,6 +638,17 @@ module tb_dec;
     expected_bins = dec_bins();
     stream_bytes.delete();
     for (int i = 0; i < nbits / 8 - j.cut_bytes; i++) stream_bytes.push_back(8'(dec_byte(i)));
+    if (j.bits != "") begin
+      int k = 0;
+      stream_bytes.delete();
+      for (int i = 0; i < j.bits.len(); i++) begin
+        if (j.bits[i] == "_") continue;
+        if (k % 8 == 0) stream_bytes.push_back(8'd0);
+        if (j.bits[i] == "1") stream_bytes[k/8][7-k%8] = 1'b1;
+        k++;
+      end
+      expected_bins = 0;
+    end
     if (j.bad_offset != 0) begin
       stream_bytes[0] = 8'hff;
       stream_bytes[1] = stream_bytes[1] | 8'h80;
@@ -651,6 +664,7 @@ module tb_dec;
     job = '0;
     job[EZ_J_DESC+EZ_D_SLICE_TYPE+:2] = 2'(j.slice_type);
     job[EZ_J_DESC+EZ_D_ENTROPY] = j.cavlc != 0;
+    job[EZ_J_DESC+EZ_D_MBAFF] = j.mbaff != 0;
     job[EZ_J_DESC+EZ_D_SLICE_QP+:6] = 6'd26;
     job[EZ_J_DESC+EZ_D_CHROMA+:2] = 2'(j.chroma);
     job[EZ_J_DESC+EZ_D_DEPTH_LUMA+:EZ_DEPTH_W] = EZ_DEPTH_W'(depth_luma);
@@ -758,6 +772,8 @@ module tb_dec;
     j.fe_error_at = 0;
     j.bad_offset = 0;
     j.cavlc = 0;
+    j.mbaff = 0;
+    j.bits = "";
     return j;
   endfunction
 
@@ -1586,6 +1602,55 @@ module tb_dec;
       j.expect_status   = EZ_ST_DEC_SYNTAX;
       j.expect_err_mb   = 5;
       j.expect_mb_count = 3;
+      run_job(j);
+    end
+
+    // HELD TOP MB AND OUT_CAP
+    // A skipped top MB whose bottom MB fails reports the bottom MB's status at
+    // the top MB with no record, whatever out_cap is. Only the trailer fits in
+    // 16 bytes. The CAVLC slices are MBAFF P slices two MBs wide: a skip run
+    // of one, then a bottom MB with mb_type 31, and a skip run of eight, whose
+    // first pair does not fit in 32 bytes.
+    for (int cap = 0; cap < 3; cap++) begin
+      automatic int out_cap = cap == 0 ? 16 : cap == 1 ? 40 : 1200;
+      j = ok_job($sformatf("held_bad_mvd_cap_%0d", out_cap), base_seed * 4000 + 30 + cap, 2, 0, 2,
+                 1, 0, 0);
+      j.slice_type = 0;
+      j.mbaff = 1;
+      j.pic_size = 4;
+      j.out_cap = out_cap;
+      dec_inject(5, 1);
+      j.expect_status   = EZ_ST_DEC_SYNTAX;
+      j.expect_err_mb   = 0;
+      j.expect_mb_count = 0;
+      run_job(j);
+
+      j = ok_job($sformatf("held_cavlc_type_cap_%0d", out_cap), base_seed * 4000 + 33 + cap, 2, 0,
+                 2, 1, 0, 0);
+      j.slice_type = 0;
+      j.mbaff = 1;
+      j.cavlc = 1;
+      j.pic_size = 4;
+      j.out_cap = out_cap;
+      j.bits = "010_0_00000100000_1";
+      j.expect_status   = EZ_ST_DEC_SYNTAX;
+      j.expect_err_mb   = 0;
+      j.expect_mb_count = 0;
+      run_job(j);
+    end
+
+    for (int cap = 32; cap <= 48; cap += 8) begin
+      j = ok_job($sformatf("skipped_pair_cap_%0d", cap), base_seed * 4000 + 36 + cap, 2, 0, 8, 1, 0,
+                 0);
+      j.slice_type = 0;
+      j.mbaff = 1;
+      j.cavlc = 1;
+      j.pic_size = 8;
+      j.out_cap = cap;
+      j.bits = "0001001_1";
+      j.expect_status   = EZ_ST_DEC_OUT_OVERFLOW;
+      j.expect_err_mb   = cap < 48 ? 0 : 2;
+      j.expect_mb_count = cap < 48 ? 0 : 2;
       run_job(j);
     end
 
