@@ -90,7 +90,8 @@ static int code_te(cav *x, int v, int range)
     return !code_u(x, 1, !v);
 }
 
-/* one code of a prefix-free table of strings, NULL for unused entries */
+/* one code of a prefix-free table of strings, NULL for unused entries. Bits that no code starts with
+   are refused as soon as they are read. */
 static int code_vlc(cav *x, const char *const *codes, int n, int v)
 {
     char got[20];
@@ -249,12 +250,14 @@ static int code_level(cav *x, int level, int *suffix_length, int bump, int32_t l
             code_u(x, suffix_size, (uint32_t)suffix);
         value = level;
     } else {
-        /* A level_prefix is refused at the first zero past the longest that the depth allows, because no
-           suffix brings such a level back into range. */
-        int longest = ez_cavlc_level_prefix(2 * limit - 1, sl);
+        /* A level_prefix above 19 + bit_depth_minus8 leaves the range whatever its suffix, so it is
+           refused at its last zero bit. */
+        int depth_minus8 = 0;
+        while ((1 << (15 + depth_minus8)) < limit)
+            depth_minus8++;
         prefix = 0;
         while (!read_bit(x))
-            if (++prefix > longest)
+            if (++prefix > 19 + depth_minus8)
                 fail(x, EZ_ST_DEC_SYNTAX);
         code = (prefix < 15 ? prefix : 15) << sl;
         if (sl > 0 || prefix >= 14) {
