@@ -9,15 +9,15 @@ set clock_period 2083
 set io_fraction 0.333
 set io_max [expr {round($io_fraction * $clock_period)}]
 
-# Earliest input change
+# Input launch
 # An input is driven by a register of the neighboring unit, on the same clock tree as the registers
-# here, so it changes no earlier than the clock reaches a register plus that register's clock-to-Q.
-# The minimum delays are given from the clock pin of one of this unit's own registers, so that the
-# insertion delay follows the unit's tree at each corner. A fixed figure taken from the shallowest
-# tree at BC left the DMA's inputs short of hold by its whole insertion delay at WC (about 390 ps),
-# and the buffers that repaired it broke setup. The layout moves the reference to the register
-# that the tree reaches first, once the tree is built. The clock-to-Q is the fastest arc of
-# DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into 0.72 fF).
+# here, so it launches when the clock reaches that register. Both input delays are given from the
+# clock pin of one of this unit's own registers, so that the launch follows the unit's tree at
+# each corner, for setup as well as for hold. From the ideal edge, a setup check from a port would
+# gain the capture register's whole insertion delay (about 390 ps at WC in the DMA). The minimum
+# is that register's clock-to-Q, the fastest arc of DFFHQNx1 at BC (32.2 ps, 5 ps clock slew into
+# 0.72 fF), and the maximum is the port budget. The layout moves the reference to the register
+# that the tree reaches first, once the tree is built.
 set clock_to_q_min 32
 set launch_pins {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
@@ -42,7 +42,7 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # untimed here. The layout times it with the same delays once the clock tree is built.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports aresetn]]
-set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -max $io_max -clock clk -reference_pin [get_pins $launch_reference] $data_inputs
 set_input_delay -min $clock_to_q_min -clock clk -reference_pin [get_pins $launch_reference] $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]

@@ -15,13 +15,14 @@ foreach name {clock_period io_fraction io_max clock_to_q_min} {
   }
   $budget eval $line
 }
-set reset_max [$budget eval {set io_max}]
+set launch_max [$budget eval {set io_max}]
 set launch_min [$budget eval {set clock_to_q_min}]
 interp delete $budget
 
 # Earliest register
-# The minimum input delays move to the register that the tree now reaches first, at either corner,
-# so that no input is taken to change later than the earliest launch of a neighbor.
+# Both input delays of every input, the reset included, move to the register that the tree now
+# reaches first at either corner. Hold then takes no input to change later than the earliest launch
+# of a neighbor, and setup from a port gains no more than the skew of this unit's own tree.
 set earliest ""
 set earliest_arrival ""
 foreach pin [all_registers -edge_triggered -clock_pins] {
@@ -41,5 +42,5 @@ if {$earliest eq ""} {
 puts "input delays from [get_full_name $earliest], clock at $earliest_arrival"
 
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -max $launch_max -clock clk -reference_pin $earliest $inputs
 set_input_delay -min $launch_min -clock clk -reference_pin $earliest $inputs
-set_input_delay -max $reset_max -clock clk [get_ports aresetn]
