@@ -35,6 +35,9 @@ module ez_sched_regs (
     output wire [255:0] q_cpl_head,
     output wire [ 15:0] q_abort,
     output wire [ 15:0] q_disable,
+    output wire [ 15:0] q_desc_resize,
+    output wire [ 15:0] q_cpl_resize,
+    output wire [  3:0] resize_log2,
     input  wire [255:0] q_desc_head,
     input  wire [255:0] q_cpl_tail,
     input  wire [ 15:0] q_cached,
@@ -134,6 +137,9 @@ module ez_sched_regs (
   assign q_stream = 16'd0;
   assign q_abort = {14'd0, abort_reg};
   assign q_disable = {14'd0, disable_reg};
+  assign q_desc_resize = 16'd0;
+  assign q_cpl_resize = 16'd0;
+  assign resize_log2 = 4'd0;
   assign q_desc_base[639:40*USED] = {(640 - 40 * USED) {1'b0}};
   assign q_cpl_base[639:40*USED] = {(640 - 40 * USED) {1'b0}};
   assign q_desc_size[63:4*USED] = {(64 - 4 * USED) {1'b0}};

@@ -246,6 +246,9 @@ module ez_head_cache (
     case (owner_beat[1:0])
       2'd0: begin
         if (rd0_data[EZ_D_SLICE_TYPE+:2] == 2'd3) beat_bad = 1'b1;
+        if (!rd0_data[EZ_D_ENTROPY] && rd0_data[EZ_D_SLICE_TYPE+:2] != EZ_SLICE_I &&
+            rd0_data[EZ_D_INIT_IDC+:2] == 2'd3)
+          beat_bad = 1'b1;
         if (depth_bad || qp_bad) beat_bad = 1'b1;
         if (rd0_data[EZ_D_WIDTH+:10] == 10'd0 || rd0_data[EZ_D_WIDTH+:10] > 10'd512)
           beat_bad = 1'b1;
@@ -310,16 +313,18 @@ module ez_head_cache (
             end
 
             // The ring base and head are selected in one cycle and added in
-            // the next, to keep the 16-way choice out of the adder.
+            // the next, to keep the 16-way choice out of the adder. A fill
+            // dropped before its command is offered ends here, because the
+            // ring it would read may already have been moved or resized.
             S_ADDR: begin
               cmd_addr_reg[f] <= q_desc_base[40*queue_reg[f]+:40];
               head_reg[f]     <= q_desc_head[16*queue_reg[f]+:16];
-              state_reg[f]    <= S_ADDR_SUM;
+              state_reg[f]    <= q_drop[queue_reg[f]] ? S_IDLE : S_ADDR_SUM;
             end
 
             S_ADDR_SUM: begin
               cmd_addr_reg[f] <= desc_addr;
-              state_reg[f]    <= S_DESC_CMD;
+              state_reg[f]    <= q_drop[queue_reg[f]] ? S_IDLE : S_DESC_CMD;
             end
 
             S_DESC_CMD: if (cmd_fire && cmd_fill == f) state_reg[f] <= S_DESC_DATA;

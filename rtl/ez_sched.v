@@ -260,6 +260,9 @@ module ez_sched (
   wire [255:0] q_cpl_head;
   wire [ 15:0] q_abort;
   wire [ 15:0] q_disable;
+  wire [ 15:0] q_desc_resize;
+  wire [ 15:0] q_cpl_resize;
+  wire [  3:0] resize_log2;
   wire [255:0] q_desc_head;
   wire [255:0] q_cpl_tail;
   wire [ 15:0] q_cached;
@@ -309,6 +312,9 @@ module ez_sched (
       .q_cpl_head      (q_cpl_head),
       .q_abort         (q_abort),
       .q_disable       (q_disable),
+      .q_desc_resize   (q_desc_resize),
+      .q_cpl_resize    (q_cpl_resize),
+      .resize_log2     (resize_log2),
       .q_desc_head     (q_desc_head),
       .q_cpl_tail      (q_cpl_tail),
       .q_cached        (q_cached),
@@ -358,6 +364,9 @@ module ez_sched (
       .q_cpl_size         (q_cpl_size),
       .q_cpl_head         (q_cpl_head),
       .q_disable          (q_disable),
+      .q_desc_resize      (q_desc_resize),
+      .q_cpl_resize       (q_cpl_resize),
+      .resize_log2        (resize_log2),
       .q_take             (q_take),
       .stream_claim       (stream_claim),
       .claim_queue        (loader_queue),
@@ -504,7 +513,7 @@ module ez_sched (
       .q_desc_head  (q_desc_head),
       .q_posted     (posted),
       .q_take       (q_take),
-      .q_drop       (q_disable | q_unpick),
+      .q_drop       (q_disable | q_unpick | q_desc_resize),
       .q_block      (loader_busy ? (16'd1 << loader_queue) : 16'd0),
       .rd0_cmd_valid(rd0_cmd_valid),
       .rd0_cmd_ready(rd0_cmd_ready),
@@ -709,6 +718,9 @@ module ez_sched (
       .dec_cpl_data  (dec_cpl_data),
       .q_cpl_base    (q_cpl_base),
       .q_cpl_size    (q_cpl_size),
+      .q_cpl_tail    (q_cpl_tail),
+      .q_cpl_resize  (q_cpl_resize),
+      .resize_log2   (resize_log2),
       .wr0_cmd_valid (wr0_cmd_valid),
       .wr0_cmd_ready (wr0_cmd_ready),
       .wr0_cmd_addr  (wr0_cmd_addr),

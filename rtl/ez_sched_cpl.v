@@ -10,6 +10,9 @@ module ez_sched_cpl (
     dec_cpl_data,
     q_cpl_base,
     q_cpl_size,
+    q_cpl_tail,
+    q_cpl_resize,
+    resize_log2,
     wr0_cmd_valid,
     wr0_cmd_ready,
     wr0_cmd_addr,
@@ -46,6 +49,9 @@ module ez_sched_cpl (
 
   input wire [639:0] q_cpl_base;
   input wire [63:0] q_cpl_size;
+  input wire [255:0] q_cpl_tail;
+  input wire [15:0] q_cpl_resize;
+  input wire [3:0] resize_log2;
 
   output wire wr0_cmd_valid;
   input wire wr0_cmd_ready;
@@ -104,6 +110,7 @@ module ez_sched_cpl (
   endfunction
 
   wire out_push = (state_reg == S_HIGH) && wr0_ready;
+  wire [15:0] resize_mask = ring_mask(resize_log2);
 
   integer q;
   always @(posedge clk) begin
@@ -135,6 +142,14 @@ module ez_sched_cpl (
         end
         default: state_reg <= S_IDLE;
       endcase
+
+      // A CPL_SIZE write restarts CPL_TAIL at 0. Records still to be written
+      // keep their distance from it, so they go to the first slots of the new ring.
+      for (q = 0; q < 16; q = q + 1) begin
+        if (q_cpl_resize[q])
+          issue_reg[q] <= (issue_reg[q] + {15'd0, out_push && record_queue == q[3:0]} -
+              q_cpl_tail[16*q+:16] - {15'd0, event_valid && event_queue == q[3:0]}) & resize_mask;
+      end
     end
   end
 

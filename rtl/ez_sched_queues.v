@@ -11,6 +11,9 @@ module ez_sched_queues (
     q_cpl_size,
     q_cpl_head,
     q_disable,
+    q_desc_resize,
+    q_cpl_resize,
+    resize_log2,
     q_take,
     stream_claim,
     claim_queue,
@@ -58,6 +61,9 @@ module ez_sched_queues (
   input wire [63:0] q_cpl_size;
   input wire [255:0] q_cpl_head;
   input wire [15:0] q_disable;
+  input wire [15:0] q_desc_resize;
+  input wire [15:0] q_cpl_resize;
+  input wire [3:0] resize_log2;
 
   input wire [15:0] q_take;
   input wire stream_claim;  // a good stream-fed encode job was picked
@@ -105,6 +111,7 @@ module ez_sched_queues (
   reg [15:0] cpl_alloc_reg[0:QUEUES-1];  // next completion slot to reserve
   reg [15:0] cpl_tail_reg[0:QUEUES-1];
   wire [15:0] enc_unpick = enc_replace ? (16'd1 << enc_lookahead_queue) : 16'd0;
+  wire [15:0] resize_mask = ring_mask(resize_log2);
   integer q;
 
   always @(posedge clk) begin
@@ -126,6 +133,16 @@ module ez_sched_queues (
         end
         if (cpl_event_valid && cpl_event_queue == q[3:0])
           cpl_tail_reg[q] <= (cpl_tail_reg[q] + 16'd1) & ring_mask(q_cpl_size[4*q+:4]);
+
+        // Size writes come only while the queue is disabled, so no pick or
+        // replacement meets them. Completions still owed keep their reserved
+        // slots, counted from slot 0 of the new ring.
+        if (q_desc_resize[q]) desc_head_reg[q] <= 16'd0;
+        if (q_cpl_resize[q]) begin
+          cpl_tail_reg[q] <= 16'd0;
+          cpl_alloc_reg[q] <= (cpl_alloc_reg[q] - cpl_tail_reg[q] -
+              {15'd0, cpl_event_valid && cpl_event_queue == q[3:0]}) & resize_mask;
+        end
       end
     end
   end
@@ -216,10 +233,20 @@ module ez_sched_queues (
   wire enc_slot_free = enc_look_tail != enc_lookahead_index;
   wire dec_slot_free = dec_look_tail != dec_lookahead_index;
 
+  // A job picked before its descriptor ring was resized has no slot to go
+  // back to. Nothing of the queue is picked while that job is held, so the
+  // flag clears at the queue's next pick.
+  reg [15:0] resized_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) resized_reg <= 16'd0;
+    else resized_reg <= (resized_reg & ~q_take) | q_desc_resize;
+  end
+
   assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
-      |(elig_enc & live_enc_reg) && !loader_busy;
+      !resized_reg[enc_lookahead_queue] && |(elig_enc & live_enc_reg) && !loader_busy;
   assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] && dec_slot_free &&
-      |(elig_dec & live_dec_reg) && !loader_busy;
+      !resized_reg[dec_lookahead_queue] && |(elig_dec & live_dec_reg) && !loader_busy;
 
   // Both engines can send a job back in one cycle, to queues of either direction
   assign q_unpick = enc_unpick | (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);

@@ -34,8 +34,11 @@ module ez_sched_regs (
     output wire [639:0] q_cpl_base,
     output wire [ 63:0] q_cpl_size,
     output wire [255:0] q_cpl_head,
-    output wire [ 15:0] q_abort,      // pulse, the queue is disabled with it
-    output wire [ 15:0] q_disable,    // pulse on any 1 to 0 change of enable
+    output wire [ 15:0] q_abort,        // pulse, the queue is disabled with it
+    output wire [ 15:0] q_disable,      // pulse on any 1 to 0 change of enable
+    output wire [ 15:0] q_desc_resize,  // DESC_SIZE written, in the write cycle
+    output wire [ 15:0] q_cpl_resize,   // CPL_SIZE written, in the write cycle
+    output wire [  3:0] resize_log2,    // the size being written
 
     input wire [255:0] q_desc_head,
     input wire [255:0] q_cpl_tail,
@@ -118,6 +121,9 @@ module ez_sched_regs (
   end
 
   // WRITE DECODE
+  // A size write needs the strobe of its low byte, so the new size is here
+  assign resize_log2 = write_data[3:0];
+
   wire       write_in_queues = (write_addr[11:6] >= 6'd4) && (write_addr[11:6] < 6'd20);
   wire [3:0] write_queue = write_addr[9:6] - 4'd4;
   wire [5:0] write_offset = {write_addr[5:2], 2'b00};
@@ -196,6 +202,13 @@ module ez_sched_regs (
       wire [31:0] head_new = merge({16'd0, cpl_head_reg[g]}, write_data, write_mask);
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Size writes that reach the register, which restart the ring's indices
+      wire        desc_resize = hit_ring && (write_offset == EZ_QREG_DESC_SIZE) && write_strb[0];
+      wire        cpl_resize = hit_ring && (write_offset == EZ_QREG_CPL_SIZE) && write_strb[0];
+
+      assign q_desc_resize[g] = desc_resize;
+      assign q_cpl_resize[g] = cpl_resize;
+
       assign cfg_old[g] = {
         20'd0, weight_reg[g], 4'd0, stream_reg[g], batch_reg[g], decode_reg[g], enable_reg[g]
       };
@@ -245,15 +258,18 @@ module ez_sched_regs (
             desc_base_reg[g][31:0] <= {base_lo_new[31:4], 4'd0};
           if (hit_ring && write_offset == EZ_QREG_DESC_BASE_HI)
             desc_base_reg[g][39:32] <= base_hi_new[7:0];
-          if (hit_ring && write_offset == EZ_QREG_DESC_SIZE) desc_size_reg[g] <= size_new[3:0];
+          if (desc_resize) desc_size_reg[g] <= size_new[3:0];
           if (hit_ring && write_offset == EZ_QREG_CPL_BASE_LO)
             cpl_base_reg[g][31:0] <= {cpl_lo_new[31:4], 4'd0};
           if (hit_ring && write_offset == EZ_QREG_CPL_BASE_HI)
             cpl_base_reg[g][39:32] <= cpl_hi_new[7:0];
-          if (hit_ring && write_offset == EZ_QREG_CPL_SIZE) cpl_size_reg[g] <= cpl_size_new[3:0];
+          if (cpl_resize) cpl_size_reg[g] <= cpl_size_new[3:0];
 
-          if (hit && write_offset == EZ_QREG_DESC_TAIL) desc_tail_reg[g] <= tail_new[15:0];
-          if (hit && write_offset == EZ_QREG_CPL_HEAD) cpl_head_reg[g] <= head_new[15:0];
+          // A size write restarts both indices of its ring at slot 0
+          if (desc_resize) desc_tail_reg[g] <= 16'd0;
+          else if (hit && write_offset == EZ_QREG_DESC_TAIL) desc_tail_reg[g] <= tail_new[15:0];
+          if (cpl_resize) cpl_head_reg[g] <= 16'd0;
+          else if (hit && write_offset == EZ_QREG_CPL_HEAD) cpl_head_reg[g] <= head_new[15:0];
 
           // Error and drop counters, a write clears them
           if (cpl_event_valid && cpl_event_fail && cpl_event_queue == g)

@@ -65,6 +65,9 @@ module ez_sched_chk (
     input wire [255:0] q_cpl_head,
     input wire [ 63:0] q_cpl_size,
     input wire [255:0] q_cpl_tail,
+    input wire [255:0] q_cpl_issue,
+    input wire [ 15:0] q_desc_resize,
+    input wire [ 15:0] q_cpl_resize,
     input wire         record_issue,
     input wire [  3:0] record_queue,
     input wire [ 15:0] record_index,
@@ -279,6 +282,25 @@ module ez_sched_chk (
       assert property (@(posedge clk) disable iff (!aresetn) (q_desc_head[16*g+:16] & ~desc_mask) == 16'd0)
       else $error("queue %0d DESC_HEAD outside its ring", g);
 
+      cpl_tail_in_ring :
+      assert property (@(posedge clk) disable iff (!aresetn) (q_cpl_tail[16*g+:16] & ~cpl_mask) == 16'd0)
+      else $error("queue %0d CPL_TAIL outside its ring", g);
+
+      record_slot_in_ring :
+      assert property (@(posedge clk) disable iff (!aresetn) (q_cpl_issue[16*g+:16] & ~cpl_mask) == 16'd0)
+      else $error("queue %0d next completion slot outside its ring", g);
+
+      // A size write restarts both indices of the ring at 0
+      desc_indices_restart_on_resize :
+      assert property (@(posedge clk) disable iff (!aresetn) q_desc_resize[g] |=> q_desc_head[16*g+:16] == 16'd0 &&
+          q_desc_tail[16*g+:16] == 16'd0)
+      else $error("queue %0d DESC_HEAD or DESC_TAIL kept across a DESC_SIZE write", g);
+
+      cpl_indices_restart_on_resize :
+      assert property (@(posedge clk) disable iff (!aresetn) q_cpl_resize[g] |=> q_cpl_head[16*g+:16] == 16'd0 &&
+          q_cpl_tail[16*g+:16] == 16'd0)
+      else $error("queue %0d CPL_HEAD or CPL_TAIL kept across a CPL_SIZE write", g);
+
       wire [16:0] held = {1'b0, picked[g]} + {1'b0, (q_cpl_tail[16*g+:16] - q_cpl_head[16*g+:16]) & cpl_mask};
 
       cpl_within_capacity :
@@ -299,16 +321,37 @@ module ez_sched_chk (
   endgenerate
 
   // ONE COMPLETION PER PICK, IN PICK ORDER
-  // Every pick gets a record, so a queue's records follow its ring order.
+  // Every pick gets a record, so a queue's records follow its ring order. A
+  // DESC_SIZE write starts the order again at slot 0 once the records of the
+  // jobs picked from the old ring are out. Those follow the old ring's mask.
   logic [15:0] expect_index[16];
+  logic [15:0] unissued[16];  // picks whose record is not issued yet
+  logic [15:0] old_left[16];  // of those, picked before the last DESC_SIZE write
+  logic [15:0] old_mask[16];
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      for (int q = 0; q < 16; q++) expect_index[q] <= 16'd0;
+      for (int q = 0; q < 16; q++) begin
+        expect_index[q] <= 16'd0;
+        unissued[q]     <= 16'd0;
+        old_left[q]     <= 16'd0;
+        old_mask[q]     <= 16'd0;
+      end
     end else begin
-      if (record_issue) begin
-        expect_index[record_queue] <= (record_index + 16'd1) &
-            mask_of(q_desc_size[4*record_queue+:4]);
+      for (int q = 0; q < 16; q++) begin
+        automatic logic issued = record_issue && record_queue == q;
+        automatic logic [15:0] mask = (old_left[q] != 16'd0) ? old_mask[q] : mask_of(q_desc_size[4*q+:4]);
+        unissued[q] <= unissued[q] + {15'd0, q_take[q]} - {15'd0, q_unpick[q]} - {15'd0, issued};
+        if (issued) begin
+          expect_index[q] <= (old_left[q] == 16'd1) ? 16'd0 : (record_index + 16'd1) & mask;
+          if (old_left[q] != 16'd0) old_left[q] <= old_left[q] - 16'd1;
+        end
+        if (q_desc_resize[q]) begin
+          automatic logic [15:0] left = unissued[q] - {15'd0, issued};
+          if (left == 16'd0) expect_index[q] <= 16'd0;
+          old_left[q] <= left;
+          if (old_left[q] == 16'd0) old_mask[q] <= mask_of(q_desc_size[4*q+:4]);
+        end
       end
     end
   end
@@ -513,6 +556,9 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .q_cpl_head         (q_cpl_head),
     .q_cpl_size         (q_cpl_size),
     .q_cpl_tail         (q_cpl_tail),
+    .q_cpl_issue        (q_cpl_issue),
+    .q_desc_resize      (q_desc_resize),
+    .q_cpl_resize       (q_cpl_resize),
     .record_issue       (wr0_cmd_valid && wr0_cmd_ready),
     .record_queue       (u_cpl.record_queue),
     .record_index       (u_cpl.record_reg[31:16]),

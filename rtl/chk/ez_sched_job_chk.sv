@@ -60,8 +60,8 @@ module ez_sched_job_chk #(
   // RING SHADOW
   // Ring order, posting and completion room are held by ez_sched_order_chk.
   // Each queue's descriptor ring size is taken at its first enable. A queue
-  // whose ring changes later is left unchecked until reset, because ring
-  // positions are not defined across a resize.
+  // whose ring changes later is left unchecked until reset, because a resize
+  // starts the slots again at 0 while jobs of the old ring can still be held.
   logic             used     [QUEUES];
   logic             unchecked[QUEUES];
   logic [      3:0] desc_log2[QUEUES];
