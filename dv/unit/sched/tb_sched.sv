@@ -339,6 +339,8 @@ module tb_sched;
   end
 
   // INPUT PREFETCH COMMANDS
+  read_cmd_t rd0_log[$];
+  logic [39:0] wr0_log[$];
   read_cmd_t rd1_log[$];
   read_cmd_t rd2_log[$];
   logic [39:0] wr1_log[$];
@@ -373,6 +375,8 @@ module tb_sched;
   end
 
   always @(posedge clk) begin
+    if (rd0_cmd_valid && rd0_cmd_ready) rd0_log.push_back('{rd0_cmd_addr, rd0_cmd_len});
+    if (wr0_cmd_valid && wr0_cmd_ready) wr0_log.push_back(wr0_cmd_addr);
     if (rd1_cmd_valid && rd1_cmd_ready) rd1_log.push_back('{rd1_cmd_addr, rd1_cmd_len});
     if (rd2_cmd_valid && rd2_cmd_ready) rd2_log.push_back('{rd2_cmd_addr, rd2_cmd_len});
     if (rd2_cmd_valid && rd2_cmd_ready) rd2_asked.push_back(dec_job_ready);
@@ -828,6 +832,39 @@ module tb_sched;
     for (int i = 0; i < 4; i++) mem[addr+i] = len[8*i+:8];
   endtask
 
+  task automatic set_desc_field(input int q, input int slot, input int lsb, input int width,
+                                input logic [31:0] value);
+    logic [39:0] addr = desc_ring(q) + 40'(slot) * 64;
+    for (int b = 0; b < width; b++) mem[addr+(lsb+b)/8][(lsb+b)%8] = value[b];
+  endtask
+
+  // Descriptor reads and completion writes of queue q from log positions on,
+  // against rings of the given entries. Each queue owns a 4 KB descriptor area
+  // and a 1 KB completion area, so any access there is to its rings.
+  task automatic check_in_rings(input int q, input int rd_from, input int wr_from,
+                                input int desc_entries, input int cpl_entries);
+    for (int i = rd_from; i < rd0_log.size(); i++) begin
+      if (rd0_log[i].addr >= desc_ring(q) && rd0_log[i].addr < desc_ring(q) + 40'h1000 &&
+          rd0_log[i].addr >= desc_ring(q) + 40'(desc_entries) * 64)
+        fail($sformatf("q%0d descriptor read at %h, outside its %0d-entry ring", q,
+                       rd0_log[i].addr, desc_entries));
+    end
+    for (int i = wr_from; i < wr0_log.size(); i++) begin
+      if (wr0_log[i] >= cpl_ring(q) && wr0_log[i] < cpl_ring(q) + 40'h400 &&
+          wr0_log[i] >= cpl_ring(q) + 40'(cpl_entries) * 32)
+        fail($sformatf("q%0d completion written at %h, outside its %0d-entry ring", q,
+                       wr0_log[i], cpl_entries));
+    end
+  endtask
+
+  task automatic expect_indices(input int q, input int desc_head, input int desc_tail,
+                                input int cpl_tail, input int cpl_head, input string when);
+    expect_reg(qreg(q, EZ_QREG_DESC_HEAD), desc_head, {"DESC_HEAD ", when});
+    expect_reg(qreg(q, EZ_QREG_DESC_TAIL), desc_tail, {"DESC_TAIL ", when});
+    expect_reg(qreg(q, EZ_QREG_CPL_TAIL), cpl_tail, {"CPL_TAIL ", when});
+    expect_reg(qreg(q, EZ_QREG_CPL_HEAD), cpl_head, {"CPL_HEAD ", when});
+  endtask
+
   // The fake encoder reports an estimate past 32 bits that names the job.
   function automatic logic [EZ_EST_W-1:0] est_of(input logic [15:0] index);
     return EZ_EST_W'(64'h2345_0000_0000 + 64'(index) * 64'h1_0000_0101);
@@ -1004,11 +1041,13 @@ module tb_sched;
     int posted;
   } qos_queue_t;
 
-  // A queue restarted with empty rings at its current indices
+  // A queue restarted with empty rings. The size writes of the setup start
+  // its ring indices again, so they are read after it.
   task automatic fresh_queue(inout qos_queue_t r, input bit decode, input bit batch,
                              input int weight);
     logic [31:0] value;
     axil_write(qreg(r.q, EZ_QREG_CFG), 32'd0);
+    setup_queue(r.q, decode, batch, 0, weight, 6, 5);
     axil_read(qreg(r.q, EZ_QREG_DESC_HEAD), value);
     r.head = value;
     axil_write(qreg(r.q, EZ_QREG_DESC_TAIL), value);
@@ -1016,7 +1055,6 @@ module tb_sched;
     r.cpl = value;
     axil_write(qreg(r.q, EZ_QREG_CPL_HEAD), value);
     r.posted = 0;
-    setup_queue(r.q, decode, batch, 0, weight, 6, 5);
   endtask
 
   task automatic post_jobs(inout qos_queue_t r, input int count);
@@ -2027,11 +2065,11 @@ module tb_sched;
         fresh_queue(live, 0, 0, 1);
         fresh_queue(run, 0, 1, 1);
         axil_write(qreg(ring4, EZ_QREG_CFG), 32'd0);
+        setup_queue(ring4, 0, 1, 0, 1, 6, 2);
         axil_read(qreg(ring4, EZ_QREG_DESC_HEAD), value);
         head = value;
         axil_write(qreg(ring4, EZ_QREG_DESC_TAIL), head);
         axil_write(qreg(ring4, EZ_QREG_CPL_HEAD), 0);
-        setup_queue(ring4, 0, 1, 0, 1, 6, 2);
         post_jobs(run, 1);
         while (enc_jobs.size() == first) @(posedge clk);
         for (int n = 0; n < 3; n++) put_desc(ring4, (head + n) % 64, n, 64, 0);
@@ -2080,12 +2118,12 @@ module tb_sched;
         fresh_queue(run, 0, 1, 1);
         fresh_queue(batch, 0, 1, 1);
         axil_write(qreg(3, EZ_QREG_CFG), 32'd0);
+        setup_queue(3, 0, 0, 1, 1, 6, 5);
         axil_read(qreg(3, EZ_QREG_DESC_HEAD), value);
         live_head = value;
         axil_write(qreg(3, EZ_QREG_DESC_TAIL), live_head);
         axil_read(qreg(3, EZ_QREG_CPL_TAIL), value);
         axil_write(qreg(3, EZ_QREG_CPL_HEAD), value);
-        setup_queue(3, 0, 0, 1, 1, 6, 5);
         post_jobs(run, 1);
         while (enc_jobs.size() == first) @(posedge clk);
         post_jobs(batch, 1);
@@ -2301,6 +2339,153 @@ module tb_sched;
         $display("direction changed under a running job: completions in pick order");
       axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
       enc_run_cycles = 20;
+    end
+
+    // RING RESIZE
+    // Queue 6 runs twelve jobs on 16-entry rings and is cut to 4-entry rings
+    // while its next job waits as the lookahead job. Writing a ring size sets
+    // both indices of that ring to 0, so the held job completes into slot 0,
+    // the empty ring stays empty and nothing is read or written outside the
+    // new rings.
+    begin
+      automatic qos_queue_t live, run;
+      automatic int rd_from, wr_from, first;
+      automatic int errors_before = errors;
+      automatic int mine[$] = '{6};
+      automatic int got[$];
+      enc_run_cycles = 20;
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      setup_queue(6, 0, 1, 0, 1, 4, 4);
+      expect_indices(6, 0, 0, 0, 0, "after the first size writes");
+      for (int n = 0; n < 12; n++) put_desc(6, n, n, 64, 0);
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), 12);
+      wait_cpl_tail(6, 12, 400);
+      for (int n = 0; n < 12; n++) check_cpl(6, n, EZ_ST_OK, n, 0);
+      axil_write(qreg(6, EZ_QREG_CPL_HEAD), 12);
+
+      // Job 12 waits behind a long job of queue 9
+      live.q = 1;
+      run.q  = 9;
+      fresh_queue(live, 0, 0, 1);
+      fresh_queue(run, 0, 1, 1);
+      enc_run_cycles = 1500;
+      first = enc_jobs.size();
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      first = enc_jobs.size();
+      put_desc(6, 12, 12, 64, 0);
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), 13);
+      while (!(dut.u_enc.look_valid_reg && dut.u_enc.look_queue_reg == 4'd6)) @(posedge clk);
+      rd_from = rd0_log.size();
+      wr_from = wr0_log.size();
+
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      axil_write(qreg(6, EZ_QREG_DESC_SIZE), 2);
+      axil_write(qreg(6, EZ_QREG_CPL_SIZE), 2);
+      expect_indices(6, 0, 0, 0, 0, "after the size writes");
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), 12 % 4);
+      axil_write(qreg(6, EZ_QREG_CPL_HEAD), 12 % 4);
+      axil_write(qreg(6, EZ_QREG_CFG), 32'h0000_0005);
+      post_jobs(live, 1);
+      enc_run_cycles = 20;
+      wait_all_done(live, 400);
+      wait_all_done(run, 400);
+      wait_cpl_tail(6, 1, 400);
+      repeat (300) @(posedge clk);
+      check_cpl(6, 0, EZ_ST_OK, 12, 0);
+      expect_indices(6, 0, 0, 1, 0, "with the held job completed");
+      enc_order(first, mine, got);
+      if (got.size() != 1)
+        fail($sformatf("%0d jobs of queue 6 after the resize, one expected", got.size()));
+      check_in_rings(6, rd_from, wr_from, 4, 4);
+
+      // Six jobs round the new rings
+      axil_write(qreg(6, EZ_QREG_CPL_HEAD), 1);
+      for (int n = 0; n < 6; n++) begin
+        put_desc(6, n % 4, 20 + n, 64, 0);
+        axil_write(qreg(6, EZ_QREG_DESC_TAIL), (n + 1) % 4);
+        wait_cpl_tail(6, (n + 2) % 4, 200);
+        check_cpl(6, (n + 1) % 4, EZ_ST_OK, 20 + n, 0);
+        axil_write(qreg(6, EZ_QREG_CPL_HEAD), (n + 2) % 4);
+      end
+      expect_indices(6, 6 % 4, 6 % 4, 7 % 4, 7 % 4, "after six jobs");
+      check_in_rings(6, rd_from, wr_from, 4, 4);
+
+      // A CPL_SIZE write under a running job. The job completes into slot 0
+      // of the new completion ring, and the ring keeps its reserved slot.
+      enc_run_cycles = 600;
+      first = enc_jobs.size();
+      put_desc(6, 6 % 4, 26, 64, 0);
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), 7 % 4);
+      while (enc_jobs.size() == first) @(posedge clk);
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      rd_from = rd0_log.size();
+      wr_from = wr0_log.size();
+      axil_write(qreg(6, EZ_QREG_CPL_SIZE), 3);
+      expect_indices(6, 7 % 4, 7 % 4, 0, 0, "after a CPL_SIZE write under a running job");
+      enc_run_cycles = 20;
+      wait_cpl_tail(6, 1, 400);
+      check_cpl(6, 0, EZ_ST_OK, 26, 0);
+      axil_write(qreg(6, EZ_QREG_CFG), 32'h0000_0005);
+      for (int n = 0; n < 7; n++) begin
+        put_desc(6, (7 + n) % 4, 27 + n, 64, 0);
+        axil_write(qreg(6, EZ_QREG_DESC_TAIL), (8 + n) % 4);
+        wait_cpl_tail(6, (n + 2) % 8, 200);
+        check_cpl(6, (n + 1) % 8, EZ_ST_OK, 27 + n, 0);
+        axil_write(qreg(6, EZ_QREG_CPL_HEAD), (n + 2) % 8);
+      end
+      check_in_rings(6, rd_from, wr_from, 4, 8);
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      if (errors == errors_before)
+        $display("ring resize: indices start at 0, accesses inside the new rings");
+    end
+
+    // CABAC_INIT_IDC 3
+    // Out of range in CABAC P and B slices, on both engines. It is ignored in
+    // I slices and in CAVLC slices.
+    begin
+      automatic qos_queue_t enc_queue, dec_queue;
+      automatic int enc_first = enc_jobs.size();
+      automatic int dec_first = dec_jobs.size();
+      automatic int errors_before = errors;
+      automatic logic [1:0] types[6] = '{
+          EZ_SLICE_P, EZ_SLICE_B, EZ_SLICE_I, EZ_SLICE_P, EZ_SLICE_B, EZ_SLICE_P
+      };
+      automatic bit cavlc[6] = '{0, 0, 0, 1, 1, 0};
+      automatic logic [1:0] idc[6] = '{3, 3, 3, 3, 3, 2};
+      automatic bit refused[6] = '{1, 1, 0, 0, 0, 0};
+      enc_queue.q = 2;
+      dec_queue.q = 7;
+      fresh_queue(enc_queue, 0, 0, 1);
+      fresh_queue(dec_queue, 1, 0, 1);
+      for (int k = 0; k < 6; k++) begin
+        for (int decode = 0; decode < 2; decode++) begin
+          automatic int q = decode ? dec_queue.q : enc_queue.q;
+          automatic int slot = ((decode ? dec_queue.head : enc_queue.head) + k) % 64;
+          put_desc(q, slot, k, 64, 0);
+          set_desc_field(q, slot, EZ_D_SLICE_TYPE, 2, types[k]);
+          set_desc_field(q, slot, EZ_D_ENTROPY, 1, cavlc[k]);
+          set_desc_field(q, slot, EZ_D_INIT_IDC, 2, idc[k]);
+        end
+      end
+      enc_queue.posted = 6;
+      dec_queue.posted = 6;
+      axil_write(qreg(enc_queue.q, EZ_QREG_DESC_TAIL), (enc_queue.head + 6) % 64);
+      axil_write(qreg(dec_queue.q, EZ_QREG_DESC_TAIL), (dec_queue.head + 6) % 64);
+      wait_all_done(enc_queue, 400);
+      wait_all_done(dec_queue, 400);
+      for (int k = 0; k < 6; k++) begin
+        automatic logic [7:0] status = refused[k] ? EZ_ST_DESC_ERR : EZ_ST_OK;
+        check_cpl(enc_queue.q, (enc_queue.cpl + k) % 32, status, k, 0);
+        check_cpl(dec_queue.q, (dec_queue.cpl + k) % 32, status, k, 1);
+      end
+      if (enc_jobs.size() != enc_first + 4 || dec_jobs.size() != dec_first + 4)
+        fail($sformatf("%0d encode and %0d decode jobs ran, 4 of each expected",
+                       enc_jobs.size() - enc_first, dec_jobs.size() - dec_first));
+      axil_write(qreg(enc_queue.q, EZ_QREG_CFG), 32'd0);
+      axil_write(qreg(dec_queue.q, EZ_QREG_CFG), 32'd0);
+      if (errors == errors_before)
+        $display("cabac_init_idc 3: refused in CABAC P and B slices only");
     end
 
     repeat (50) @(posedge clk);
