@@ -291,8 +291,9 @@ while it is enabled are ignored. Ring indices count modulo the ring size, and
 a ring holds at most its size minus one entries: the descriptor ring is empty
 when DESC_HEAD equals DESC_TAIL, and the completion ring is empty when
 CPL_HEAD equals CPL_TAIL. Writing DESC_SIZE sets DESC_HEAD and DESC_TAIL to
-0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. The host must not
-move CPL_HEAD past CPL_TAIL.
+0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. Completions still
+owed by a disabled queue's running or lookahead jobs at a CPL_SIZE write go to
+the new ring from slot 0. The host must not move CPL_HEAD past CPL_TAIL.
 
 Jobs and queues
 ---------------
@@ -388,7 +389,8 @@ soon as the running job's last MB has been decoded. From that cycle on the
 lookahead job is no longer replaced. A live lookahead job and one whose
 queue is aborted are never replaced, and neither is a job whose ring slot the
 host has posted over since the pick (DESC_TAIL equal to the job's index),
-because moving DESC_HEAD back would make the full ring read empty. On a replacement:
+because moving DESC_HEAD back would make the full ring read empty, or a job
+picked before a DESC_SIZE write of its queue. On a replacement:
 
 * The read client of the engine's input frees the replaced job's buffer
   space at once. Its write pointer goes back to the end of the running job's
@@ -689,7 +691,8 @@ A completion is 32 bytes, aligned to 32 bytes.
      - est_bits[31:0]
      - Slice estimate in 1/256 bit (encode CABAC), exact coded bits of
        slice_data() and the rbsp_stop_one_bit times 256 (encode CAVLC), 0 for
-       decode. The field is 46 bits and never wraps
+       decode. A job that does not end OK reports a partial estimate, which
+       is not defined. The field is 46 bits and never wraps
        (bits 95:82 hold the rest). A regular bin
        is priced like a rate query lane, from the context state that the
        arithmetic encoder reads for that bin. A terminate bin of 0 costs 2.
@@ -811,10 +814,11 @@ one must be below pic_size_in_mbs. A record is invalid (ENC_RECORD) if:
 * mb_type is 4 (P_8x8ref0) in a CABAC P slice, which CABAC cannot code,
 * transform_size_8x8_flag is set where the syntax does not code it (an inter
   MB with a luma CBP of 0 included),
-* in a CABAC slice, an MB with transform_size_8x8_flag set has a luma CBP bit
-  set but no category 5 block for that 8x8 block, because a CABAC 8x8 block
-  carries no coded_block_flag (CAVLC codes such a block as four empty 4x4
-  blocks),
+* in a CABAC slice of ChromaArrayType 0 to 2, an MB with
+  transform_size_8x8_flag set has a luma CBP bit set but no category 5 block
+  for that 8x8 block, because such an 8x8 block carries no coded_block_flag
+  (CAVLC codes it as four empty 4x4 blocks, and 4:4:4 CABAC codes its
+  coded_block_flag as 0),
 * a block beat names a category or index that the MB type and CBP do not
   allow, repeats or goes back in syntax order, or has a zero significance
   map or bits at or above the category's coefficient count,

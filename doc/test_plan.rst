@@ -1301,9 +1301,9 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 64 rows. Of these, 56 run in CI and are killed by their
-tests, 6 are proved equivalent (M11, M16, M23, M39, M58 and M68) and 2 are
-waived with the reason given in the row (M37 and M43). A kill must come from
+The table holds 74 rows. Of these, 65 run in CI and are killed by their
+tests, 7 are proved equivalent (M11, M16, M23, M39, M58, M68 and M80) and 2
+are waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
 or a wall-clock time-out says nothing about the fault. Every unit testbench
 therefore bounds its waits in cycles. The decoder, CAVLC and packer
@@ -1350,6 +1350,12 @@ of the residual window's slot map. M72 first survived, because no
 interlaced slice failed in the bottom MB after a skipped top, so
 ``dec_il_1`` and ``dec_il_2`` now also cut MBAFF P slices with most MBs
 skipped and check that a held top record was dropped.
+
+Rows M74 to M88 were drawn in the same way on the lines that 4:2:2 and 4:4:4
+coding added or changed. The record emitter now charges a held top record to
+out_cap together with its bottom MB, which removed the line of M72 (the count
+given back when a held record was dropped), so that row left the table. The
+rows of lines that later changes moved follow their unchanged text.
 
 Layout and gate level
 ---------------------

@@ -309,9 +309,9 @@ module ez_rate_est (
     end
   end
 
-  // The encoder's done follows its end token, which leaves the encoder at
-  // least five cycles after the last bundle was tapped, so the sum is
-  // complete when the done arrives.
+  // The done of a slice coded to its end comes at least five cycles after
+  // the last bundle was tapped, so the sum is complete. A job that fails
+  // can end sooner, and its estimate is then partial.
   always @(posedge clk) begin
     if (!aresetn) begin
       done_valid <= 1'b0;

@@ -234,7 +234,7 @@ package ez_tb_pkg;
       return make_cavlc_hi_test(name, env);
       "dec_rules_held", "dec_rules_pair_cap", "dec_rules_refused":
       return make_dec_rules_test(name, env);
-      "chk_cavlc_abort": return make_checker_test(name, env);
+      "chk_cavlc_abort", "chk_pcm_short": return make_checker_test(name, env);
       "ring_resize", "enc_missing_8x8", "rate_first_mb", "desc_init_idc":
       return make_host_rules_test(name, env);
       default: return null;

@@ -47,12 +47,62 @@ class ez_test_chk_cavlc_abort extends ez_test;
   endtask
 endclass
 
+// CABAC I slices of 2 to 8 MBs whose last record is an I_PCM record cut after some sample beats.
+// The encoder's done then reaches the rate estimator with bundles still in its pipeline. Each
+// failing job is followed by a good one on the same queue, whose estimate the scoreboard compares
+// with the model. The failing job's est_bits is not defined.
+class ez_test_chk_pcm_short extends ez_test;
+  function new(ez_env env);
+    super.new(env);
+  endfunction
+
+  function ez_job pcm_short_job();
+    ez_slice slice = small_slice(8);
+    ez_job job = env.new_job("pcm_short", slice, 0, 0);
+    int last_start;
+    int beats;
+    slice.width = 4;
+    slice.height = 2;
+    slice.first_mb = 0;
+    slice.mb_count = $urandom_range(8, 2);
+    slice.chroma = 1;
+    slice.pcm_pct = 100;
+    env.model_setup(slice);
+    void'(ez_model_gen_slice(slice.gen_seed));
+    beats = ez_model_buf_len(EZ_BUF_REC);
+    last_start = ez_model_rec_start(EZ_BUF_REC, slice.mb_count - 1);
+    void'(ez_model_write_header());
+    ez_model_buf_truncate(EZ_BUF_REC, $urandom_range(beats - 1, last_start + 2));
+    job.write_out = 0;
+    job.status = ez_model_encode();
+    env.finish_encode_job(job, slice);
+    return job;
+  endfunction
+
+  virtual task body();
+    env.host.setup_queue(3, 0, 0);
+    for (int i = 0; i < 12; i++) begin
+      ez_job job = pcm_short_job();
+      if (job.status != EZ_ST_ENC_SHORT)
+        ez_log::error($sformatf("%s: the model gives status %h", job.name, job.status));
+      env.post(3, job);
+      env.post(3, small_job(0, 0, 8));
+    end
+    env.wait_done(max_cycles);
+  endtask
+endclass
+
 function automatic ez_test make_checker_test(string name, ez_env env);
   ez_test_chk_cavlc_abort cavlc_abort;
+  ez_test_chk_pcm_short pcm_short;
   case (name)
     "chk_cavlc_abort": begin
       cavlc_abort = new(env);
       return cavlc_abort;
+    end
+    "chk_pcm_short": begin
+      pcm_short = new(env);
+      return pcm_short;
     end
     default: return null;
   endcase

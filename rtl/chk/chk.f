@@ -23,3 +23,4 @@ rtl/chk/ez_sched_order_chk.sv
 rtl/chk/ez_sched_arb_chk.sv
 rtl/chk/ez_axis_in_order_chk.sv
 rtl/chk/ez_sched_engine_order_chk.sv
+rtl/chk/ez_rate_end_chk.sv

@@ -5,9 +5,6 @@ module ez_rate_est_chk (
     input wire        query_valid,
     input wire        resp_valid,
     input wire        job_start,
-    input wire        e1_valid,
-    input wire        e1_align_valid,
-    input wire        e2_valid,
     input wire        e3_valid,
     input wire [45:0] estimate,  // est_bits, EZ_EST_W wide
     input wire        tap_end,
@@ -46,11 +43,6 @@ module ez_rate_est_chk (
   assert property (@(posedge clk) disable iff (!aresetn) aresetn && tap_end |=> done_valid)
   else $error("estimate done not in the cycle after the encoder's done");
 
-  drained_at_end :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      tap_end |-> !e1_valid && !e1_align_valid && !e2_valid && !e3_valid)
-  else $error("encoder's done while bins are still being priced");
-
 endmodule
 
 bind ez_rate_est ez_rate_est_chk u_ez_rate_est_chk (
@@ -59,9 +51,6 @@ bind ez_rate_est ez_rate_est_chk u_ez_rate_est_chk (
     .query_valid   (query_valid),
     .resp_valid    (resp_valid),
     .job_start     (job_start),
-    .e1_valid      (e1_valid_reg),
-    .e1_align_valid(e1_align_valid_reg),
-    .e2_valid      (e2_valid_reg),
     .e3_valid      (e3_valid_reg),
     .estimate      (estimate),
     .tap_end       (tap_end),
