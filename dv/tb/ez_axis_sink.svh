@@ -7,10 +7,11 @@ class ez_axis_sink;
   int packets_taken;
 
   // PORT PROBES
-  // First beat and trailer of each packet, by queue and ring slot of the trailer
+  // First beat and trailer of each packet, by queue and ring slot of the trailer, in arrival
+  // order, because a ring size write starts the slots again from 0
   realtime open_first[16];
-  realtime packet_first[int];
-  realtime packet_last[int];
+  realtime packet_first[int][$];
+  realtime packet_last[int][$];
 
   bit prev_wait;
   bit [132:0] prev_beat;
@@ -58,8 +59,8 @@ class ez_axis_sink;
     beats_taken++;
     if (vif.tlast) begin
       int key = packet_key(tid, vif.tdata[EZ_R_T_INDEX+:16]);
-      packet_first[key] = open_first[tid];
-      packet_last[key] = $realtime;
+      packet_first[key].push_back(open_first[tid]);
+      packet_last[key].push_back($realtime);
       packets_taken++;
       sb.stream_packet(open_packet[tid]);
       open_packet[tid] = null;

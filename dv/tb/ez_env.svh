@@ -1147,15 +1147,33 @@ class ez_env;
     return mem.first_read(job.in_addr());
   endfunction
 
+  // Packets of one queue and slot arrive in the order their jobs were posted.
+  function int packet_turn(ez_job job);
+    int turn = 0;
+    foreach (posted[i]) begin
+      if (posted[i] == job) break;
+      if (posted[i].decode && posted[i].stream && posted[i].queue == job.queue &&
+          posted[i].index == job.index)
+        turn++;
+    end
+    return turn;
+  endfunction
+
   function realtime output_first(ez_job job);
     int key = sink.packet_key(job.queue, job.index);
-    if (job.decode && job.stream) return sink.packet_first.exists(key) ? sink.packet_first[key] : -1.0;
+    int turn = packet_turn(job);
+    if (job.decode && job.stream)
+      return sink.packet_first.exists(key) && turn < sink.packet_first[key].size() ?
+          sink.packet_first[key][turn] : -1.0;
     return mem.line_written(job.out_addr());
   endfunction
 
   function realtime output_last(ez_job job);
     int key = sink.packet_key(job.queue, job.index);
-    if (job.decode && job.stream) return sink.packet_last.exists(key) ? sink.packet_last[key] : -1.0;
+    int turn = packet_turn(job);
+    if (job.decode && job.stream)
+      return sink.packet_last.exists(key) && turn < sink.packet_last[key].size() ?
+          sink.packet_last[key][turn] : -1.0;
     if (job.decode) return mem.line_written(job.out_addr() + 16 * job.expect_records.size() - 16);
     return mem.line_written(job.out_addr() + job.expect_bytes.size() - 1);
   endfunction
