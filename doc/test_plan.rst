@@ -1389,7 +1389,7 @@ built and timed from then on with the same delays (``syn/post_cts.tcl``),
 which also moves the input delays' reference to the earliest register once
 the tree exists. Every unit with SRAM tiles places them by one rule
 (``syn/macro_place.tcl``): columns in pairs with their pin edges facing a
-channel of cells, every pin centred on an M4 track, and a thin M5
+channel of cells, every pin centred on an M4 and an M5 track, and a thin M5
 obstruction over each pin edge, so that the router reaches the pins on M4
 without a via whose landing would come within spacing of the tile's own
 power rails.

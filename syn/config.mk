@@ -17,9 +17,10 @@ MACROS = fakeram7_256x256 fakeram_256x128 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# The script places the tiles in columns facing channels of cells, each pin on an M4 track, and
-# keeps vias off the pins. A wider halo does not help, because the violations came from the vias
-# on the pins and not from crowding (6 um in place of 2 um left the DMA 1,842 of its 2,879).
+# The script places the tiles in columns facing channels of cells, each pin centred on an M4 and
+# an M5 track, and keeps vias off the pins. A wider halo does not help, because the violations came
+# from the vias on the pins and not from crowding (6 um in place of 2 um left the DMA 1,842 of its
+# 2,879).
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 export MACRO_PLACE_HALO = 2 2
 

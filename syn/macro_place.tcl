@@ -5,6 +5,11 @@
 #
 # The tiles stand in columns with their pin edges facing a channel of cells and every pin centred
 # on an M4 track. They are never turned by 90 degrees, which would put the pins across the tracks.
+#
+# Every pin is also centred on an M5 track. The column positions follow the die, and where an M5
+# track fell 4 nm inside the pin edge the router put vias there through the obstruction, with M4
+# patches reaching the rail ends (76 violations in the record emitter). A via on a track through
+# the middle of the pin is refused, so the router reaches the pin on M4.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -26,6 +31,7 @@ set edge_gap 1.0
 set m4 [[ord::get_db_tech] findLayer M4]
 lassign [[$block findTrackGrid $m4] getGridPatternY 0] m4_origin m4_count m4_pitch
 set m5 [[ord::get_db_tech] findLayer M5]
+lassign [[$block findTrackGrid $m5] getGridPatternX 0] m5_origin m5_count m5_pitch
 set keep_out [tile_um 0.1]
 
 # TILES
@@ -37,20 +43,23 @@ foreach inst [$block getInsts] {
 }
 set tiles [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $tiles]
 
-# Farthest start of a signal pin from the left edge, and the lowest pin centre, in R0.
+# Farthest start of a signal pin from the left edge, the pin centre from that edge, and the lowest
+# pin centre, in R0.
 proc pin_frame {master} {
   set start_x 0
+  set centre_x 0
   set low_y [$master getHeight]
   foreach mterm [$master getMTerms] {
     if {[$mterm getSigType] in {POWER GROUND}} continue
     foreach mpin [$mterm getMPins] {
       foreach box [$mpin getGeometry] {
         set start_x [expr {max($start_x, [$box xMin])}]
+        set centre_x [expr {max($centre_x, ([$box xMin] + [$box xMax]) / 2)}]
         set low_y [expr {min($low_y, ([$box yMin] + [$box yMax]) / 2)}]
       }
     }
   }
-  return [list $start_x $low_y]
+  return [list $start_x $centre_x $low_y]
 }
 
 # COLUMNS
@@ -89,7 +98,7 @@ set placed 0
 set index 0
 foreach inst $tiles {
   set master [$inst getMaster]
-  lassign [pin_frame $master] pin_x pin_y
+  lassign [pin_frame $master] pin_x pin_centre_x pin_y
   if {$pin_x != 0} {
     error "macro_place: [$master getName] has signal pins off its left edge"
   }
@@ -106,6 +115,13 @@ foreach inst $tiles {
   }
   set y [expr {[$core yMin] + $pitch_y + $row * ($height + $pitch_y)}]
   incr index
+
+  if {$orient == "MY"} {
+    set pin_centre [expr {$x + [$master getWidth] - $pin_centre_x - $m5_origin}]
+  } else {
+    set pin_centre [expr {$x + $pin_centre_x - $m5_origin}]
+  }
+  set x [expr {$x + ($m5_pitch - $pin_centre % $m5_pitch) % $m5_pitch}]
 
   if {$orient == "MY"} {
     set pin_edge [expr {$x + [$master getWidth]}]

@@ -235,9 +235,9 @@ them, which sent every net across a pair of columns over the tiles on M6.
 Every unit with SRAM tiles (the scheduler, the DMA, the stream input, the
 binarizer, the CAVLC encoder, the record emitter and the decoder's neighbor
 store) places them by one rule, in columns whose pin edges face a channel
-of cells, with each pin on an M4 track and vias kept off the pins. The
-minimum input delays are timed from the unit's own earliest register, so
-hold buffers fell from up to 31% of a unit's cells to at most 8.3% in
-release 1.0. They are at most 10.1% in the table above, in the neighbor
+of cells, with each pin centred on an M4 and an M5 track and vias kept off
+the pins. The minimum input delays are timed from the unit's own earliest
+register, so hold buffers fell from up to 31% of a unit's cells to at most
+8.3% in release 1.0. They are at most 10.1% in the table above, in the neighbor
 store, whose 28 tiles spread its clock tree, so that 1,299 of its 1,543
 hold buffers were added after global routing on paths from its inputs.
