@@ -8,8 +8,7 @@
 #
 # Every pin is also centred on an M5 track. The column positions follow the die, and where an M5
 # track fell 4 nm inside the pin edge the router put vias there through the obstruction, with M4
-# patches reaching the rail ends (76 violations in the record emitter). A via on a track through
-# the middle of the pin is refused, so the router reaches the pin on M4.
+# patches reaching the rail ends (76 violations in the record emitter).
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
