@@ -73,32 +73,53 @@ kinds.
    * - Decode bin loop at the edge of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin).
        On the RTL of release 1.2 its estimate of the layout meets that with
-       3 ps to spare, but a run on nearly the same RTL (before the shared
+       7 ps to spare, but a run on nearly the same RTL (before the shared
        record functions and the request-kind change) missed it by 20 ps,
        and release 1.1 missed by 115 ps. The 2,083 ps clock is met in every
-       run. The latest path runs from the parser's inter select
-       (``src_inter_reg``) through the arithmetic decoder to the parser's
-       halt flag (``halted_reg``). The window slots do not hold their rLPS
+       run. The latest path runs from the parser's inter slot
+       (``slot_a_reg``) through the arithmetic decoder to the residual
+       parser's state (``state_b0_reg``). The window slots do not hold their rLPS
        rows, so the arithmetic decoder still reads rangeTabLPS after the
        parser's request multiplexer, and the bit buffer hands the loop a
        64-bit register shifted by the registered used count rather than a
        window selected after both used counts. Holding the rows needs
        request ports through the parser. The decode engine's own layout
-       meets the clock at both corners (``make pnr``, +145.5 ps of setup
-       slack at WC on the same loop, +136.8 ps in release 1.1).
+       meets the clock at both corners (``make pnr``, +144.3 ps of setup
+       slack at WC, +136.8 ps in release 1.1).
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run these worst endpoints are short of
-       208 ps against 2,083 ps: the decode engine (-220 ps, on the CAVLC
-       decoder's level registers and bit buffer fill), the decoder front end
-       (+38 ps, its fill count), the scheduler (+56 ps, the head cache's row
-       count), the DMA (+58 ps, a read client's buffer count), the binarizer
-       (+77 ps), the CAVLC encoder (+82 ps), the record reader (+103 ps),
-       the decoder's neighbor store (+156 ps), the stream input (+156 ps)
-       and the arithmetic encoder (+205 ps). These figures move by hundreds
-       of picoseconds between runs (the front end read -472 ps and the DMA
-       -391 ps in the run before, on RTL of theirs that did not change).
-       The layout estimate of the whole design, which buffers those nets,
-       meets 1,875 ps, and every unit meets the clock in its own layout.
+       208 ps against 2,083 ps: the decode engine (-341 ps, the parser's
+       pair context from the arithmetic decoder), the decoder front end
+       (-244 ps, its fill count), the DMA (-224 ps, a read client's buffer
+       count), the scheduler (-5 ps, a completion issue register from the
+       register write address), the context memory (+10 ps, an init
+       product), the record emitter (+17 ps), the record reader (+74 ps),
+       the CAVLC encoder (+80 ps), the binarizer (+96 ps), the stream input
+       (+118 ps) and the decoder's neighbor store (+168 ps). These figures
+       move by hundreds of picoseconds between runs (the front end read
+       -472 ps and +38 ps in earlier runs, on RTL of its own that did not
+       change). The layout estimate of the whole design, which buffers
+       those nets, meets 1,875 ps, and every unit but the scheduler meets
+       the clock in its own layout.
+   * - Scheduler short of the clock in its own layout
+     - ``make pnr PNR_UNIT=ez_sched`` misses setup at WC by 38.5 ps (BC
+       setup and hold at both corners are met). The path crosses the unit
+       from port to port: the stream head (``sx_head_tid``) makes a live
+       stream-fed queue eligible, which replaces a batch lookahead job and
+       takes back its input through ``rd1_rewind`` in the same cycle. The
+       unit's budget gives each port a third of the period and starts every
+       input after the insertion delay of the unit's earliest register
+       (189 ps here), so such a path keeps less than a third of the period
+       for its logic. The same RTL met with +13.6 ps before the SRAM tile
+       columns were moved onto the M5 tracks, a 16 nm shift that changed the
+       clock tree. A trial that registered the eligibility seen by the
+       replacement removed the path but moved the cycle from which a live
+       job can no longer replace the lookahead job, which the scheduler's
+       unit tests check against the interface specification, and then the
+       reset to ``s_axil_arready`` fell 4.8 ps short on the same budget.
+       Both paths are port to port, and the full design's synthesis
+       estimate, which times them between the real neighbors, meets
+       1,875 ps.
    * - CI run longer than half an hour
      - ``.ci/run`` took 36 minutes on 8 cores for 387 checks with 4:2:2 and
        4:4:4 coding (47 minutes in release 1.1, 33 in release 1.0). The
@@ -185,6 +206,12 @@ kinds.
        unequal depths, is not wrapped, and the random 4:2:2 and 4:4:4 tests
        give I_PCM only at depths that ffmpeg decodes. Such slices are checked
        against the model on both paths and in loopback only.
+   * - Refused CAVLC level_prefix tested only at the refusal length
+     - ``dec_rules_refused`` ends 8-bit slices in a level_prefix of 20 zeros
+       with the stop bit 20 to 22 bits after its first bit, and
+       ``cavlc_dec_1`` refuses one at 20 zeros. No test ends a slice inside
+       the suffix of a level_prefix that is still in range (DEC_TRUNC), or
+       refuses one at a depth above 8 bits.
    * - Planted fault M39 proved only to 8 steps
      - M39 changes the reset value of the CAVLC encoder's
        ``beats_done_reg``, which the MB layer loads from the header beat

@@ -1378,15 +1378,16 @@ runs before the target fails.
 The same constraints serve the top and every unit. Every port but the clock
 has a minimum and a maximum delay. A unit's ports are nets between units, so
 the far side of each port is given a third of the period (694 ps) for setup,
-and the unit keeps the rest. For hold an input changes no earlier than 32 ps
-(the fastest clock-to-Q at BC) after the clock reaches the unit's own
-earliest register, at each corner, because the neighboring unit's registers
-sit on the same tree. An output is held for 40 ps. Hold has its own clock
+and the unit keeps the rest. Both input delays are counted from the clock
+pin of the unit's own earliest register, at each corner, because the
+neighboring unit's registers sit on the same tree: an input changes no
+earlier than 32 ps (the fastest clock-to-Q at BC) and settles no later than
+694 ps after the clock reaches that register. An output is held for 40 ps. Hold has its own clock
 uncertainty of 20 ps, against 50 ps for setup. The two sides of a path
 between units then add up to more than one period, so such a path is timed
 whole only by ``make synth``. The reset is untimed until the clock tree is
 built and timed from then on with the same delays (``syn/post_cts.tcl``),
-which also moves the input delays' reference to the earliest register once
+which also moves both input delays' reference to the earliest register once
 the tree exists. Every unit with SRAM tiles places them by one rule
 (``syn/macro_place.tcl``): columns in pairs with their pin edges facing a
 channel of cells, every pin centred on an M4 and an M5 track, and a thin M5
@@ -1512,7 +1513,10 @@ the netlist of ``make synth``, which is optimized across units.
      - proved
 
 These figures come from one ``make equiv`` run on the RTL of release 1.2
-with ``EQUIV_CORES=2``, which took 33 minutes in all (442,862 cells, 362 s of
+before the repairs to the scheduler, the record reader, the record emitter
+and the CAVLC decoder. On the repaired RTL the glue was proved again, and
+every unit is proved by the two equivalence steps of ``make pnr``. That run
+used ``EQUIV_CORES=2`` and which took 33 minutes in all (442,862 cells, 362 s of
 synthesis and 1,607 s of checks) on a machine shared with other runs. The
 arithmetic encoder's check grew from 34 s to 762 s with its raw tokens of
 1 to 16 bytes. In the decode engine the indexed reads past an array's end
@@ -1552,8 +1556,8 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 438,238 cells
-(70,938 registers) that synthesis gives for the RTL of release 1.2. ``make
+Both gate-level targets were last run on the netlist of 438,318 cells
+(70,955 registers) that synthesis gives for the RTL of release 1.2. ``make
 gate-reset`` passed. Before the first edge 10 of the 14 control outputs
 were X, and after one reset cycle all were known and low. After 32 idle
 cycles 368 of the 658 data output bits were still X. ``make gate-test``
@@ -1561,8 +1565,7 @@ passed all ten tests: ``enc_dram`` (8,536 cycles), ``dec_dram`` (10,004
 cycles), ``enc_inter`` (92,168 cycles), ``dec_inter`` (173,433 cycles),
 ``il_gate_enc`` (10,886 cycles), ``il_gate_dec`` (17,210 cycles),
 ``enc_422`` (2,438 cycles), ``enc_444`` (3,709 cycles), ``dec_422`` (5,098
-cycles) and ``dec_444`` (6,346 cycles), with the same cycle counts and NAL
-units as the RTL on the four new ones, and ffmpeg decoded the 42 encoded
+cycles) and ``dec_444`` (6,346 cycles), and ffmpeg decoded the 42 encoded
 slices.
 
 To find the unit behind a gate-level failure we ran ``dec_dram`` with one
@@ -1571,12 +1574,11 @@ in RTL, from X. Only the decode engine's netlist failed, and it passed from
 a random start state.
 
 ``make pnr`` passed for every one of the 14 units of release 1.0, each with
-both equivalence steps proved. 4:2:2 and 4:4:4 coding changed the RTL of
-eleven units (all but the decoder front end, the stream input and the DMA),
-and each of these has been laid out again with the RTL of release 1.2 and
-passes with both equivalence steps proved. ``make synth``, ``make equiv``
-and both gate-level targets have been run on that RTL and give the figures
-above. The README gives each unit's figures from its own
+both equivalence steps proved. All 14 units have been laid out again with
+the RTL and constraints of release 1.2, each with both equivalence steps
+proved. Thirteen pass every check, and the scheduler misses setup at WC by
+38.5 ps (see the known issues). ``make synth`` and both gate-level targets
+have been run on that RTL and give the figures above. The README gives each unit's figures from its own
 ``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
 reached detailed routing, which stopped with 10,066 violations left after
 five rounds and nets unrouted.

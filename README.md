@@ -136,12 +136,15 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 ## Measured results
 
 This is release 1.2, which adds High 4:2:2 and 4:4:4 syntax on all four
-paths to the interlaced coding of release 1.1. It passed `make pnr` in every
-unit at both corners with each routed netlist proved equal to its RTL (the
-three units it did not change keep their earlier layouts), `make equiv` on
-every unit and the top's glue, both gate-level targets from X, and the
-checks of the CI run, all on its own RTL. The missed figures, the checks that are only
-bounded and the checks not yet run are listed in the known issues. The
+paths to the interlaced coding of release 1.1. All 14 units were laid out by
+`make pnr` at both corners with the RTL and constraints of this release, and
+every routed netlist is proved equal to its RTL. Thirteen units pass every
+layout check. The scheduler misses setup at WC by 38.5 ps on a path that
+crosses it from port to port (see the known issues). The top's glue is
+proved equal to its synthesis by `make equiv`, and both gate-level targets
+pass from X, all on the RTL of this release. The missed figures, the checks
+that are only bounded and the checks not yet run are listed in the known
+issues. The
 figures below come from the runs named in the last column, on the seeds of
 the test lists, and targets are those of the requirements.
 Throughput is counted at the ports and the slice gap by a testbench probe at
@@ -173,12 +176,12 @@ Performance defines them, with bins from the model.
 | CAVLC coefficients per cycle, coefficient-heavy 4:2:2 and 4:4:4 I and P slices at 8 and 10 bits | | 0.957 lowest encode (4:2:2 10-bit), 0.621 lowest decode (4:2:2, 8 and 10 bits) | `make test` (`hi_cavlc_perf`) |
 | CAVLC coefficients per cycle, libx264 4:2:2 and 4:4:4 CAVLC fixtures (16-MB pictures, so per-slice overhead weighs in) | | mean 0.605 to 0.921 encode and 0.352 to 0.548 decode by format and depth | `make test` (`hi_cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
-| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in every unit, +88.4 ps of setup slack at WC at the least (`ez_sched`, +125.6 ps in release 1.1), and +145.5 ps on the decode bin loop (`ez_dec_cabac`) | `make pnr` |
-| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets the 1,875 ps that synthesis builds for with 3 ps to spare, on the decode bin loop. A run on nearly the same RTL missed it by 20 ps, and release 1.1 by 115 ps (see the known issues) | `make synth` |
-| Size, full design | | 438,238 cells, 70,938 registers, 87,385 um2 (release 1.1: 338,809 cells, 61,225 registers, 69,797 um2). The context memory with its three banks of 1,024 contexts takes 14,611 um2 (6,648 with 460) and the rate estimator with its 1,024-entry query multiplexers 9,321 um2 (4,315) | `make synth` |
-| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit), the eleven that 4:2:2 and 4:4:4 coding changed with the RTL of release 1.2 | `make pnr` |
-| Equivalence of synthesis to the RTL, unit by unit | every unit proved | all 14 units and the top's glue proved, 442,862 cells in all, in 33 minutes with two threads for each tool | `make equiv` |
-| Gate-level test and reset from X | pass | the reset check and all ten tests pass on the 438,238-cell netlist (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`, and `enc_422`, `enc_444`, `dec_422`, `dec_444` with CABAC and CAVLC slices at 8 to 12 bits), and ffmpeg decodes the 42 encoded slices | `make gate-test`, `make gate-reset` |
+| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in 13 of 14 units, with +65.0 ps of setup slack at WC at the least (`ez_enc_bin`) and +144.3 ps on the decode bin loop (`ez_dec_cabac`). `ez_sched` misses setup at WC by 38.5 ps, from `sx_head_tid` to `rd1_rewind` (see the known issues) | `make pnr` |
+| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets the 1,875 ps that synthesis builds for with 7 ps to spare, on the decode engine's parser. A run on nearly the same RTL missed it by 20 ps, and release 1.1 by 115 ps (see the known issues) | `make synth` |
+| Size, full design | | 438,318 cells, 70,955 registers, 87,537 um2 (release 1.1: 338,809 cells, 61,225 registers, 69,797 um2). The context memory with its three banks of 1,024 contexts takes 14,712 um2 (6,648 with 460) and the rate estimator with its 1,024-entry query multiplexers 9,310 um2 (4,315) | `make synth` |
+| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | 13 of 14 units pass every check, and `ez_sched` every check but WC setup (see Layout by unit). Every routed netlist is proved equal to its RTL | `make pnr` |
+| Equivalence of synthesis to the RTL, unit by unit | every unit proved | every unit's synthesized and routed netlists proved equal to its RTL, and the top's glue (208 cells) proved equal to its synthesis. The last whole `make equiv`, on the RTL before the repairs to the scheduler, record reader, record emitter and CAVLC decoder, proved all 14 units and the glue, 442,862 cells in 33 minutes | `make pnr`, `make equiv` |
+| Gate-level test and reset from X | pass | the reset check and all ten tests pass on the 438,318-cell netlist (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`, and `enc_422`, `enc_444`, `dec_422`, `dec_444` with CABAC and CAVLC slices at 8 to 12 bits), and ffmpeg decodes the 42 encoded slices | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on the coverage list | 90% | 98.4%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 896 of 896 | `make coverage` |
 | Formal proofs | | 23 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), the neighbor store in MBAFF slices (30), the record reader's pair checks (16) and the decode record emitter's held MBs (13), and reach runs of the engines, the port filter, the DMA clients and the record emitter | `make formal` |
@@ -195,34 +198,31 @@ pictures, which the wrapper's frame numbers cannot give.
 
 Each unit below was laid out on its own by `make pnr PNR_UNIT=<module>` on
 3 cores, from the one `syn/config.mk` and `syn/constraints.sdc`, on a
-machine shared with other runs, so runtimes are only a guide. The eleven
-units that 4:2:2 and 4:4:4 coding changed were laid out with the RTL of
-release 1.2. The rows of the decoder front end, the stream input and the
-DMA, whose RTL did not change, are from their layout with the RTL of
-release 1.0. Cells are counted after synthesis and after layout, where the
-count takes in the clock tree and every buffer that repair added but no
-fill or tap cell. Hold buffers are those that hold repair inserted, with
-their share of the laid-out cells. Slack is the flow's worst at 2,083 ps.
-Runtime covers layout and both equivalence steps. Equivalence is proved in
-two steps, the RTL against the unit's synthesized netlist and that netlist
-against the routed one.
+machine shared with other runs, so runtimes are only a guide. All 14 were
+laid out with the RTL and constraints of this release. Cells are counted
+after synthesis and after layout, where the count takes in the clock tree
+and every buffer that repair added but no fill or tap cell. Hold buffers are
+those that hold repair inserted, with their share of the laid-out cells.
+Slack is the flow's worst at 2,083 ps. Runtime covers layout and both
+equivalence steps. Equivalence is proved in two steps, the RTL against the
+unit's synthesized netlist and that netlist against the routed one.
 
 | Unit | Cells, synthesis | Cells, layout | Hold buffers | Cell area (um2) | WC setup WNS (ps) | BC hold WNS (ps) | WC hold WNS (ps) | DRC | Unrouted nets | Runtime (s) | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ez_dec_front` | 1,793 | 2,033 | 0 (0.0%) | 256.9 | 347.1 | 12.8 | 22.3 | 0 | 0 | 80 | proved | met |
-| `ez_packer` | 4,625 | 5,308 | 50 (0.9%) | 692.0 | 490.1 | 8.4 | 17.1 | 0 | 0 | 68 | proved | met |
-| `ez_enc_rec` | 8,817 | 11,087 | 130 (1.2%) | 1,402.2 | 291.6 | 10.1 | 19.5 | 0 | 0 | 126 | proved | met |
-| `ez_dec_rec` | 4,056 | 5,303 | 25 (0.5%) | 2,887.8 | 419.9 | 11.4 | 18.6 | 0 | 0 | 107 | proved | met |
-| `ez_axis_in` | 4,276 | 5,309 | 6 (0.1%) | 2,345.5 | 377.4 | 18.4 | 53.0 | 0 | 0 | 328 | proved | met |
-| `ez_enc_bae` | 25,918 | 35,135 | 144 (0.4%) | 4,126.0 | 165.4 | 10.5 | 20.6 | 0 | 0 | 489 | proved | met |
-| `ez_nbr_store` | 9,896 | 15,226 | 1,543 (10.1%) | 9,632.0 | 532.6 | 12.9 | 21.3 | 0 | 0 | 259 | proved | met |
-| `ez_rate_est` | 60,577 | 78,940 | 394 (0.5%) | 10,762.2 | 775.9 | 8.2 | 10.3 | 0 | 0 | 813 | proved | met |
-| `ez_enc_bin` | 32,714 | 39,774 | 1,700 (4.3%) | 12,969.0 | 363.4 | 12.9 | 23.7 | 0 | 0 | 499 | proved | met |
-| `ez_ctx_mem` | 108,172 | 139,571 | 129 (0.1%) | 17,461.3 | 617.3 | 14.5 | 28.9 | 0 | 0 | 871 | proved | met |
-| `ez_cavlc_enc` | 20,599 | 22,584 | 363 (1.6%) | 4,000.7 | 379.8 | 13.6 | 29.7 | 0 | 0 | 256 | proved | met |
-| `ez_sched` | 46,045 | 52,439 | 880 (1.7%) | 7,919.7 | 88.4 | 11.3 | 28.5 | 0 | 0 | 315 | proved | met |
-| `ez_dec_cabac` | 79,835 | 95,632 | 1,935 (2.0%) | 11,803.2 | 145.5 | 9.6 | 46.8 | 0 | 0 | 768 | proved | met |
-| `ez_dma` | 35,331 | 42,442 | 2,277 (5.4%) | 11,806.9 | 337.8 | 13.1 | 30.2 | 0 | 0 | 888 | proved | met |
+| `ez_dec_front` | 1,793 | 2,033 | 0 (0.0%) | 256.9 | 272.0 | 12.8 | 22.4 | 0 | 0 | 27 | proved | met |
+| `ez_packer` | 4,625 | 5,311 | 54 (1.0%) | 691.7 | 425.7 | 8.3 | 17.1 | 0 | 0 | 30 | proved | met |
+| `ez_enc_rec` | 8,696 | 11,381 | 543 (4.8%) | 1,425.1 | 327.9 | 12.2 | 22.6 | 0 | 0 | 37 | proved | met |
+| `ez_dec_rec` | 3,959 | 5,186 | 5 (0.1%) | 2,877.2 | 167.4 | 14.9 | 28.4 | 0 | 0 | 46 | proved | met |
+| `ez_axis_in` | 4,276 | 5,293 | 0 (0.0%) | 2,342.9 | 251.3 | 15.3 | 29.0 | 0 | 0 | 45 | proved | met |
+| `ez_enc_bae` | 25,918 | 35,113 | 130 (0.4%) | 4,125.9 | 175.5 | 10.5 | 19.9 | 0 | 0 | 122 | proved | met |
+| `ez_nbr_store` | 9,896 | 14,735 | 1,060 (7.2%) | 9,589.9 | 211.3 | 12.1 | 16.5 | 0 | 0 | 72 | proved | met |
+| `ez_rate_est` | 60,577 | 78,954 | 397 (0.5%) | 10,770.8 | 762.1 | 10.5 | 17.4 | 0 | 0 | 203 | proved | met |
+| `ez_enc_bin` | 32,714 | 39,625 | 1,445 (3.6%) | 12,953.4 | 65.0 | 11.1 | 15.1 | 0 | 0 | 121 | proved | met |
+| `ez_ctx_mem` | 108,172 | 139,882 | 136 (0.1%) | 17,493.1 | 455.4 | 14.1 | 28.6 | 0 | 0 | 182 | proved | met |
+| `ez_cavlc_enc` | 20,599 | 22,629 | 357 (1.6%) | 3,999.6 | 345.3 | 13.3 | 34.7 | 0 | 0 | 61 | proved | met |
+| `ez_sched` | 48,358 | 54,530 | 955 (1.8%) | 8,193.1 | -38.5 | 11.8 | 16.7 | 0 | 0 | 116 | proved | FAILED |
+| `ez_dec_cabac` | 79,778 | 94,189 | 1,018 (1.1%) | 11,646.2 | 144.3 | 10.0 | 30.2 | 0 | 0 | 213 | proved | met |
+| `ez_dma` | 35,331 | 44,246 | 3,929 (8.9%) | 11,959.6 | 201.1 | 10.5 | 22.7 | 0 | 0 | 86 | proved | met |
 
 The settings differ by unit in two places only. Five units (the record
 reader, the arithmetic encoder, the rate estimator, the context memory and
@@ -236,8 +236,11 @@ Every unit with SRAM tiles (the scheduler, the DMA, the stream input, the
 binarizer, the CAVLC encoder, the record emitter and the decoder's neighbor
 store) places them by one rule, in columns whose pin edges face a channel
 of cells, with each pin centred on an M4 and an M5 track and vias kept off
-the pins. The minimum input delays are timed from the unit's own earliest
-register, so hold buffers fell from up to 31% of a unit's cells to at most
-8.3% in release 1.0. They are at most 10.1% in the table above, in the neighbor
-store, whose 28 tiles spread its clock tree, so that 1,299 of its 1,543
-hold buffers were added after global routing on paths from its inputs.
+the pins. Both the minimum and the maximum input delays are timed from the
+clock pin of one of the unit's own registers, the one that the tree reaches
+first once it is built, because every input is launched by a register of a
+neighboring unit on the same tree. That keeps hold buffers at most 8.9% of a
+unit's cells (the DMA), against up to 31% when the minimum delays were timed
+from the ideal clock. It also charges the insertion delay to every path that
+starts at an input, which takes most setup slack in the units with deep
+trees and in paths that cross a unit from port to port.
