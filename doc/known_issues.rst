@@ -120,13 +120,6 @@ kinds.
        Both paths are port to port, and the full design's synthesis
        estimate, which times them between the real neighbors, meets
        1,875 ps.
-   * - CI run longer than half an hour
-     - ``.ci/run`` took 36 minutes on 8 cores for 387 checks with 4:2:2 and
-       4:4:4 coding (47 minutes in release 1.1, 33 in release 1.0). The
-       coverage run now takes the tests of ``dv/coverage_tests.txt`` (30
-       minutes), and ``make test`` (227 runs, 36 minutes beside the other
-       checks) sets the length. Its longest runs are ``hi_wide`` (2,048
-       MBs, 327 s) and ``reencode`` (180 s).
    * - Whole-scheduler order proved only near reset
      - The whole-scheduler proofs (``ez_sched_ring2``, ``ez_sched_ring4``)
        are bounded at 31 steps from reset. That reaches the first job of each

@@ -296,8 +296,9 @@ and it always keeps a test with no data, such as one added since that run.
 remakes the list. The list was made from a full run of the 4:2:2 and 4:4:4
 RTL, with the data of the tests that run lacked (``hi_wide``,
 ``loopback_400``, ``loopback_420`` and the scheduler's unit runs) added from
-a run of their own. It holds 60 of the 224 tests, whose runs take about a
-sixth of the full set's time.
+a run of their own. It holds 60 of the 224 tests of that run, whose runs
+take about a sixth of the full set's time. The 24 tests added since are not
+in it until the list is made again.
 
 A line or branch that no test can reach is waived in
 ``dv/coverage_waivers.txt`` with its reason. ``make coverage`` fails on a

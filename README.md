@@ -182,13 +182,13 @@ Performance defines them, with bins from the model.
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | 13 of 14 units pass every check, and `ez_sched` every check but WC setup (see Layout by unit). Every routed netlist is proved equal to its RTL | `make pnr` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | every unit's synthesized and routed netlists proved equal to its RTL, and the top's glue (208 cells) proved equal to its synthesis. The last whole `make equiv`, on the RTL before the repairs to the scheduler, record reader, record emitter and CAVLC decoder, proved all 14 units and the glue, 442,862 cells in 33 minutes | `make pnr`, `make equiv` |
 | Gate-level test and reset from X | pass | the reset check and all ten tests pass on the 438,318-cell netlist (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`, and `enc_422`, `enc_444`, `dec_422`, `dec_444` with CABAC and CAVLC slices at 8 to 12 bits), and ffmpeg decodes the 42 encoded slices | `make gate-test`, `make gate-reset` |
-| Line and branch coverage of rtl/, Verilator on the coverage list | 90% | 98.4%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
+| Line and branch coverage of rtl/, Verilator on the coverage list | 90% | 98.3%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 896 of 896 | `make coverage` |
 | Formal proofs | | 23 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), the neighbor store in MBAFF slices (30), the record reader's pair checks (16) and the decode record emitter's held MBs (13), and reach runs of the engines, the port filter, the DMA clients and the record emitter | `make formal` |
-| Planted faults, 75 rows drawn across the units | each caught or proved equivalent, at most two waived | 66 killed by their tests, 7 proved equivalent (M39 only to 8 steps, see the known issues), 2 waived with their reasons. 9 rows left the table because their lines were rewritten away (4 of them by 4:2:2 and 4:4:4 coding), 13 were drawn for the rewritten units, 12 on the interlaced logic and 15 on the 4:2:2 and 4:4:4 logic | `make mutants` |
-| CI run time | about half an hour | 36 minutes on 8 cores for 387 checks (`make test` 36 minutes, coverage 30, planted faults 15, proofs 13, all side by side), against 72 minutes before coverage ran a chosen list of tests and a planted fault's test stopped at its first error. Release 1.1 took 47 minutes (see the known issues) | `.ci/run` |
+| Planted faults, 74 rows drawn across the units | each caught or proved equivalent, at most two waived | 65 killed by their tests, 7 proved equivalent (M39 only to 8 steps, see the known issues), 2 waived with their reasons. 10 rows left the table because their lines were rewritten away (4 of them by 4:2:2 and 4:4:4 coding, and M72 by the held-record change of the record emitter), 13 were drawn for the rewritten units, 12 on the interlaced logic and 15 on the 4:2:2 and 4:4:4 logic | `make mutants` |
+| CI run time | about half an hour | 20 minutes on 8 cores for 408 checks (`make test` 19 minutes, coverage 16, planted faults 8, proofs 7, all side by side), on a clean clone with an empty HOME. Release 1.1 took 47 minutes | `.ci/run` |
 
-`make test` passes every unit test and every top-level test (227 runs). Every slice
+`make test` passes every unit test and every top-level test (248 runs and the ffmpeg check). Every slice
 the RTL encodes in the top-level tests, CABAC
 and CAVLC, is wrapped with the testbench's own SPS and PPS and decodes in
 ffmpeg with `-err_detect explode`, except the slices that use 16 reference
