@@ -275,6 +275,43 @@ engine fails the test by the cycle count.
        The same value in CABAC I slices and in CAVLC P and B slices is
        ignored and those jobs run OK
 
+Bound checkers on legal input
+-----------------------------
+
+Each of these runs a case in which a bound checker once stated a rule
+that the design need not hold, while the ports were right. The checker must
+stay quiet and the ports must match the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``chk_cavlc_abort``
+     - A DRAM-fed 16-MB CABAC I slice runs while a stream-fed 6-MB CAVLC job
+       waits as the lookahead and its queue is aborted, three times. The
+       aborted job's first record beat passes in the cycle of the job's
+       start, which ``ez_cavlc_enc_chk`` must count for the new job
+   * - ``chk_pcm_short``
+     - Twelve CABAC I slices of 2 to 8 MBs whose last I_PCM record is cut
+       end as ENC_SHORT, each followed by a good job on the same queue whose
+       estimate must equal the model's. The encoder's done of a failed job
+       can reach the rate estimator with bins still being priced, so
+       ``ez_rate_end_chk`` holds the drain rule only for jobs with no error
+   * - ``axis_in_order_resend``
+     - A 28-beat packet is cut after 12 beats by an abort and purged, and
+       the same packet is sent again after the queue is enabled.
+       ``ez_axis_in_order_chk`` follows the beats that the buffer discards
+   * - ``sched_order_direction``
+     - A queue holding a lookahead job is turned from encode to decode and
+       back. The held job runs on the engine that picked it, and
+       ``ez_sched_order_chk`` judges each hand-over by the queue's direction
+       at the pick
+   * - ``nbr_store_last_rows``
+     - Slices of 1 to 6 MBs at the end of a 511 x 513-MB picture and the
+       last two pairs of a 140 x 1,872-MB MBAFF frame, where the row sums
+       of ``ez_nbr_store_chk`` must not wrap
+
 Cover points
 ------------
 
