@@ -141,7 +141,8 @@ paths to the interlaced coding of release 1.1. All 14 units were laid out by
 every routed netlist is proved equal to its RTL. Thirteen units pass every
 layout check. The scheduler misses setup at WC by 38.5 ps on a path that
 crosses it from port to port (see the known issues). The top's glue is
-proved equal to its synthesis by `make equiv`, and both gate-level targets
+proved equal to its synthesis by the glue step of `make equiv`
+(`tools/equiv_units.sh` with the unit `glue`), and both gate-level targets
 pass from X, all on the RTL of this release. The missed figures, the checks
 that are only bounded and the checks not yet run are listed in the known
 issues. The
