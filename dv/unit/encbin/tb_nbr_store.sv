@@ -28,6 +28,22 @@ module tb_nbr_store;
     repeat ($urandom_range(max, 0)) @(posedge clk);
   endtask
 
+  // Runs one progressive slice of count MBs from first, width MBs wide
+  task automatic progressive_slice(input int s);
+    rsp_done = first - 1;
+    slice_chroma <= 2'(s % 4);
+    slice_start <= 1'b1;
+    slice_first_mb <= first;
+    slice_width_mbs <= width[9:0];
+    @(posedge clk);
+    slice_start <= 1'b0;
+    fork
+      requests();
+      responses();
+    join
+    idle(5);
+  endtask
+
   task automatic requests();
     for (int n = first; n < first + count; n++) begin
       idle(stall_max);
@@ -294,18 +310,7 @@ module tb_nbr_store;
         count = (s % 6) + 1;
         first = 511 * 513 - count;
         stall_max = (s % 3 == 0) ? 0 : 3;
-        rsp_done = first - 1;
-        slice_chroma <= 2'(s % 4);
-        slice_start <= 1'b1;
-        slice_first_mb <= first;
-        slice_width_mbs <= width[9:0];
-        @(posedge clk);
-        slice_start <= 1'b0;
-        fork
-          requests();
-          responses();
-        join
-        idle(5);
+        progressive_slice(s);
       end
       for (int s = 0; s < 8; s++) begin
         width = 140;
@@ -334,20 +339,9 @@ module tb_nbr_store;
       first = $urandom_range(3 * width, 0);
       count = (width > 100) ? $urandom_range(2 * width + 20, 1) : $urandom_range(40, 1);
       stall_max = (s % 3 == 0) ? 0 : 3;
-      rsp_done = first - 1;
-      slice_chroma <= 2'(s % 4);
       if ($test$plusargs("verbose"))
         $display("slice %0d width %0d first %0d count %0d", s, width, first, count);
-      slice_start <= 1'b1;
-      slice_first_mb <= first;
-      slice_width_mbs <= width[9:0];
-      @(posedge clk);
-      slice_start <= 1'b0;
-      fork
-        requests();
-        responses();
-      join
-      idle(5);
+      progressive_slice(s);
     end
 
     // MBAFF SLICES

@@ -817,6 +817,18 @@ module tb_sched;
     for (int i = 0; i < 256; i++) mem[hdr_addr_of(q, slot)+i] = 8'((n * 7 + i * 13 + q) & 8'hff);
   endtask
 
+  // Disables a queue and empties both rings where its indices stand
+  task automatic empty_rings(input int q, output int head, output int cpl);
+    logic [31:0] value;
+    axil_write(qreg(q, EZ_QREG_CFG), 32'h0000_0000);
+    axil_read(qreg(q, EZ_QREG_DESC_HEAD), value);
+    head = value;
+    axil_write(qreg(q, EZ_QREG_DESC_TAIL), head);
+    axil_read(qreg(q, EZ_QREG_CPL_TAIL), value);
+    cpl = value;
+    axil_write(qreg(q, EZ_QREG_CPL_HEAD), cpl);
+  endtask
+
   task automatic wait_lookahead(input int q);
     logic [31:0] value;
     for (int t = 0; t < 100; t++) begin
@@ -2300,13 +2312,7 @@ module tb_sched;
       automatic int head;
       automatic int cpl;
       enc_run_cycles = 600;
-      axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
-      axil_read(qreg(13, EZ_QREG_DESC_HEAD), data);
-      head = data;
-      axil_write(qreg(13, EZ_QREG_DESC_TAIL), head);
-      axil_read(qreg(13, EZ_QREG_CPL_TAIL), data);
-      cpl = data;
-      axil_write(qreg(13, EZ_QREG_CPL_HEAD), cpl);
+      empty_rings(13, head, cpl);
       axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0001);
       put_desc(13, head, 0, 64, 0);
       put_desc(13, (head + 1) % 8, 1, 64, 0);
@@ -2354,13 +2360,7 @@ module tb_sched;
         automatic int cpl;
         enc_run_cycles = 600;
         dec_run_cycles = 600;
-        axil_write(qreg(13, EZ_QREG_CFG), 32'h0000_0000);
-        axil_read(qreg(13, EZ_QREG_DESC_HEAD), data);
-        head = data;
-        axil_write(qreg(13, EZ_QREG_DESC_TAIL), head);
-        axil_read(qreg(13, EZ_QREG_CPL_TAIL), data);
-        cpl = data;
-        axil_write(qreg(13, EZ_QREG_CPL_HEAD), cpl);
+        empty_rings(13, head, cpl);
         axil_write(qreg(13, EZ_QREG_CFG), {30'd0, 1'(old_decode), 1'b0});
         axil_write(qreg(13, EZ_QREG_CFG), {30'd0, 1'(old_decode), 1'b1});
         for (int k = 0; k < 2; k++) put_desc(13, (head + k) % 8, k, 64, 0);
