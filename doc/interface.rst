@@ -691,8 +691,8 @@ A completion is 32 bytes, aligned to 32 bytes.
      - est_bits[31:0]
      - Slice estimate in 1/256 bit (encode CABAC), exact coded bits of
        slice_data() and the rbsp_stop_one_bit times 256 (encode CAVLC), 0 for
-       decode. A job that does not end OK reports a partial estimate, which
-       is not defined. The field is 46 bits and never wraps
+       decode. A job that stops at a failing MB reports a partial estimate,
+       which is not defined. The field is 46 bits and never wraps
        (bits 95:82 hold the rest). A regular bin
        is priced like a rate query lane, from the context state that the
        arithmetic encoder reads for that bin. A terminate bin of 0 costs 2.

@@ -7,9 +7,9 @@ module ez_rate_end_chk (
     input wire pricing
 );
 
-  // A job that fails can hand its end token on while its last bins are still being priced. Its
-  // est_bits is not defined, so the rule holds for jobs with no error so far, whose estimate
-  // must be complete at the done.
+  // A job that stops at a failing MB can hand its end token on while its last bins are still
+  // being priced. Its est_bits is not defined, so the rule holds for jobs with no error so far,
+  // whose estimate must be complete at the done.
   drained_at_end :
   assert property (@(posedge clk) disable iff (!aresetn) coder_done && job_good |-> !pricing)
   else $error("encoder's done while bins of a good job are still being priced");
