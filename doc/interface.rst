@@ -291,9 +291,12 @@ while it is enabled are ignored. Ring indices count modulo the ring size, and
 a ring holds at most its size minus one entries: the descriptor ring is empty
 when DESC_HEAD equals DESC_TAIL, and the completion ring is empty when
 CPL_HEAD equals CPL_TAIL. Writing DESC_SIZE sets DESC_HEAD and DESC_TAIL to
-0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. Completions still
-owed by a disabled queue's running or lookahead jobs at a CPL_SIZE write go to
-the new ring from slot 0. The host must not move CPL_HEAD past CPL_TAIL.
+0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. At a CPL_SIZE or
+CPL_BASE write, every completion not yet counted in CPL_TAIL goes to the ring
+at the new CPL_BASE, from slot 0 after a CPL_SIZE write and from slot
+CPL_TAIL after a CPL_BASE write. These are the completions of a disabled
+queue's running or lookahead jobs and any record whose write response has not
+returned. The host must not move CPL_HEAD past CPL_TAIL.
 
 Jobs and queues
 ---------------
@@ -454,6 +457,12 @@ Ordering where requests meet
      - The eligibility check sees the new CPL_HEAD from the cycle after the
        write. A completion slot is reserved when the job is picked, so a
        completion never waits for the host
+   * - CPL_SIZE or CPL_BASE write and a completion record of the same queue
+       whose write response has not been counted
+     - The record is written again at its slot in the new ring and counted
+       after that write's response. Its first write may still land in the
+       old ring, and the response of that write, an error included, is
+       discarded
    * - Completion record and the job's data writes
      - The completion record is issued after every write response of the
        job's data has returned. IRQ_STATUS is set after the completion's own
