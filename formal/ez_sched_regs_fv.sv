@@ -37,6 +37,7 @@ module ez_sched_regs (
     output wire [ 15:0] q_disable,
     output wire [ 15:0] q_desc_resize,
     output wire [ 15:0] q_cpl_resize,
+    output wire [ 15:0] q_cpl_move,
     output wire [  3:0] resize_log2,
     input  wire [255:0] q_desc_head,
     input  wire [255:0] q_cpl_tail,
@@ -139,6 +140,7 @@ module ez_sched_regs (
   assign q_disable = {14'd0, disable_reg};
   assign q_desc_resize = 16'd0;
   assign q_cpl_resize = 16'd0;
+  assign q_cpl_move = 16'd0;
   assign resize_log2 = 4'd0;
   assign q_desc_base[639:40*USED] = {(640 - 40 * USED) {1'b0}};
   assign q_cpl_base[639:40*USED] = {(640 - 40 * USED) {1'b0}};

@@ -262,6 +262,7 @@ module ez_sched (
   wire [ 15:0] q_disable;
   wire [ 15:0] q_desc_resize;
   wire [ 15:0] q_cpl_resize;
+  wire [ 15:0] q_cpl_move;
   wire [  3:0] resize_log2;
   wire [255:0] q_desc_head;
   wire [255:0] q_cpl_tail;
@@ -314,6 +315,7 @@ module ez_sched (
       .q_disable       (q_disable),
       .q_desc_resize   (q_desc_resize),
       .q_cpl_resize    (q_cpl_resize),
+      .q_cpl_move      (q_cpl_move),
       .resize_log2     (resize_log2),
       .q_desc_head     (q_desc_head),
       .q_cpl_tail      (q_cpl_tail),
@@ -720,6 +722,7 @@ module ez_sched (
       .q_cpl_size    (q_cpl_size),
       .q_cpl_tail    (q_cpl_tail),
       .q_cpl_resize  (q_cpl_resize),
+      .q_cpl_move    (q_cpl_move),
       .resize_log2   (resize_log2),
       .wr0_cmd_valid (wr0_cmd_valid),
       .wr0_cmd_ready (wr0_cmd_ready),

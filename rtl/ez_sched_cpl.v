@@ -12,6 +12,7 @@ module ez_sched_cpl (
     q_cpl_size,
     q_cpl_tail,
     q_cpl_resize,
+    q_cpl_move,
     resize_log2,
     wr0_cmd_valid,
     wr0_cmd_ready,
@@ -51,6 +52,7 @@ module ez_sched_cpl (
   input wire [63:0] q_cpl_size;
   input wire [255:0] q_cpl_tail;
   input wire [15:0] q_cpl_resize;
+  input wire [15:0] q_cpl_move;
   input wire [3:0] resize_log2;
 
   output wire wr0_cmd_valid;
@@ -199,7 +201,7 @@ module ez_sched_cpl (
 
   // The write response byte count is always 32 here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_done = ^{wr0_done_bytes, out_in_ready};
+  wire unused_done = ^{wr0_done_bytes, out_in_ready, q_cpl_move};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -38,6 +38,7 @@ module ez_sched_regs (
     output wire [ 15:0] q_disable,      // pulse on any 1 to 0 change of enable
     output wire [ 15:0] q_desc_resize,  // DESC_SIZE written, in the write cycle
     output wire [ 15:0] q_cpl_resize,   // CPL_SIZE written, in the write cycle
+    output wire [ 15:0] q_cpl_move,     // CPL_BASE_LO or CPL_BASE_HI written, in the write cycle
     output wire [  3:0] resize_log2,    // the size being written
 
     input wire [255:0] q_desc_head,
@@ -202,12 +203,16 @@ module ez_sched_regs (
       wire [31:0] head_new = merge({16'd0, cpl_head_reg[g]}, write_data, write_mask);
       /* verilator lint_on UNUSEDSIGNAL */
 
-      // Size writes that reach the register, which restart the ring's indices
+      // Size and completion base writes that reach the register. A size write
+      // restarts the ring's indices.
       wire        desc_resize = hit_ring && (write_offset == EZ_QREG_DESC_SIZE) && write_strb[0];
       wire        cpl_resize = hit_ring && (write_offset == EZ_QREG_CPL_SIZE) && write_strb[0];
+      wire        cpl_base_low = hit_ring && (write_offset == EZ_QREG_CPL_BASE_LO);
+      wire        cpl_base_high = hit_ring && (write_offset == EZ_QREG_CPL_BASE_HI);
 
       assign q_desc_resize[g] = desc_resize;
       assign q_cpl_resize[g] = cpl_resize;
+      assign q_cpl_move[g] = cpl_base_low || cpl_base_high;
 
       assign cfg_old[g] = {
         20'd0, weight_reg[g], 4'd0, stream_reg[g], batch_reg[g], decode_reg[g], enable_reg[g]
@@ -259,10 +264,8 @@ module ez_sched_regs (
           if (hit_ring && write_offset == EZ_QREG_DESC_BASE_HI)
             desc_base_reg[g][39:32] <= base_hi_new[7:0];
           if (desc_resize) desc_size_reg[g] <= size_new[3:0];
-          if (hit_ring && write_offset == EZ_QREG_CPL_BASE_LO)
-            cpl_base_reg[g][31:0] <= {cpl_lo_new[31:4], 4'd0};
-          if (hit_ring && write_offset == EZ_QREG_CPL_BASE_HI)
-            cpl_base_reg[g][39:32] <= cpl_hi_new[7:0];
+          if (cpl_base_low) cpl_base_reg[g][31:0] <= {cpl_lo_new[31:4], 4'd0};
+          if (cpl_base_high) cpl_base_reg[g][39:32] <= cpl_hi_new[7:0];
           if (cpl_resize) cpl_size_reg[g] <= cpl_size_new[3:0];
 
           // A size write restarts both indices of its ring at slot 0
