@@ -78,30 +78,80 @@ module ez_sched_cpl (
   localparam [1:0] S_CMD = 2'd1;
   localparam [1:0] S_LOW = 2'd2;
   localparam [1:0] S_HIGH = 2'd3;
-  localparam integer OUT_W = 30;
+  localparam integer SLOTS = 4;
 
-  reg  [         1:0] state_reg;
-  reg  [EZ_CPL_W-1:0] record_reg;
-  reg  [        39:0] addr_reg;
-  reg                 turn_reg;  // decode goes first when set
-  reg  [        15:0] issue_reg                                                [0:15];
+  reg [1:0] state_reg;
+  reg [EZ_CPL_W-1:0] slot_record_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_busy_reg;  // taken from an engine and not yet counted
+  reg [SLOTS-1:0] slot_formed_reg;  // address formed, response not yet back
+  reg [SLOTS-1:0] slot_stale_reg;  // address formed before a move of its ring
+  reg [SLOTS-1:0] slot_older_reg[0:SLOTS-1];  // slots picked before this one
+  reg [1:0] write_slot_reg;  // record in S_CMD, S_LOW and S_HIGH
+  reg [127:0] beat_reg;
+  reg [39:0] addr_reg;
+  reg turn_reg;  // decode goes first when set
+  reg [15:0] issue_reg[0:15];
 
-  wire [         3:0] record_queue = record_reg[EZ_C_QUEUE+:4];
-  wire [         7:0] record_status = record_reg[EZ_C_STATUS+:8];
+  // RECORD SLOTS
+  // A record keeps its slot from its pick to its counted write response, so
+  // that it can be written again after a CPL_BASE or CPL_SIZE write.
+  wire [15:0] ring_change = q_cpl_resize | q_cpl_move;
+  wire [3:0] slot_queue[0:SLOTS-1];
+  wire [SLOTS-1:0] slot_changed;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      assign slot_queue[g]   = slot_record_reg[g][EZ_C_QUEUE+:4];
+      assign slot_changed[g] = ring_change[slot_queue[g]];
+    end
+  endgenerate
+
+  wire [3:0] record_queue = slot_queue[write_slot_reg];
+  wire [1:0] free_slot = !slot_busy_reg[0] ? 2'd0 : !slot_busy_reg[1] ? 2'd1 :
+      !slot_busy_reg[2] ? 2'd2 : 2'd3;
+
+  // Records owed a write again go oldest first
+  wire [SLOTS-1:0] slot_owed = slot_busy_reg & ~slot_formed_reg;
+  wire [SLOTS-1:0] slot_oldest;
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_oldest
+      assign slot_oldest[g] = slot_owed[g] && ((slot_older_reg[g] & slot_owed) == {SLOTS{1'b0}});
+    end
+  endgenerate
+
+  wire rewrite_valid = (slot_owed != {SLOTS{1'b0}});
+  reg [1:0] rewrite_slot;
+
+  integer o;
+  always @(*) begin
+    rewrite_slot = 2'd0;
+    for (o = 0; o < SLOTS; o = o + 1) if (slot_oldest[o]) rewrite_slot = o[1:0];
+  end
 
   // SOURCE CHOICE
-  wire                out_ready_count;
-  wire                take_dec = dec_cpl_valid && (turn_reg || !enc_cpl_valid);
-  wire                take_enc = enc_cpl_valid && !take_dec;
-  wire                idle_take = (state_reg == S_IDLE) && out_ready_count;
+  // Records owed a write go before engine records. Nothing starts while a
+  // stale record waits for its response, because that record comes back owed
+  // and may be older than the records owed before it.
+  wire no_stale = (slot_stale_reg == {SLOTS{1'b0}});
+  wire engine_open = (state_reg == S_IDLE) && no_stale && !rewrite_valid &&
+      (slot_busy_reg != {SLOTS{1'b1}});
+  wire take_dec = dec_cpl_valid && (turn_reg || !enc_cpl_valid);
+  wire take_enc = enc_cpl_valid && !take_dec;
+  wire engine_take = engine_open && (take_dec || take_enc);
+  wire rewrite_take = (state_reg == S_IDLE) && no_stale && rewrite_valid;
+  wire start = engine_take || rewrite_take;
 
-  assign enc_cpl_ready = idle_take && take_enc;
-  assign dec_cpl_ready = idle_take && take_dec;
+  assign enc_cpl_ready = engine_open && take_enc;
+  assign dec_cpl_ready = engine_open && take_dec;
 
   wire [EZ_CPL_W-1:0] pick_data = take_dec ? dec_cpl_data : enc_cpl_data;
-  wire [         3:0] pick_queue = pick_data[EZ_C_QUEUE+:4];
-  wire [        15:0] pick_slot = issue_reg[pick_queue];
-  wire [        39:0] pick_addr = q_cpl_base[40*pick_queue+:40] + {19'd0, pick_slot, 5'd0};
+  wire [1:0] start_slot = rewrite_valid ? rewrite_slot : free_slot;
+  wire [3:0] start_queue = rewrite_valid ? slot_queue[rewrite_slot] : pick_data[EZ_C_QUEUE+:4];
+  wire [127:0] start_beat = rewrite_valid ? slot_record_reg[rewrite_slot][127:0] : pick_data[127:0];
+  wire [15:0] start_index = issue_reg[start_queue];
+  wire [39:0] start_addr = q_cpl_base[40*start_queue+:40] + {19'd0, start_index, 5'd0};
 
   // Ring mask from the log2 size
   function [15:0] ring_mask;
@@ -112,45 +162,52 @@ module ez_sched_cpl (
   endfunction
 
   wire out_push = (state_reg == S_HIGH) && wr0_ready;
-  wire [15:0] resize_mask = ring_mask(resize_log2);
 
   integer q;
   always @(posedge clk) begin
     if (!aresetn) begin
-      state_reg  <= S_IDLE;
-      record_reg <= {EZ_CPL_W{1'b0}};
-      addr_reg   <= 40'd0;
-      turn_reg   <= 1'b0;
+      state_reg      <= S_IDLE;
+      write_slot_reg <= 2'd0;
+      beat_reg       <= 128'd0;
+      addr_reg       <= 40'd0;
+      turn_reg       <= 1'b0;
       for (q = 0; q < 16; q = q + 1) issue_reg[q] <= 16'd0;
     end else begin
       case (state_reg)
         S_IDLE: begin
-          if (idle_take && (take_dec || take_enc)) begin
-            state_reg  <= S_CMD;
-            record_reg <= pick_data;
-            addr_reg   <= pick_addr;
-            turn_reg   <= take_enc;
+          if (start) begin
+            state_reg      <= S_CMD;
+            write_slot_reg <= start_slot;
+            beat_reg       <= start_beat;
+            addr_reg       <= start_addr;
           end
+          if (engine_take) turn_reg <= take_enc;
         end
         S_CMD:   if (wr0_cmd_ready) state_reg <= S_LOW;
-        S_LOW:   if (wr0_ready) state_reg <= S_HIGH;
+        S_LOW: begin
+          if (wr0_ready) begin
+            state_reg <= S_HIGH;
+            beat_reg  <= slot_record_reg[write_slot_reg][255:128];
+          end
+        end
         S_HIGH: begin
           if (wr0_ready) begin
             state_reg <= S_IDLE;
-            issue_reg[record_queue] <= (issue_reg[record_queue] + 16'd1) & ring_mask(
-                q_cpl_size[4*record_queue+:4]
-            );
+            if (!slot_stale_reg[write_slot_reg])
+              issue_reg[record_queue] <= (issue_reg[record_queue] + 16'd1) & ring_mask(
+                  q_cpl_size[4*record_queue+:4]
+              );
           end
         end
         default: state_reg <= S_IDLE;
       endcase
 
-      // A CPL_SIZE write restarts CPL_TAIL at 0. Records still to be written
-      // keep their distance from it, so they go to the first slots of the new ring.
+      // A CPL_SIZE write restarts the ring at slot 0 and a CPL_BASE write at
+      // CPL_TAIL, which a response in the same cycle does not advance. Every
+      // record of the queue not yet counted is written again from there.
       for (q = 0; q < 16; q = q + 1) begin
-        if (q_cpl_resize[q])
-          issue_reg[q] <= (issue_reg[q] + {15'd0, out_push && record_queue == q[3:0]} -
-              q_cpl_tail[16*q+:16] - {15'd0, event_valid && event_queue == q[3:0]}) & resize_mask;
+        if (q_cpl_resize[q]) issue_reg[q] <= 16'd0;
+        else if (q_cpl_move[q]) issue_reg[q] <= q_cpl_tail[16*q+:16];
       end
     end
   end
@@ -158,50 +215,85 @@ module ez_sched_cpl (
   assign wr0_cmd_valid = (state_reg == S_CMD);
   assign wr0_cmd_addr  = addr_reg;
   assign wr0_valid     = (state_reg == S_LOW) || (state_reg == S_HIGH);
-  assign wr0_data      = (state_reg == S_HIGH) ? record_reg[255:128] : record_reg[127:0];
+  assign wr0_data      = beat_reg;
   assign wr0_last      = (state_reg == S_HIGH);
   assign wr0_bytes     = 5'd16;
 
   // RECORDS AWAITING THEIR WRITE RESPONSE
-  wire [OUT_W-1:0] out_in_data = {record_queue, record_status, record_reg[EZ_C_ERR_MB+:18]};
-  wire             out_valid;
-  wire [OUT_W-1:0] out_data;
-  wire             out_in_ready;
-  wire [      2:0] out_count;
+  wire       out_valid;
+  wire [1:0] done_slot;
+  wire       out_in_ready;
+  wire [2:0] out_count;
 
   ez_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(4)
+      .WIDTH(2),
+      .DEPTH(SLOTS)
   ) u_outstanding (
       .clk      (clk),
       .aresetn  (aresetn),
       .in_valid (out_push),
       .in_ready (out_in_ready),
-      .in_data  (out_in_data),
+      .in_data  (write_slot_reg),
       .out_valid(out_valid),
       .out_ready(wr0_done_valid),
-      .out_data (out_data),
+      .out_data (done_slot),
       .count    (out_count)
   );
 
-  assign out_ready_count = (out_count < 3'd4);
+  // The response of a stale record, or of a record whose ring moves in that
+  // cycle, is dropped with its error, and the record is owed a write again.
+  wire done = wr0_done_valid && out_valid;
+  wire done_again = slot_stale_reg[done_slot] || slot_changed[done_slot];
 
-  assign event_valid = wr0_done_valid && out_valid;
-  assign event_queue = out_data[29:26];
-  assign event_status = wr0_done_err ? EZ_ST_BUS_ERR : out_data[25:18];
-  assign event_fail = wr0_done_err || (out_data[25:18] != EZ_ST_OK);
-  assign event_err_mb = out_data[17:0];
+  // SLOT STATE
+  // A record started in the cycle of a move of its ring turns stale too.
+  always @(posedge clk) begin
+    if (engine_take) slot_record_reg[free_slot] <= pick_data;
+  end
 
-  genvar g;
+  integer s;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      slot_busy_reg   <= {SLOTS{1'b0}};
+      slot_formed_reg <= {SLOTS{1'b0}};
+      slot_stale_reg  <= {SLOTS{1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) slot_older_reg[s] <= {SLOTS{1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (start && start_slot == s[1:0]) slot_stale_reg[s] <= ring_change[start_queue];
+        else if (slot_formed_reg[s] && slot_changed[s]) slot_stale_reg[s] <= 1'b1;
+        if (engine_take) begin
+          if (free_slot == s[1:0]) slot_older_reg[s] <= slot_busy_reg;
+          else slot_older_reg[s][free_slot] <= 1'b0;
+        end
+      end
+      if (start) slot_formed_reg[start_slot] <= 1'b1;
+      if (engine_take) slot_busy_reg[free_slot] <= 1'b1;
+      if (done) begin
+        slot_formed_reg[done_slot] <= 1'b0;
+        slot_stale_reg[done_slot]  <= 1'b0;
+      end
+      if (event_valid) slot_busy_reg[done_slot] <= 1'b0;
+    end
+  end
+
+  assign event_valid = done && !done_again;
+  assign event_queue = slot_queue[done_slot];
+  wire [7:0] done_status = slot_record_reg[done_slot][EZ_C_STATUS+:8];
+  assign event_status = wr0_done_err ? EZ_ST_BUS_ERR : done_status;
+  assign event_fail   = wr0_done_err || (done_status != EZ_ST_OK);
+  assign event_err_mb = slot_record_reg[done_slot][EZ_C_ERR_MB+:18];
+
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_issue
       assign q_cpl_issue[16*g+:16] = issue_reg[g];
     end
   endgenerate
 
-  // The write response byte count is always 32 here.
+  // The write response byte count is always 32 here, and the slots bound the
+  // FIFO, so it never fills. A size write restarts the ring at 0 whatever the size.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_done = ^{wr0_done_bytes, out_in_ready, q_cpl_move};
+  wire unused_done = ^{wr0_done_bytes, out_in_ready, out_count, resize_log2};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -561,7 +561,7 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .q_cpl_resize       (q_cpl_resize),
     .record_issue       (wr0_cmd_valid && wr0_cmd_ready),
     .record_queue       (u_cpl.record_queue),
-    .record_index       (u_cpl.record_reg[31:16]),
+    .record_index       (u_cpl.beat_reg[31:16]),
     .enc_running        (enc_running),
     .enc_lookahead      (enc_lookahead),
     .dec_running        (dec_running),
