@@ -62,6 +62,7 @@ module ez_sched_chk (
     input wire [255:0] q_desc_head,
     input wire [255:0] q_desc_tail,
     input wire [ 63:0] q_desc_size,
+    input wire [639:0] q_cpl_base,
     input wire [255:0] q_cpl_head,
     input wire [ 63:0] q_cpl_size,
     input wire [255:0] q_cpl_tail,
@@ -71,6 +72,8 @@ module ez_sched_chk (
     input wire         record_issue,
     input wire [  3:0] record_queue,
     input wire [ 15:0] record_index,
+    input wire [  1:0] record_slot,      // writer slot of the record issued
+    input wire [  1:0] event_slot,       // writer slot of the record counted
     input wire         enc_running,
     input wire         enc_lookahead,
     input wire         dec_running,
@@ -320,10 +323,50 @@ module ez_sched_chk (
     end
   endgenerate
 
+  // COUNTED AT CPL_TAIL
+  // The address of each writer slot's last record write is kept. A record is
+  // counted only after a write to the slot CPL_TAIL names in the ring at
+  // CPL_BASE, whatever moves or resizes came between.
+  logic [39:0] slot_addr[4];
+  logic [3:0] slot_written;  // the slot's record was issued since its pick
+
+  wire record_first = record_issue && !slot_written[record_slot];
+  wire [39:0] counted_addr = q_cpl_base[40*cpl_event_queue+:40] +
+      {19'd0, q_cpl_tail[16*cpl_event_queue+:16], 5'd0};
+
+  always @(posedge clk) begin
+    if (!aresetn) slot_written <= 4'd0;
+    else begin
+      if (cpl_event_valid) slot_written[event_slot] <= 1'b0;
+      if (record_issue) begin
+        slot_addr[record_slot]    <= wr0_cmd_addr;
+        slot_written[record_slot] <= 1'b1;
+      end
+    end
+  end
+
+  cpl_counted_at_tail :
+  assert property (@(posedge clk) disable iff (!aresetn) cpl_event_valid |-> slot_written[event_slot] &&
+      slot_addr[event_slot] == counted_addr)
+  else
+    $error(
+        "queue %0d completion counted at %h, last written at %h",
+        $sampled(
+            cpl_event_queue
+        ),
+        $sampled(
+            counted_addr
+        ),
+        $sampled(
+            slot_addr[event_slot]
+        )
+    );
+
   // ONE COMPLETION PER PICK, IN PICK ORDER
   // Every pick gets a record, so a queue's records follow its ring order. A
   // DESC_SIZE write starts the order again at slot 0 once the records of the
   // jobs picked from the old ring are out. Those follow the old ring's mask.
+  // A record written again after a completion ring move is left out.
   logic [15:0] expect_index[16];
   logic [15:0] unissued[16];  // picks whose record is not issued yet
   logic [15:0] old_left[16];  // of those, picked before the last DESC_SIZE write
@@ -339,7 +382,7 @@ module ez_sched_chk (
       end
     end else begin
       for (int q = 0; q < 16; q++) begin
-        automatic logic issued = record_issue && record_queue == q;
+        automatic logic issued = record_first && record_queue == q;
         automatic logic [15:0] mask = (old_left[q] != 16'd0) ? old_mask[q] : mask_of(q_desc_size[4*q+:4]);
         unissued[q] <= unissued[q] + {15'd0, q_take[q]} - {15'd0, q_unpick[q]} - {15'd0, issued};
         if (issued) begin
@@ -357,7 +400,7 @@ module ez_sched_chk (
   end
 
   record_in_ring_order :
-  assert property (@(posedge clk) disable iff (!aresetn) record_issue |-> record_index == expect_index[record_queue])
+  assert property (@(posedge clk) disable iff (!aresetn) record_first |-> record_index == expect_index[record_queue])
   else
     $error(
         "queue %0d record for slot %0d, expected %0d",
@@ -553,6 +596,7 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .q_desc_head        (q_desc_head),
     .q_desc_tail        (q_desc_tail),
     .q_desc_size        (q_desc_size),
+    .q_cpl_base         (q_cpl_base),
     .q_cpl_head         (q_cpl_head),
     .q_cpl_size         (q_cpl_size),
     .q_cpl_tail         (q_cpl_tail),
@@ -562,6 +606,8 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .record_issue       (wr0_cmd_valid && wr0_cmd_ready),
     .record_queue       (u_cpl.record_queue),
     .record_index       (u_cpl.beat_reg[31:16]),
+    .record_slot        (u_cpl.write_slot_reg),
+    .event_slot         (u_cpl.done_slot),
     .enc_running        (enc_running),
     .enc_lookahead      (enc_lookahead),
     .dec_running        (dec_running),

@@ -40,7 +40,9 @@ module ez_sched_order_chk #(
   // of the register file: ring registers and the class and direction bits
   // change only while the queue is disabled. A ring resized after its queue
   // was enabled leaves the queue unchecked until reset, because the ring
-  // positions are not defined across a resize.
+  // positions are not defined across a resize. So does a completion ring
+  // moved after the enable, because records not yet counted are written
+  // again at the new base.
   logic aw_seen;
   logic [11:0] aw_addr;
   logic w_seen;
@@ -208,11 +210,13 @@ module ez_sched_order_chk #(
           if (!enabled[q]) begin
             automatic logic [31:0] base = merged(cpl_base[q][31:0]);
             cpl_base[q][31:0] <= {base[31:4], 4'd0};
+            if (used[q]) unchecked[q] <= 1'b1;
           end
           EZ_QREG_CPL_BASE_HI:
           if (!enabled[q]) begin
             automatic logic [31:0] base = merged({24'd0, cpl_base[q][39:32]});
             cpl_base[q][39:32] <= base[7:0];
+            if (used[q]) unchecked[q] <= 1'b1;
           end
           EZ_QREG_DESC_TAIL: begin
             automatic logic [31:0] value = merged({16'd0, tail[q]});
