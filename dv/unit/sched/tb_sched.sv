@@ -390,6 +390,7 @@ module tb_sched;
   int wr0_beat = 0;
   int wr0_done_delay[$];
   logic wr0_err_next = 1'b0;
+  bit wr0_done_hold = 1'b0;  // write responses wait while set
 
   assign wr0_cmd_ready = aresetn;
   int wr0_held = 0;
@@ -414,7 +415,7 @@ module tb_sched;
         wr0_done_delay.push_back(3);
       end
     end
-    if (wr0_done_delay.size() != 0) begin
+    if (wr0_done_delay.size() != 0 && !wr0_done_hold) begin
       if (wr0_done_delay[0] == 0) begin
         void'(wr0_done_delay.pop_front());
         wr0_done_valid <= 1'b1;
@@ -2482,6 +2483,66 @@ module tb_sched;
       axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
       if (errors == errors_before)
         $display("ring resize: indices start at 0, accesses inside the new rings");
+    end
+
+    // COMPLETION RING MOVED UNDER A HELD RESPONSE
+    // Queue 6 completes n jobs on 16-entry rings. The record of one more job
+    // is written and its write response held while the host disables the
+    // queue and moves the completion ring to the upper half of the queue's
+    // area, filled with 0xA5, then writes CPL_SIZE 2 in the first pass only.
+    // The record must be written again at slot 0 of the new ring after the
+    // size write, at slot n otherwise, and counted once. The next job of the
+    // queue takes the slot after it.
+    for (int resize = 1; resize >= 0; resize--) begin
+      automatic int n = resize ? 3 : 5;
+      automatic int entries = resize ? 4 : 16;
+      automatic int slot = resize ? 0 : n;
+      automatic logic [39:0] base = cpl_ring(6) + 40'h200;
+      automatic logic [39:0] want[$] = '{
+          cpl_ring(6) + 40'(n) * 32, base + 40'(slot) * 32, base + 40'(slot + 1) * 32
+      };
+      automatic logic [39:0] got[$];
+      automatic int wr_from;
+      automatic int errors_before = errors;
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      setup_queue(6, 0, 0, 0, 1, 4, 4);
+      for (int k = 0; k < n; k++) put_desc(6, k, k, 64, 0);
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), n);
+      wait_cpl_tail(6, n, 400);
+      axil_write(qreg(6, EZ_QREG_CPL_HEAD), n);
+
+      wr0_done_hold = 1'b1;
+      wr_from = wr0_log.size();
+      put_desc(6, n, n, 64, 0);
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), n + 1);
+      while (wr0_done_delay.size() == 0) @(posedge clk);
+      expect_reg(qreg(6, EZ_QREG_STATUS), 32'h1, "q6 STATUS with the write response held");
+      expect_reg(qreg(6, EZ_QREG_CPL_TAIL), n, "q6 CPL_TAIL with the write response held");
+      for (int i = 0; i < 32 * entries; i++) mem[base+i] = 8'hA5;
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      axil_write(qreg(6, EZ_QREG_CPL_BASE_LO), base[31:0]);
+      axil_write(qreg(6, EZ_QREG_CPL_BASE_HI), 32'd0);
+      if (resize) axil_write(qreg(6, EZ_QREG_CPL_SIZE), 2);
+      wr0_done_hold = 1'b0;
+      wait_cpl_tail(6, slot + 1, 200);
+      repeat (100) @(posedge clk);
+      expect_reg(qreg(6, EZ_QREG_CPL_TAIL), slot + 1, "q6 CPL_TAIL after the held response");
+      check_cpl(6, 16 + slot, EZ_ST_OK, n, 0);
+
+      axil_write(qreg(6, EZ_QREG_CFG), 32'h0000_0001);
+      put_desc(6, n + 1, n + 1, 64, 0);
+      axil_write(qreg(6, EZ_QREG_DESC_TAIL), n + 2);
+      wait_cpl_tail(6, slot + 2, 200);
+      check_cpl(6, 16 + slot + 1, EZ_ST_OK, n + 1, 0);
+      for (int i = wr_from; i < wr0_log.size(); i++)
+        if (wr0_log[i] >= cpl_ring(6) && wr0_log[i] < cpl_ring(6) + 40'h400)
+          got.push_back(wr0_log[i]);
+      if (got != want)
+        fail($sformatf("q6 completions written at %p, expected %p", got, want));
+      axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+      if (errors == errors_before)
+        $display("completion ring %s under a held response: record written again and counted once",
+                 resize ? "resized" : "moved");
     end
 
     // CABAC_INIT_IDC 3
