@@ -36,6 +36,8 @@ class ez_axi_mem;
   bit [127:0] lines[bit [35:0]];
   ez_mem_region write_regions[$];
   ez_mem_region error_regions[$];
+  ez_mem_region write_holds[$];
+  ez_mem_region read_holds[$];
 
   // OUTSTANDING BURSTS
   ez_axi_burst aw_queue[$];
@@ -159,6 +161,43 @@ class ez_axi_mem;
   function bit hits_error(bit [39:0] addr, int beats);
     foreach (error_regions[i])
       if (addr < error_regions[i].high && addr + 16 * beats > error_regions[i].low) return 1;
+    return 0;
+  endfunction
+
+  // HOLDS
+  // A held burst stays at the head of its ID, so later responses of that ID wait behind it.
+  function void hold_writes(bit [39:0] low, longint size);
+    ez_mem_region region = new();
+    region.low = low;
+    region.high = low + size;
+    region.name = "write hold";
+    write_holds.push_back(region);
+  endfunction
+
+  function void release_writes();
+    write_holds.delete();
+  endfunction
+
+  function void hold_reads(bit [39:0] low, longint size);
+    ez_mem_region region = new();
+    region.low = low;
+    region.high = low + size;
+    region.name = "read hold";
+    read_holds.push_back(region);
+  endfunction
+
+  function void release_reads();
+    read_holds.delete();
+  endfunction
+
+  function bit held(ez_axi_burst burst);
+    if (burst.write) begin
+      foreach (write_holds[i])
+        if (burst.addr >= write_holds[i].low && burst.addr < write_holds[i].high) return 1;
+    end else begin
+      foreach (read_holds[i])
+        if (burst.addr >= read_holds[i].low && burst.addr < read_holds[i].high) return 1;
+    end
     return 0;
   endfunction
 
@@ -338,9 +377,11 @@ class ez_axi_mem;
   function ez_axi_burst pick_ready(bit write);
     int candidates[$];
     for (int id = 0; id < 16; id++) begin
-      if (write && b_pending[id].size() > 0 && b_pending[id][0].ready_cycle <= cycle)
+      if (write && b_pending[id].size() > 0 && b_pending[id][0].ready_cycle <= cycle &&
+          !held(b_pending[id][0]))
         candidates.push_back(id);
-      if (!write && r_pending[id].size() > 0 && r_pending[id][0].ready_cycle <= cycle)
+      if (!write && r_pending[id].size() > 0 && r_pending[id][0].ready_cycle <= cycle &&
+          !held(r_pending[id][0]))
         candidates.push_back(id);
     end
     if (candidates.size() == 0) return null;
