@@ -33,6 +33,7 @@ package ez_tb_pkg;
   `include "ez_tests_dec_rules.svh"
   `include "ez_tests_checkers.svh"
   `include "ez_tests_host_rules.svh"
+  `include "ez_tests_ring_probe.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -237,6 +238,7 @@ package ez_tb_pkg;
       "chk_cavlc_abort", "chk_pcm_short": return make_checker_test(name, env);
       "ring_resize", "enc_missing_8x8", "rate_first_mb", "desc_init_idc":
       return make_host_rules_test(name, env);
+      "ring_move_probe": return make_ring_probe_test(name, env);
       default: return null;
     endcase
   endfunction
