@@ -114,9 +114,10 @@ endclass
 // A completion record, a data write response or a head descriptor fetch is held at m_axi while
 // the host moves or resizes the queue's ring, changes its direction, or moves another queue's
 // ring. One case per seed: a) two held records, b) another queue's held record, c) a held record
-// answered with SLVERR, d) two moves of CPL_BASE, e) a held head fetch and a new descriptor ring,
-// f) a held record and a change of direction, g) a held data write. Odd rounds of seven seeds use
-// the decode direction, and rounds 2 and 3 move the base alone instead of writing the size too.
+// answered with SLVERR, d) two moves of CPL_BASE, the second with the record in flight to the
+// first new ring, e) a held head fetch and a new descriptor ring, f) a held record and a change
+// of direction, g) a held data write. Odd rounds of seven seeds use the decode direction, and
+// rounds 2 and 3 move the base alone instead of writing the size too.
 class ez_test_ring_move_probe extends ez_test;
   int kind;
   bit decode;
@@ -336,9 +337,22 @@ class ez_test_ring_move_probe extends ez_test;
 
     env.host.disable_queue(q);
     if (twice) begin
+      int waited = 0;
       first_base = new_ring(4, "first moved completion ring");
       write_cpl_base(q, first_base);
-      env.wait_cycles(300);
+
+      // The old ring's response returns while the write to the first new ring is held, so that
+      // the second move meets a record in flight to a ring that is no longer CPL_BASE.
+      env.wait_cycles(100);
+      env.mem.release_writes();
+      env.mem.hold_writes(first_base, 32 << 4);
+      while (watch.issued_to(first_base + 32 * done_before, 32) == 0 && waited < 2000) begin
+        env.wait_cycles(10);
+        waited += 10;
+      end
+      env.wait_cycles(100);
+      expect_qreg(q, EZ_QREG_CPL_TAIL, done_before,
+                  $sformatf("%s: CPL_TAIL after the old ring's response to a record since moved", label));
     end
     log2 = size_write ? new_log2 : 4;
     base = new_ring(log2, "moved completion ring");
