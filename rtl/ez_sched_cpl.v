@@ -13,7 +13,6 @@ module ez_sched_cpl (
     q_cpl_tail,
     q_cpl_resize,
     q_cpl_move,
-    resize_log2,
     wr0_cmd_valid,
     wr0_cmd_ready,
     wr0_cmd_addr,
@@ -53,7 +52,6 @@ module ez_sched_cpl (
   input wire [255:0] q_cpl_tail;
   input wire [15:0] q_cpl_resize;
   input wire [15:0] q_cpl_move;
-  input wire [3:0] resize_log2;
 
   output wire wr0_cmd_valid;
   input wire wr0_cmd_ready;
@@ -246,7 +244,6 @@ module ez_sched_cpl (
   wire done_again = slot_stale_reg[done_slot] || slot_changed[done_slot];
 
   // SLOT STATE
-  // A record started in the cycle of a move of its ring turns stale too.
   always @(posedge clk) begin
     if (engine_take) slot_record_reg[free_slot] <= pick_data;
   end
@@ -259,6 +256,7 @@ module ez_sched_cpl (
       slot_stale_reg  <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) slot_older_reg[s] <= {SLOTS{1'b0}};
     end else begin
+      // A record started in the cycle of a move of its ring turns stale too.
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (start && start_slot == s[1:0]) slot_stale_reg[s] <= ring_change[start_queue];
         else if (slot_formed_reg[s] && slot_changed[s]) slot_stale_reg[s] <= 1'b1;
@@ -291,9 +289,9 @@ module ez_sched_cpl (
   endgenerate
 
   // The write response byte count is always 32 here, and the slots bound the
-  // FIFO, so it never fills. A size write restarts the ring at 0 whatever the size.
+  // FIFO, so it never fills.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_done = ^{wr0_done_bytes, out_in_ready, out_count, resize_log2};
+  wire unused_done = ^{wr0_done_bytes, out_in_ready, out_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
