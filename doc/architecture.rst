@@ -251,6 +251,14 @@ scheduler issues the output write command when it hands a job to the engine
 and writes the completion after the engine's done and the write command's
 done have both arrived.
 
+The completion writer keeps every record from its pick until its write
+response is counted, in four slots, as many as it has in flight. A CPL_BASE
+or CPL_SIZE write marks the queue's records whose address is already formed
+as stale. A stale record's response is dropped, and the record is written
+again at its slot in the new ring. Records owed a write go oldest first, and
+no new record is taken while any is stale or owed, so a queue's records are
+still counted in pick order.
+
 The encode bank is loaded for the next job before that job is taken. Once
 the arithmetic encoder has written back the last contexts of a CABAC slice,
 the record reader starts the context init for the picked job

@@ -27,6 +27,8 @@ edges, the 4:2:2 chroma DC contexts and chroma AC neighbors with the MBAFF
 remap, the CAVLC chroma DC and 4:4:4 rules, the record and PCM sizes, the
 level, suffix, level code and mb_qp_delta limits, separate colour planes, the
 init and gap figures and the 1024-entry multiplexers, and found them sound.
+Row 43 is a completion lost at the ports when the host moved a completion
+ring while a record's write response was outstanding.
 "Not yet" means the covering test or run
 does not exist in the repository, with the reason.
 
@@ -445,3 +447,20 @@ does not exist in the repository, with the reason.
        fails one that would need another depth, and the model's own
        selftest, which wraps random 4:2:2 and 4:4:4 slices at every depth
        pair. I_PCM at 11 and 13 bits is in the known issues
+   * - 43. A completion record of a queue is written at CPL_BASE + 32n and
+       its write response is held. The host sees STATUS 0x1, disables the
+       queue, moves the completion ring to a new 4-entry ring and writes
+       CPL_SIZE. When the response returns, CPL_TAIL reads 1 while slot 0 of
+       the new ring holds no record, and the record lies in slot n of the old
+       ring. With CPL_BASE written alone, CPL_TAIL counts slot n of the ring
+       at the new base, which holds no record
+     - High
+     - The completion writer keeps each record until it is counted. A
+       CPL_BASE or CPL_SIZE write marks the queue's records already issued
+       as stale, their responses are dropped, and the records are written
+       again at their slots in the new ring, oldest first, before any new
+       record
+     - Tests ``cpl_move_owed`` seeds 701 to 706 and ``ring_move_probe`` seeds
+       711 to 738, which failed before the fix, the scheduler's unit test
+       (``sched_1`` to ``sched_3``), the bound check ``cpl_counted_at_tail``
+       and the proof ``ez_sched_cpl``

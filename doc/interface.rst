@@ -461,8 +461,9 @@ Ordering where requests meet
        whose write response has not been counted
      - The record is written again at its slot in the new ring and counted
        after that write's response. Its first write may still land in the
-       old ring, and the response of that write, an error included, is
-       discarded
+       old ring, or at the base that CPL_BASE_LO and CPL_BASE_HI form
+       between their two writes, and the response of that write, an error
+       included, is discarded
    * - Completion record and the job's data writes
      - The completion record is issued after every write response of the
        job's data has returned. IRQ_STATUS is set after the completion's own

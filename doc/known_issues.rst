@@ -140,15 +140,35 @@ kinds.
        counts only once the queue's head descriptor is cached, because a
        queue stays eligible while its head is fetched and head-cache fills
        can queue behind other queues' fills.
-   * - Scheduler order checkers drop a queue whose ring size is rewritten
+   * - Scheduler order checkers drop a queue whose ring is rewritten
      - ``ez_sched_order_chk`` and ``ez_sched_job_chk`` stop following a
-       queue once its ring size is written after first use, so a queue that
+       queue once its ring size is written after first use, and the order
+       checker also once its completion base is, because the completion
+       writer then writes owed records again. So a queue that
        a test sets up again (as the scheduler's unit test does between its
        phases) is checked only by ``ez_sched_chk`` and the testbench. The
        direction-change case of design review row 36 was missed by them for
        this reason and is now run on a queue whose rings are never resized.
        The job checker also runs only in the scheduler's unit tests, not in
        the top-level tests.
+   * - A lookahead job picked before a disable can still be replaced
+     - The replacement checks only that the lookahead job's queue is enabled
+       when the live job arrives. If the host disables that queue and enables
+       it again in between, the job is replaced, its descriptor goes back to
+       the head of the ring and its completion slot is released. After a
+       direction change in between, the other engine then runs the encode
+       descriptor as a decode job, and after a DESC_BASE write the new ring's
+       first descriptor runs and the picked job never completes. The
+       interface specification says that jobs already picked run to
+       completion. The case was found by reading the scheduler and run in a
+       scratch scheduler bench. No listed test runs it.
+   * - CPL_SIZE below the completions owed
+     - The interface specification does not say what happens when a
+       CPL_SIZE write leaves more completions owed than the new ring holds.
+       The design then counts them modulo the new ring, and when the owed
+       count is a multiple of the new ring's entries, a queue turned to the
+       other direction can be picked on its new engine before the old
+       engine's completions are written.
    * - Arithmetic decoder bank slots start unknown
      - The decoder's bank-served slot registers (``ez_dec_bad``) have no
        reset. Synthesis reports that after power-up their unknown value

@@ -252,6 +252,29 @@ engine fails the test by the cycle count.
        queue must change neither the size nor the indices. A monitor on
        ``m_axi`` fails the test on any ID 0 read or write inside the old
        ring's span but past the new ring's end
+   * - ``cpl_move_owed``
+     - A DRAM-fed encode or decode queue with 16-entry rings completes 1 to 6
+       one- or two-MB jobs. The memory holds the write response of the next
+       job's completion record while the host disables the queue and moves
+       its completion ring, to a new 4-entry ring (CPL_BASE and CPL_SIZE) or
+       to a new 16-entry ring (CPL_BASE alone). After the response returns,
+       CPL_TAIL must read 1 or n+1 with the scoreboard's record in slot 0 or
+       n of the new ring and IRQ_STATUS set once. Later jobs must fill the
+       following slots in order, and CPL_TAIL must never count a slot that
+       holds no record
+   * - ``ring_move_probe``
+     - Holds a completion record's write response, a data write response or
+       a head descriptor read at ``m_axi`` while the host moves or resizes the
+       completion or descriptor ring, moves another queue's ring, or turns
+       the queue to the other direction. Each seed runs one of seven cases
+       (two records held, another queue's record held, an error on the held
+       write, two moves, a held head fetch, a direction change, a held data
+       write) on an encode or decode queue, with or without a size write.
+       Owed records must be counted once each, in order, at their slots of
+       the ring at CPL_BASE and only after an OKAY response there, a
+       discarded error response must leave IRQ_STATUS and ERR clear, only
+       descriptors of the new ring may run, and a turned queue's input must
+       not be read before the held record's response
    * - ``enc_missing_8x8``
      - The first job after reset is a CABAC B slice record in 4:2:0
        (B_L1_16x16, transform_size_8x8_flag, coded_block_pattern 40, chroma
@@ -812,6 +835,10 @@ the end of its load, on both engines. A load that sees the abort must make
 no read and hand nothing over, the job must complete ABORTED, and the
 queue's next job must run. The encode job's header is longer than the
 cached 1,024 bits, so a job handed over without its tail stalls the test.
+It also holds a completion's write response while the host moves the
+completion ring, once with a CPL_SIZE write and once without, and checks
+that the record is written again at its new slot, counted once, and
+followed by the queue's next record in the slot after it.
 
 ``abort_handover`` aborts a live DRAM-fed queue with three jobs posted, on
 each engine, at every cycle from 8 before the running slice's last bin to 4
@@ -1292,6 +1319,10 @@ We hold these rules as follows:
   and at every completion that the ring is not full. The whole-scheduler
   proof and ``ez_sched_job_chk`` check at every hand-over that neither
   engine holds the job.
+- A completion is counted only after a write at the slot CPL_TAIL names in
+  the ring at CPL_BASE, whatever ring moves came before. ``ez_sched_chk``
+  checks it at every count in every test (``cpl_counted_at_tail``), and the
+  proof ``ez_sched_cpl`` holds it for the completion writer alone.
 - A DRAM-fed job aborted before its offer has made no read, so it is
   dropped and never offered with its abort bit. The engine proofs hold this,
   and ``ez_sched_chk`` checks it in every test.
