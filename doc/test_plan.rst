@@ -275,6 +275,10 @@ engine fails the test by the cycle count.
        discarded error response must leave IRQ_STATUS and ERR clear, only
        descriptors of the new ring may run, and a turned queue's input must
        not be read before the held record's response
+   * - ``ring_move_held_pair``
+     - Runs the first case of ``ring_move_probe`` (two records of one queue
+       held) on an encode queue with a size write and on a decode queue with
+       the base moved alone
    * - ``enc_missing_8x8``
      - The first job after reset is a CABAC B slice record in 4:2:0
        (B_L1_16x16, transform_size_8x8_flag, coded_block_pattern 40, chroma

@@ -241,6 +241,7 @@ package ez_tb_pkg;
       return make_host_rules_test(name, env);
       "cpl_move_owed": return make_cpl_move_test(name, env);
       "ring_move_probe": return make_ring_probe_test(name, env);
+      "ring_move_held_pair": return make_ring_probe_test(name, env);
       default: return null;
     endcase
   endfunction

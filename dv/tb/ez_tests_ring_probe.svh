@@ -611,7 +611,7 @@ endclass
 
 function automatic ez_test make_ring_probe_test(string name, ez_env env);
   ez_test_ring_move_probe probe;
-  if (name != "ring_move_probe") return null;
+  if (name != "ring_move_probe" && name != "ring_move_held_pair") return null;
   probe = new(env);
   return probe;
 endfunction
