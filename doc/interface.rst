@@ -463,7 +463,8 @@ Ordering where requests meet
        after that write's response. Its first write may still land in the
        old ring, or at the base that CPL_BASE_LO and CPL_BASE_HI form
        between their two writes, and the response of that write, an error
-       included, is discarded
+       included, is discarded. A completion counted in the cycle of the
+       register write is counted before it, in the old ring
    * - Completion record and the job's data writes
      - The completion record is issued after every write response of the
        job's data has returned. IRQ_STATUS is set after the completion's own

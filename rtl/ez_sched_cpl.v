@@ -201,11 +201,13 @@ module ez_sched_cpl (
       endcase
 
       // A CPL_SIZE write restarts the ring at slot 0 and a CPL_BASE write at
-      // CPL_TAIL, which a response in the same cycle does not advance. Every
-      // record of the queue not yet counted is written again from there.
+      // CPL_TAIL, past a response counted in the same cycle. Every record of
+      // the queue not yet counted is written again from there.
       for (q = 0; q < 16; q = q + 1) begin
         if (q_cpl_resize[q]) issue_reg[q] <= 16'd0;
-        else if (q_cpl_move[q]) issue_reg[q] <= q_cpl_tail[16*q+:16];
+        else if (q_cpl_move[q])
+          issue_reg[q] <= (q_cpl_tail[16*q+:16] + {15'd0, event_valid && event_queue == q[3:0]}) &
+              ring_mask(q_cpl_size[4*q+:4]);
       end
     end
   end
@@ -238,10 +240,11 @@ module ez_sched_cpl (
       .count    (out_count)
   );
 
-  // The response of a stale record, or of a record whose ring moves in that
-  // cycle, is dropped with its error, and the record is owed a write again.
+  // The response of a stale record is dropped with its error, and the record
+  // is owed a write again. A response in the cycle of a move of its ring is
+  // counted before the move, so the register write reaches no count.
   wire done = wr0_done_valid && out_valid;
-  wire done_again = slot_stale_reg[done_slot] || slot_changed[done_slot];
+  wire done_again = slot_stale_reg[done_slot];
 
   // SLOT STATE
   always @(posedge clk) begin
