@@ -283,7 +283,7 @@ module ez_sched_cpl (
   wire [7:0] done_status = slot_record_reg[done_slot][EZ_C_STATUS+:8];
   assign event_status = wr0_done_err ? EZ_ST_BUS_ERR : done_status;
   assign event_fail   = wr0_done_err || (done_status != EZ_ST_OK);
-  assign event_err_mb = slot_record_reg[done_slot][EZ_C_ERR_MB+:18];
+  assign event_err_mb = wr0_done_err ? 18'd0 : slot_record_reg[done_slot][EZ_C_ERR_MB+:18];
 
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_issue
