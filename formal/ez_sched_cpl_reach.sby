@@ -1,0 +1,20 @@
+[options]
+mode cover
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I. ez_fifo.v ez_sched_cpl.v ez_sched_cpl_fv.sv --top ez_sched_cpl_fv
+prep -top ez_sched_cpl_fv
+flatten
+techmap
+opt -fast
+setundef -undriven -anyseq
+
+[files]
+../rtl/ez_defs.vh
+../rtl/ez_fifo.v
+../rtl/ez_sched_cpl.v
+ez_sched_cpl_fv.sv
