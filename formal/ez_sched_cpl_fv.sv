@@ -118,7 +118,6 @@ module ez_sched_cpl_fv #(
       .q_cpl_tail    (q_cpl_tail),
       .q_cpl_resize  (q_cpl_resize),
       .q_cpl_move    (q_cpl_move),
-      .resize_log2   (ring_log2),
       .wr0_cmd_valid (wr0_cmd_valid),
       .wr0_cmd_ready (wr0_cmd_ready),
       .wr0_cmd_addr  (wr0_cmd_addr),
