@@ -446,8 +446,9 @@ module ez_sched_cpl_fv #(
       (event_written && event_answered && !event_rewritten));
   event_at_tail_slot :
   assert property (@(posedge clk) !settled || !event_valid || event_addr == event_slot);
+  // A response in the cycle of a move or resize counts before it, in the old ring.
   event_in_current_ring :
-  assert property (@(posedge clk) !settled || !event_valid || (!event_stale && !pulse[event_q]));
+  assert property (@(posedge clk) !settled || !event_valid || !event_stale);
   event_result :
   assert property (@(posedge clk) !settled || !event_valid || (event_fail == event_bad &&
       (!event_bad || event_status == event_bad_status)));
