@@ -1272,6 +1272,9 @@ start from reset, and an undecided or timed-out run fails.
      - whole scheduler, 2 queues, 4-entry descriptor rings, 2-entry or
        4-entry completion rings, both engines
      - bounded, 31 steps
+   * - ``ez_sched_cpl``
+     - completion writer, 2 queues, ring moves and resizes at any step
+     - bounded, 16 steps
    * - ``ez_axis_in``
      - 2 queues, 16 beats followed
      - bounded, 11 steps
