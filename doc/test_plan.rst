@@ -1377,7 +1377,7 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 74 rows. Of these, 65 run in CI and are killed by their
+The table holds 78 rows. Of these, 69 run in CI and are killed by their
 tests, 7 are proved equivalent (M11, M16, M23, M39, M58, M68 and M80) and 2
 are waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
@@ -1431,7 +1431,13 @@ Rows M74 to M88 were drawn in the same way on the lines that 4:2:2 and 4:4:4
 coding added or changed. The record emitter now charges a held top record to
 out_cap together with its bottom MB, which removed the line of M72 (the count
 given back when a held record was dropped), so that row left the table. The
-rows of lines that later changes moved follow their unchanged text.
+rows of lines that later changes moved follow their unchanged text. Rows M89
+to M92 were drawn on the completion writer's rewrite after a ring move: a
+record awaiting its response not marked stale, a stale response counted, a
+size write leaving the next slot at the old CPL_TAIL, and owed records
+written again newest first. The last is caught only by
+``ring_move_held_pair``, which holds two records of one queue across the
+move. The proof ``ez_sched_cpl`` fails on all four as well.
 
 Layout and gate level
 ---------------------
