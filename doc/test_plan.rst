@@ -1437,7 +1437,7 @@ record awaiting its response not marked stale, a stale response counted, a
 size write leaving the next slot at the old CPL_TAIL, and owed records
 written again newest first. The last is caught only by
 ``ring_move_held_pair``, which holds two records of one queue across the
-move. The proof ``ez_sched_cpl`` fails on all four as well.
+move.
 
 Layout and gate level
 ---------------------
