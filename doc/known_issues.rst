@@ -73,9 +73,10 @@ kinds.
    * - Decode bin loop at the edge of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin).
        On the RTL of release 1.2 its estimate of the layout meets that with
-       7 ps to spare, but a run on nearly the same RTL (before the shared
-       record functions and the request-kind change) missed it by 20 ps,
-       and release 1.1 missed by 115 ps. The 2,083 ps clock is met in every
+       8 ps to spare, but runs on nearly the same RTL missed it by 20 ps
+       (before the shared record functions and the request-kind change) and
+       by 104 ps (before the completion writer's last change), and release
+       1.1 missed by 115 ps. The 2,083 ps clock is met in every
        run. The latest path runs from the parser's inter slot
        (``slot_a_reg``) through the arithmetic decoder to the residual
        parser's state (``state_b0_reg``). The window slots do not hold their rLPS
@@ -88,19 +89,20 @@ kinds.
        slack at WC, +136.8 ps in release 1.1).
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run these worst endpoints are short of
-       208 ps against 2,083 ps: the decode engine (-341 ps, the parser's
-       pair context from the arithmetic decoder), the decoder front end
-       (-244 ps, its fill count), the DMA (-224 ps, a read client's buffer
-       count), the scheduler (-5 ps, a completion issue register from the
-       register write address), the context memory (+10 ps, an init
-       product), the record emitter (+17 ps), the record reader (+74 ps),
-       the CAVLC encoder (+80 ps), the binarizer (+96 ps), the stream input
-       (+118 ps) and the decoder's neighbor store (+168 ps). These figures
-       move by hundreds of picoseconds between runs (the front end read
-       -472 ps and +38 ps in earlier runs, on RTL of its own that did not
-       change). The layout estimate of the whole design, which buffers
-       those nets, meets 1,875 ps, and every unit but the scheduler meets
-       the clock in its own layout.
+       208 ps against 2,083 ps: the decode engine (-249 ps, the residual
+       parser's state from the parser's inter slot), the CAVLC encoder
+       (+5 ps, a block walk value), the DMA (+61 ps, a write client's
+       address), the scheduler (+72 ps, the head cache's fill arbiter), the
+       binarizer (+80 ps), the record reader (+89 ps), the decoder's neighbor
+       store (+100 ps), the decoder front end (+103 ps), the record emitter
+       (+119 ps) and the context memory (+196 ps). These figures move by
+       hundreds of picoseconds between runs (the scheduler read -101 ps, from
+       the register write address to a completion slot register, on RTL that
+       differed only in how a completion meeting a ring move is counted and
+       in the err_mb of a failed completion write). The
+       layout estimate of the whole design, which buffers those nets, meets
+       1,875 ps, and every unit but the scheduler meets the clock in its own
+       layout.
    * - Scheduler short of the clock in its own layout
      - ``make pnr PNR_UNIT=ez_sched`` misses setup at WC by 38.5 ps (BC
        setup and hold at both corners are met). The path crosses the unit
