@@ -101,25 +101,23 @@ kinds.
        differed only in how a completion meeting a ring move is counted and
        in the err_mb of a failed completion write). The
        layout estimate of the whole design, which buffers those nets, meets
-       1,875 ps, and every unit but the scheduler meets the clock in its own
-       layout.
-   * - Scheduler short of the clock in its own layout
-     - ``make pnr PNR_UNIT=ez_sched`` misses setup at WC by 38.5 ps (BC
-       setup and hold at both corners are met). The path crosses the unit
-       from port to port: the stream head (``sx_head_tid``) makes a live
-       stream-fed queue eligible, which replaces a batch lookahead job and
-       takes back its input through ``rd1_rewind`` in the same cycle. The
-       unit's budget gives each port a third of the period and starts every
-       input after the insertion delay of the unit's earliest register
-       (189 ps here), so such a path keeps less than a third of the period
-       for its logic. The same RTL met with +13.6 ps before the SRAM tile
-       columns were moved onto the M5 tracks, a 16 nm shift that changed the
-       clock tree. A trial that registered the eligibility seen by the
-       replacement removed the path but moved the cycle from which a live
-       job can no longer replace the lookahead job, which the scheduler's
-       unit tests check against the interface specification, and then the
-       reset to ``s_axil_arready`` fell 4.8 ps short on the same budget.
-       Both paths are port to port, and the full design's synthesis
+       1,875 ps, and every unit meets the clock in its own layout.
+   * - Scheduler at the edge of the clock in its own layout
+     - ``make pnr PNR_UNIT=ez_sched`` meets setup at WC with 0.9 ps to spare
+       on a path that crosses the unit from port to port: the stream head
+       (``sx_head_tid``) makes a live stream-fed queue eligible, which
+       replaces a batch lookahead job and takes back its input through
+       ``rd1_rewind`` in the same cycle. The unit's budget gives each port a
+       third of the period and starts every input after the insertion delay
+       of the unit's earliest register, so such a path keeps less than a
+       third of the period for its logic, and its slack moves by tens of
+       picoseconds with the clock tree: layouts of nearly the same RTL gave
+       -38.5 ps and +13.6 ps. A trial that registered the eligibility seen
+       by the replacement removed the path but moved the cycle from which a
+       live job can no longer replace the lookahead job, which the
+       scheduler's unit tests check against the interface specification, and
+       then the reset to ``s_axil_arready`` fell 4.8 ps short on the same
+       budget. Both paths are port to port, and the full design's synthesis
        estimate, which times them between the real neighbors, meets
        1,875 ps.
    * - Whole-scheduler order proved only near reset

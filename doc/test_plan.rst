@@ -1638,8 +1638,8 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 438,318 cells
-(70,955 registers) that synthesis gives for the RTL of release 1.2. ``make
+Both gate-level targets were last run on the netlist of 441,408 cells
+(71,709 registers) that synthesis gives for the RTL of release 1.2. ``make
 gate-reset`` passed. Before the first edge 10 of the 14 control outputs
 were X, and after one reset cycle all were known and low. After 32 idle
 cycles 368 of the 658 data output bits were still X. ``make gate-test``
@@ -1658,8 +1658,8 @@ a random start state.
 ``make pnr`` passed for every one of the 14 units of release 1.0, each with
 both equivalence steps proved. All 14 units have been laid out again with
 the RTL and constraints of release 1.2, each with both equivalence steps
-proved. Thirteen pass every check, and the scheduler misses setup at WC by
-38.5 ps (see the known issues). ``make synth`` and both gate-level targets
+proved. All 14 pass every check, the scheduler with +0.9 ps of setup slack
+at WC (see the known issues). ``make synth`` and both gate-level targets
 have been run on that RTL and give the figures above. The README gives each unit's figures from its own
 ``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
 reached detailed routing, which stopped with 10,066 violations left after
