@@ -460,7 +460,8 @@ does not exist in the repository, with the reason.
        as stale, their responses are dropped, and the records are written
        again at their slots in the new ring, oldest first, before any new
        record
-     - Tests ``cpl_move_owed`` seeds 701 to 706 and ``ring_move_probe`` seeds
-       711 to 738, which failed before the fix, the scheduler's unit test
-       (``sched_1`` to ``sched_3``), the bound check ``cpl_counted_at_tail``
-       and the proof ``ez_sched_cpl``
+     - Tests ``cpl_move_owed`` seeds 701 to 706, ``ring_move_probe`` seeds
+       711 to 738 and ``ring_move_held_pair``, whose completion ring cases
+       failed before the fix, the scheduler's unit test (``sched_1`` to
+       ``sched_3``), the bound check ``cpl_counted_at_tail`` and the proof
+       ``ez_sched_cpl``
