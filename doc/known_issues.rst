@@ -112,7 +112,10 @@ kinds.
        of the unit's earliest register, so such a path keeps less than a
        third of the period for its logic, and its slack moves by tens of
        picoseconds with the clock tree: layouts of nearly the same RTL gave
-       -38.5 ps and +13.6 ps. A trial that registered the eligibility seen
+       -38.5 ps and +13.6 ps. A floorplan with the clock pin in the middle
+       of the bottom edge and the die at 50% gave +28.2 ps on the RTL before
+       the completion writer's last change and -32.5 ps on this RTL, so it
+       was not taken. A trial that registered the eligibility seen
        by the replacement removed the path but moved the cycle from which a
        live job can no longer replace the lookahead job, which the
        scheduler's unit tests check against the interface specification, and
