@@ -206,6 +206,9 @@ module ez_sched_cpl_fv #(
   wire [3:0] dec_pending = taken_reg[dec_offer_queue] - count_reg[dec_offer_queue];
   wire enc_take = enc_offer && enc_cpl_ready;
   wire dec_take = dec_offer && dec_cpl_ready;
+  wire take = enc_take || dec_take;
+  wire take_queue = dec_take ? dec_offer_queue : enc_offer_queue;
+  wire take_fail = dec_take ? dec_offer_fail : enc_offer_fail;
 
   assign enc_cpl_data = record(enc_offer_queue, taken_reg[enc_offer_queue], enc_offer_fail);
   assign dec_cpl_data = record(dec_offer_queue, taken_reg[dec_offer_queue], dec_offer_fail);
@@ -238,13 +241,9 @@ module ez_sched_cpl_fv #(
     end else begin
       enc_hold_reg <= enc_offer && !enc_cpl_ready;
       dec_hold_reg <= dec_offer && !dec_cpl_ready;
-      if (enc_take) begin
-        taken_reg[enc_offer_queue] <= taken_reg[enc_offer_queue] + 4'd1;
-        owner_reg[enc_offer_queue] <= 1'b0;
-      end
-      if (dec_take) begin
-        taken_reg[dec_offer_queue] <= taken_reg[dec_offer_queue] + 4'd1;
-        owner_reg[dec_offer_queue] <= 1'b1;
+      if (take) begin
+        taken_reg[take_queue] <= taken_reg[take_queue] + 4'd1;
+        owner_reg[take_queue] <= dec_take;
       end
       for (k = 0; k < QUEUES; k = k + 1) if (counted[k]) count_reg[k] <= count_reg[k] + 4'd1;
     end
@@ -352,8 +351,7 @@ module ez_sched_cpl_fv #(
       cmd_gen_reg[cmd_head_reg] == gen_reg[done_entry];
   wire        done_earlier = wr0_done_valid && done_ahead < done_pending &&
       cmd_gen_reg[cmd_head_reg] != gen_reg[done_entry];
-  wire [2:0] enc_entry = {enc_offer_queue, taken_reg[enc_offer_queue][1:0]};
-  wire [2:0] dec_entry = {dec_offer_queue, taken_reg[dec_offer_queue][1:0]};
+  wire [2:0] take_entry = {take_queue, taken_reg[take_queue][1:0]};
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -383,21 +381,13 @@ module ez_sched_cpl_fv #(
         answered_reg[low_entry] <= 1'b0;
         stale_reg[low_entry] <= cmd_moved_reg[cmd_fill][low_queue] || pulse[low_queue];
       end
-      if (enc_take) begin
-        fail_reg[enc_entry]     <= enc_offer_fail;
-        written_reg[enc_entry]  <= 1'b0;
-        answered_reg[enc_entry] <= 1'b0;
-        caught_reg[enc_entry]   <= 1'b0;
-        resized_reg[enc_entry]  <= 1'b0;
-        dropped_reg[enc_entry]  <= 1'b0;
-      end
-      if (dec_take) begin
-        fail_reg[dec_entry]     <= dec_offer_fail;
-        written_reg[dec_entry]  <= 1'b0;
-        answered_reg[dec_entry] <= 1'b0;
-        caught_reg[dec_entry]   <= 1'b0;
-        resized_reg[dec_entry]  <= 1'b0;
-        dropped_reg[dec_entry]  <= 1'b0;
+      if (take) begin
+        fail_reg[take_entry]     <= take_fail;
+        written_reg[take_entry]  <= 1'b0;
+        answered_reg[take_entry] <= 1'b0;
+        caught_reg[take_entry]   <= 1'b0;
+        resized_reg[take_entry]  <= 1'b0;
+        dropped_reg[take_entry]  <= 1'b0;
       end
     end
   end
@@ -435,6 +425,10 @@ module ez_sched_cpl_fv #(
   assert property (@(posedge clk) !settled || !low_fire || wr0_data == low_expected);
   write_high_beat :
   assert property (@(posedge clk) !settled || !high_fire || wr0_data == high_expected);
+
+  // Takes
+  one_take_per_cycle :
+  assert property (@(posedge clk) !settled || !(enc_take && dec_take));
 
   // Events
   event_queue_used :
