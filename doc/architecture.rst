@@ -252,8 +252,10 @@ and writes the completion after the engine's done and the write command's
 done have both arrived.
 
 The completion writer keeps every record from its pick until its write
-response is counted, in four slots, as many as it has in flight. A CPL_BASE
-or CPL_SIZE write marks the queue's records whose address is already formed
+response is counted, in four slots, as many as it has in flight. The
+register block holds a CPL_BASE_LO value aside until the CPL_BASE_HI write,
+which sets the whole base, so the writer never forms an address from two
+bases. A CPL_BASE_HI or CPL_SIZE write marks the queue's records whose address is already formed
 as stale. A stale record's response is dropped, and the record is written
 again at its slot in the new ring. Records owed a write go oldest first, and
 no new record is taken while any is stale or owed, so a queue's records are

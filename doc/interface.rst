@@ -253,11 +253,13 @@ Queue ``q`` has 64 bytes of registers at ``0x100 + 0x40*q``.
    * - 0x18
      - CPL_BASE_LO
      - RW
-     - Completion ring address ``[31:0]``
+     - Completion ring address ``[31:0]``, taken up at the next CPL_BASE_HI
+       write
    * - 0x1C
      - CPL_BASE_HI
      - RW
-     - Completion ring address ``[39:32]``
+     - Completion ring address ``[39:32]``. A write sets the whole CPL_BASE
+       from this value and the last CPL_BASE_LO value
    * - 0x20
      - CPL_SIZE
      - RW
@@ -291,12 +293,20 @@ while it is enabled are ignored. Ring indices count modulo the ring size, and
 a ring holds at most its size minus one entries: the descriptor ring is empty
 when DESC_HEAD equals DESC_TAIL, and the completion ring is empty when
 CPL_HEAD equals CPL_TAIL. Writing DESC_SIZE sets DESC_HEAD and DESC_TAIL to
-0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. At a CPL_SIZE or
-CPL_BASE write, every completion not yet counted in CPL_TAIL goes to the ring
-at the new CPL_BASE, from slot 0 after a CPL_SIZE write and from slot
-CPL_TAIL after a CPL_BASE write. These are the completions of a disabled
+0, and writing CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0. The host must not
+move CPL_HEAD past CPL_TAIL.
+
+A new CPL_BASE takes effect whole at the CPL_BASE_HI write, so the host
+writes CPL_BASE_LO and then CPL_BASE_HI, also when the high half is
+unchanged. Until then the completion writer keeps the old base. Each of the
+two registers reads back the value last written to it. At a CPL_SIZE or
+CPL_BASE_HI write, every completion not yet counted in CPL_TAIL goes to the
+ring at the new CPL_BASE, from slot 0 after a CPL_SIZE write and from slot
+CPL_TAIL after a CPL_BASE_HI write. These are the completions of a disabled
 queue's running or lookahead jobs and any record whose write response has not
-returned. The host must not move CPL_HEAD past CPL_TAIL.
+returned. The host must not write CPL_SIZE while more completions are owed
+(jobs picked, up to DESC_HEAD, not yet counted in CPL_TAIL) than the new ring
+holds.
 
 Jobs and queues
 ---------------
@@ -393,7 +403,9 @@ lookahead job is no longer replaced. A live lookahead job and one whose
 queue is aborted are never replaced, and neither is a job whose ring slot the
 host has posted over since the pick (DESC_TAIL equal to the job's index),
 because moving DESC_HEAD back would make the full ring read empty, or a job
-picked before a DESC_SIZE write of its queue. On a replacement:
+picked before a DESC_SIZE write or a disable of its queue. Such a job runs
+on the engine that picked it, even when its queue has been enabled again
+since. On a replacement:
 
 * The read client of the engine's input frees the replaced job's buffer
   space at once. Its write pointer goes back to the end of the running job's
@@ -414,7 +426,9 @@ picked before a DESC_SIZE write of its queue. On a replacement:
 
 Every started job gets exactly one completion. A live job of a queue that
 becomes eligible before the engine asks waits at most for the running slice,
-or also for the lookahead slice when that job's ring was full.
+or also for the lookahead slice when that job is one of those never replaced
+(a live job, or a job whose queue was aborted, disabled or resized or whose
+ring was posted full after the pick).
 The slice gap bound holds for a next job that was ready (picked, or eligible
 to replace the lookahead job) at least one memory round trip before the
 running slice's last bin. A job that becomes ready later cannot have its
@@ -457,14 +471,13 @@ Ordering where requests meet
      - The eligibility check sees the new CPL_HEAD from the cycle after the
        write. A completion slot is reserved when the job is picked, so a
        completion never waits for the host
-   * - CPL_SIZE or CPL_BASE write and a completion record of the same queue
-       whose write response has not been counted
+   * - CPL_SIZE or CPL_BASE_HI write and a completion record of the same
+       queue whose write response has not been counted
      - The record is written again at its slot in the new ring and counted
        after that write's response. Its first write may still land in the
-       old ring, or at the base that CPL_BASE_LO and CPL_BASE_HI form
-       between their two writes, and the response of that write, an error
-       included, is discarded. A completion counted in the cycle of the
-       register write is counted before it, in the old ring
+       old ring, and the response of that write, an error included, is
+       discarded. A completion counted in the cycle of the register write is
+       counted before it, in the old ring
    * - Completion record and the job's data writes
      - The completion record is issued after every write response of the
        job's data has returned. IRQ_STATUS is set after the completion's own
