@@ -165,13 +165,6 @@ kinds.
        interface specification says that jobs already picked run to
        completion. The case was found by reading the scheduler and run in a
        scratch scheduler bench. No listed test runs it.
-   * - CPL_SIZE below the completions owed
-     - The interface specification does not say what happens when a
-       CPL_SIZE write leaves more completions owed than the new ring holds.
-       The design then counts them modulo the new ring, and when the owed
-       count is a multiple of the new ring's entries, a queue turned to the
-       other direction can be picked on its new engine before the old
-       engine's completions are written.
    * - Arithmetic decoder bank slots start unknown
      - The decoder's bank-served slot registers (``ez_dec_bad``) have no
        reset. Synthesis reports that after power-up their unknown value
