@@ -92,7 +92,7 @@ module ez_sched_cpl (
 
   // RECORD SLOTS
   // A record keeps its slot from its pick to its counted write response, so
-  // that it can be written again after a CPL_BASE or CPL_SIZE write.
+  // that it can be written again after a CPL_BASE_HI or CPL_SIZE write.
   wire [15:0] ring_change = q_cpl_resize | q_cpl_move;
   wire [3:0] slot_queue[0:SLOTS-1];
   wire [SLOTS-1:0] slot_changed;
@@ -200,7 +200,7 @@ module ez_sched_cpl (
         default: state_reg <= S_IDLE;
       endcase
 
-      // A CPL_SIZE write restarts the ring at slot 0 and a CPL_BASE write at
+      // A CPL_SIZE write restarts the ring at slot 0 and a CPL_BASE_HI write at
       // CPL_TAIL, past a response counted in the same cycle. Every record of
       // the queue not yet counted is written again from there.
       for (q = 0; q < 16; q = q + 1) begin

@@ -38,7 +38,7 @@ module ez_sched_regs (
     output wire [ 15:0] q_disable,      // pulse on any 1 to 0 change of enable
     output wire [ 15:0] q_desc_resize,  // DESC_SIZE written, in the write cycle
     output wire [ 15:0] q_cpl_resize,   // CPL_SIZE written, in the write cycle
-    output wire [ 15:0] q_cpl_move,     // CPL_BASE_LO or CPL_BASE_HI written, in the write cycle
+    output wire [ 15:0] q_cpl_move,     // CPL_BASE_HI written, in the write cycle
     output wire [  3:0] resize_log2,    // the size being written
 
     input wire [255:0] q_desc_head,
@@ -175,6 +175,7 @@ module ez_sched_regs (
   reg  [ 3:0] desc_size_reg [0:QUEUES-1];
   reg  [15:0] desc_tail_reg [0:QUEUES-1];
   reg  [39:0] cpl_base_reg  [0:QUEUES-1];
+  reg  [27:0] cpl_low_reg   [0:QUEUES-1];  // CPL_BASE_LO [31:4], held for CPL_BASE_HI
   reg  [ 3:0] cpl_size_reg  [0:QUEUES-1];
   reg  [15:0] cpl_head_reg  [0:QUEUES-1];
   reg  [25:0] err_reg       [0:QUEUES-1];
@@ -196,7 +197,7 @@ module ez_sched_regs (
       wire [31:0] base_lo_new = merge(desc_base_reg[g][31:0], write_data, write_mask);
       wire [31:0] base_hi_new = merge({24'd0, desc_base_reg[g][39:32]}, write_data, write_mask);
       wire [31:0] size_new = merge({28'd0, desc_size_reg[g]}, write_data, write_mask);
-      wire [31:0] cpl_lo_new = merge(cpl_base_reg[g][31:0], write_data, write_mask);
+      wire [31:0] cpl_lo_new = merge({cpl_low_reg[g], 4'd0}, write_data, write_mask);
       wire [31:0] cpl_hi_new = merge({24'd0, cpl_base_reg[g][39:32]}, write_data, write_mask);
       wire [31:0] cpl_size_new = merge({28'd0, cpl_size_reg[g]}, write_data, write_mask);
       wire [31:0] tail_new = merge({16'd0, desc_tail_reg[g]}, write_data, write_mask);
@@ -204,7 +205,9 @@ module ez_sched_regs (
       /* verilator lint_on UNUSEDSIGNAL */
 
       // Size and completion base writes that reach the register. A size write
-      // restarts the ring's indices.
+      // restarts the ring's indices. The completion base changes only at the
+      // CPL_BASE_HI write, whole, so the writer never forms an address from
+      // the halves of two bases.
       wire        desc_resize = hit_ring && (write_offset == EZ_QREG_DESC_SIZE) && write_strb[0];
       wire        cpl_resize = hit_ring && (write_offset == EZ_QREG_CPL_SIZE) && write_strb[0];
       wire        cpl_base_low = hit_ring && (write_offset == EZ_QREG_CPL_BASE_LO);
@@ -212,7 +215,7 @@ module ez_sched_regs (
 
       assign q_desc_resize[g] = desc_resize;
       assign q_cpl_resize[g] = cpl_resize;
-      assign q_cpl_move[g] = cpl_base_low || cpl_base_high;
+      assign q_cpl_move[g] = cpl_base_high;
 
       assign cfg_old[g] = {
         20'd0, weight_reg[g], 4'd0, stream_reg[g], batch_reg[g], decode_reg[g], enable_reg[g]
@@ -232,6 +235,7 @@ module ez_sched_regs (
           desc_size_reg[g]  <= 4'd0;
           desc_tail_reg[g]  <= 16'd0;
           cpl_base_reg[g]   <= 40'd0;
+          cpl_low_reg[g]    <= 28'd0;
           cpl_size_reg[g]   <= 4'd0;
           cpl_head_reg[g]   <= 16'd0;
           err_reg[g]        <= 26'd0;
@@ -264,8 +268,8 @@ module ez_sched_regs (
           if (hit_ring && write_offset == EZ_QREG_DESC_BASE_HI)
             desc_base_reg[g][39:32] <= base_hi_new[7:0];
           if (desc_resize) desc_size_reg[g] <= size_new[3:0];
-          if (cpl_base_low) cpl_base_reg[g][31:0] <= {cpl_lo_new[31:4], 4'd0};
-          if (cpl_base_high) cpl_base_reg[g][39:32] <= cpl_hi_new[7:0];
+          if (cpl_base_low) cpl_low_reg[g] <= cpl_lo_new[31:4];
+          if (cpl_base_high) cpl_base_reg[g] <= {cpl_hi_new[7:0], cpl_low_reg[g], 4'd0};
           if (cpl_resize) cpl_size_reg[g] <= cpl_size_new[3:0];
 
           // A size write restarts both indices of its ring at slot 0
@@ -318,7 +322,7 @@ module ez_sched_regs (
         EZ_QREG_DESC_SIZE: read_value = {28'd0, desc_size_reg[rq]};
         EZ_QREG_DESC_TAIL: read_value = {16'd0, desc_tail_reg[rq]};
         EZ_QREG_DESC_HEAD: read_value = {16'd0, q_desc_head[16*rq+:16]};
-        EZ_QREG_CPL_BASE_LO: read_value = cpl_base_reg[rq][31:0];
+        EZ_QREG_CPL_BASE_LO: read_value = {cpl_low_reg[rq], 4'd0};
         EZ_QREG_CPL_BASE_HI: read_value = {24'd0, cpl_base_reg[rq][39:32]};
         EZ_QREG_CPL_SIZE: read_value = {28'd0, cpl_size_reg[rq]};
         EZ_QREG_CPL_TAIL: read_value = {16'd0, q_cpl_tail[16*rq+:16]};
