@@ -12,7 +12,7 @@ module ez_sched_cpl_fv #(
     input wire        dec_offer,
     input wire        dec_offer_queue,
     input wire        dec_offer_fail,
-    // host writes of CPL_BASE and CPL_SIZE
+    // host writes of CPL_BASE_HI, with the whole base, and CPL_SIZE
     input wire        ring_write,
     input wire        ring_write_queue,
     input wire        ring_write_size,
@@ -141,9 +141,10 @@ module ez_sched_cpl_fv #(
   genvar g;
 
   // QUEUE REGISTERS
-  // Bases and sizes start free. A CPL_BASE or CPL_SIZE write of a queue pulses
-  // in its write cycle and the register shows the new value from the next
-  // cycle, as in the register file. The queue is taken as disabled at every
+  // Bases and sizes start free. A CPL_BASE_HI or CPL_SIZE write of a queue
+  // pulses in its write cycle and the register shows the new value from the
+  // next cycle, as in the register file, where the CPL_BASE_HI write sets
+  // the whole base. The queue is taken as disabled at every
   // write, and at most one register write comes in a cycle.
   wire [QUEUES-1:0] move;
   wire [QUEUES-1:0] resize;

@@ -3,8 +3,11 @@ module ez_sched_chk (
     input wire clk,
     input wire aresetn,
 
+    input wire [11:0] s_axil_awaddr,
     input wire        s_axil_awvalid,
     input wire        s_axil_awready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
     input wire        s_axil_wvalid,
     input wire        s_axil_wready,
     input wire        s_axil_bvalid,
@@ -62,7 +65,6 @@ module ez_sched_chk (
     input wire [255:0] q_desc_head,
     input wire [255:0] q_desc_tail,
     input wire [ 63:0] q_desc_size,
-    input wire [639:0] q_cpl_base,
     input wire [255:0] q_cpl_head,
     input wire [ 63:0] q_cpl_size,
     input wire [255:0] q_cpl_tail,
@@ -323,6 +325,146 @@ module ez_sched_chk (
     end
   endgenerate
 
+  // COMPLETION RINGS SEEN FROM THE HOST
+  // Each queue's completion ring follows the register writes at the AXI4-Lite
+  // port. CPL_BASE_LO is held until a CPL_BASE_HI write sets the whole base,
+  // and ring registers change only while the queue is disabled. A CPL_BASE_HI
+  // or CPL_SIZE write is a move. The writer forms one record address at a
+  // time, after the previous record's write command, so a record may land in
+  // a ring left since that command: the one in effect then, or the one before
+  // the last move.
+  logic        aw_seen;
+  logic [11:0] aw_addr;
+  logic        w_seen;
+  logic [31:0] w_data;
+  logic [ 3:0] w_strb;
+  logic [15:0] host_enabled;
+  logic [27:0] host_low    [16];  // CPL_BASE_LO [31:4] until CPL_BASE_HI
+  logic [39:0] host_base   [16];
+  logic [ 3:0] host_log2   [16];
+  logic [39:0] prior_base  [16];  // before the last move
+  logic [ 3:0] prior_log2  [16];
+  logic [39:0] issued_base [16];  // at the first move since the last record command
+  logic [ 3:0] issued_log2 [16];
+  logic [15:0] moved;  // a move since the last record command
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire write_now = (aw_seen || aw_fire) && (w_seen || w_fire);
+  wire [11:0] write_addr = aw_seen ? aw_addr : s_axil_awaddr;
+  wire [31:0] write_data = w_seen ? w_data : s_axil_wdata;
+  wire [3:0] write_strb = w_seen ? w_strb : s_axil_wstrb;
+  wire [31:0] write_mask = {
+    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
+  };
+  wire write_queue_hit = write_addr >= 12'h100 && write_addr < 12'h500;
+  wire [3:0] write_queue = 4'(({20'd0, write_addr} - 32'h100) >> 6);
+  wire [5:0] write_offset = {write_addr[5:2], 2'b00};
+
+  function automatic logic [31:0] merged(input logic [31:0] old_value);
+    return (old_value & ~write_mask) | (write_data & write_mask);
+  endfunction
+
+  function automatic logic in_ring(input logic [39:0] addr, input logic [39:0] base,
+                                   input logic [3:0] size_log2);
+    logic [39:0] offset = addr - base;
+    return offset[4:0] == 5'd0 && (offset >> 5) < (40'd1 << size_log2);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      aw_seen      <= 1'b0;
+      w_seen       <= 1'b0;
+      host_enabled <= 16'd0;
+      moved        <= 16'd0;
+      for (int q = 0; q < 16; q++) begin
+        host_low[q]    <= 28'd0;
+        host_base[q]   <= 40'd0;
+        host_log2[q]   <= 4'd0;
+        prior_base[q]  <= 40'd0;
+        prior_log2[q]  <= 4'd0;
+        issued_base[q] <= 40'd0;
+        issued_log2[q] <= 4'd0;
+      end
+    end else begin
+      if (write_now) begin
+        aw_seen <= 1'b0;
+        w_seen  <= 1'b0;
+      end else begin
+        if (aw_fire) aw_seen <= 1'b1;
+        if (w_fire) w_seen <= 1'b1;
+      end
+      if (aw_fire) aw_addr <= s_axil_awaddr;
+      if (w_fire) begin
+        w_data <= s_axil_wdata;
+        w_strb <= s_axil_wstrb;
+      end
+
+      if (record_issue) moved <= 16'd0;
+      if (write_now && write_queue_hit) begin
+        automatic int q = write_queue;
+        automatic logic [31:0] value;
+        automatic logic move = 1'b0;
+        case (write_offset)
+          EZ_QREG_CFG: begin
+            value = merged({31'd0, host_enabled[q]});
+            host_enabled[q] <= value[EZ_CFG_ENABLE] && !value[EZ_CFG_ABORT];
+          end
+          EZ_QREG_CPL_BASE_LO:
+          if (!host_enabled[q]) begin
+            value = merged({host_low[q], 4'd0});
+            host_low[q] <= value[31:4];
+          end
+          EZ_QREG_CPL_BASE_HI:
+          if (!host_enabled[q]) begin
+            value = merged({24'd0, host_base[q][39:32]});
+            host_base[q] <= {value[7:0], host_low[q], 4'd0};
+            move = 1'b1;
+          end
+          EZ_QREG_CPL_SIZE:
+          if (!host_enabled[q] && write_strb[0]) begin
+            value = merged({28'd0, host_log2[q]});
+            host_log2[q] <= value[3:0];
+            move = 1'b1;
+          end
+          default: ;
+        endcase
+        if (move) begin
+          prior_base[q] <= host_base[q];
+          prior_log2[q] <= host_log2[q];
+          if (!moved[q] || record_issue) begin
+            issued_base[q] <= host_base[q];
+            issued_log2[q] <= host_log2[q];
+          end
+          moved[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A record's write command goes to a slot of a ring whose base a
+  // CPL_BASE_HI write set whole, never to one made of two bases' halves.
+  wire record_in_ring = in_ring(wr0_cmd_addr, host_base[record_queue], host_log2[record_queue]);
+  wire record_in_old_ring = moved[record_queue] &&
+      (in_ring(wr0_cmd_addr, prior_base[record_queue], prior_log2[record_queue]) ||
+       in_ring(wr0_cmd_addr, issued_base[record_queue], issued_log2[record_queue]));
+
+  record_in_whole_ring :
+  assert property (@(posedge clk) disable iff (!aresetn) record_issue |-> record_in_ring || record_in_old_ring)
+  else
+    $error(
+        "queue %0d completion record written at %h, outside its ring at %h",
+        $sampled(
+            record_queue
+        ),
+        $sampled(
+            wr0_cmd_addr
+        ),
+        $sampled(
+            host_base[record_queue]
+        )
+    );
+
   // COUNTED AT CPL_TAIL
   // The address of each writer slot's last record write is kept. A record is
   // counted only after a write to the slot CPL_TAIL names in the ring at
@@ -331,7 +473,7 @@ module ez_sched_chk (
   logic [3:0] slot_written;  // the slot's record was issued since its pick
 
   wire record_first = record_issue && !slot_written[record_slot];
-  wire [39:0] counted_addr = q_cpl_base[40*cpl_event_queue+:40] +
+  wire [39:0] counted_addr = host_base[cpl_event_queue] +
       {19'd0, q_cpl_tail[16*cpl_event_queue+:16], 5'd0};
 
   always @(posedge clk) begin
@@ -539,8 +681,11 @@ endmodule
 bind ez_sched ez_sched_chk u_sched_chk (
     .clk                (clk),
     .aresetn            (aresetn),
+    .s_axil_awaddr      (s_axil_awaddr),
     .s_axil_awvalid     (s_axil_awvalid),
     .s_axil_awready     (s_axil_awready),
+    .s_axil_wdata       (s_axil_wdata),
+    .s_axil_wstrb       (s_axil_wstrb),
     .s_axil_wvalid      (s_axil_wvalid),
     .s_axil_wready      (s_axil_wready),
     .s_axil_bvalid      (s_axil_bvalid),
@@ -596,7 +741,6 @@ bind ez_sched ez_sched_chk u_sched_chk (
     .q_desc_head        (q_desc_head),
     .q_desc_tail        (q_desc_tail),
     .q_desc_size        (q_desc_size),
-    .q_cpl_base         (q_cpl_base),
     .q_cpl_head         (q_cpl_head),
     .q_cpl_size         (q_cpl_size),
     .q_cpl_tail         (q_cpl_tail),

@@ -42,7 +42,8 @@ module ez_sched_order_chk #(
   // was enabled leaves the queue unchecked until reset, because the ring
   // positions are not defined across a resize. So does a completion ring
   // moved after the enable, because records not yet counted are written
-  // again at the new base.
+  // again at the new base. CPL_BASE_LO is held until the CPL_BASE_HI write,
+  // which sets the whole base and is the move.
   logic aw_seen;
   logic [11:0] aw_addr;
   logic w_seen;
@@ -56,6 +57,7 @@ module ez_sched_order_chk #(
   logic [15:0] desc_mask[QUEUES];
   logic [15:0] cpl_mask[QUEUES];
   logic [39:0] cpl_base[QUEUES];
+  logic [27:0] cpl_base_low[QUEUES];  // CPL_BASE_LO [31:4] until CPL_BASE_HI
   logic [15:0] tail[QUEUES];
   int outstanding[QUEUES];  // posted and not completed, not wrapped
   logic [15:0] cpl_head[QUEUES];
@@ -163,6 +165,7 @@ module ez_sched_order_chk #(
         desc_mask[q]   <= 16'd0;
         cpl_mask[q]    <= 16'd0;
         cpl_base[q]    <= 40'd0;
+        cpl_base_low[q] <= 28'd0;
         tail[q]        <= 16'd0;
         outstanding[q] <= 0;
         cpl_head[q]    <= 16'd0;
@@ -208,14 +211,13 @@ module ez_sched_order_chk #(
           end
           EZ_QREG_CPL_BASE_LO:
           if (!enabled[q]) begin
-            automatic logic [31:0] base = merged(cpl_base[q][31:0]);
-            cpl_base[q][31:0] <= {base[31:4], 4'd0};
-            if (used[q]) unchecked[q] <= 1'b1;
+            automatic logic [31:0] base = merged({cpl_base_low[q], 4'd0});
+            cpl_base_low[q] <= base[31:4];
           end
           EZ_QREG_CPL_BASE_HI:
           if (!enabled[q]) begin
             automatic logic [31:0] base = merged({24'd0, cpl_base[q][39:32]});
-            cpl_base[q][39:32] <= base[7:0];
+            cpl_base[q] <= {base[7:0], cpl_base_low[q], 4'd0};
             if (used[q]) unchecked[q] <= 1'b1;
           end
           EZ_QREG_DESC_TAIL: begin
