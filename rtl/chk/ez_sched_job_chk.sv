@@ -219,7 +219,8 @@ module ez_sched_job_chk #(
   // takes a job and the command ports and the header stream are free. A batch
   // lookahead job whose slot the host has posted over is not replaced, and a
   // disable or an abort can take the live job away, so those cases are left
-  // out.
+  // out. The age counts up to the cycle before, so the job must still be
+  // ready at the ask, which an abort in the cycle before has undone.
   wire enc_live_ready = |(elig_enc & live_enc & q_cached) || (enc_lookahead && enc_look_live);
   wire dec_live_ready = |(elig_dec & live_dec & q_cached) || (dec_lookahead && dec_look_live);
   wire enc_posted_over = enc_lookahead && !enc_look_live && enc_look_tail == enc_lookahead_index;
@@ -245,9 +246,9 @@ module ez_sched_job_chk #(
     if (!aresetn || !dec_live_ready || dec_posted_over) dec_age <= 0;
     else dec_age <= dec_age + 1;
     if (!aresetn || lost || enc_handover) enc_due <= 1'b0;
-    else if (enc_ask && enc_age >= READY_AGE) enc_due <= 1'b1;
+    else if (enc_ask && enc_age >= READY_AGE && enc_live_ready) enc_due <= 1'b1;
     if (!aresetn || lost || dec_handover) dec_due <= 1'b0;
-    else if (dec_ask && dec_age >= READY_AGE) dec_due <= 1'b1;
+    else if (dec_ask && dec_age >= READY_AGE && dec_live_ready) dec_due <= 1'b1;
     if (!aresetn || !enc_due) enc_due_wait <= 0;
     else if (enc_free) enc_due_wait <= enc_due_wait + 1;
     if (!aresetn || !dec_due) dec_due_wait <= 0;
