@@ -744,6 +744,7 @@ module tb_sched;
     axil_write(qreg(q, EZ_QREG_DESC_BASE_HI), 32'd0);
     axil_write(qreg(q, EZ_QREG_DESC_SIZE), desc_log2);
     axil_write(qreg(q, EZ_QREG_CPL_BASE_LO), cpl_ring(q));
+    axil_write(qreg(q, EZ_QREG_CPL_BASE_HI), 32'd0);
     axil_write(qreg(q, EZ_QREG_CPL_SIZE), cpl_log2);
     axil_write(qreg(q, EZ_QREG_CFG), {20'd0, 4'(weight), 4'd0, stream, batch, decode, 1'b1});
   endtask
@@ -1111,6 +1112,120 @@ module tb_sched;
     if (got.size() < want.size() || got_text != want_text)
       fail($sformatf("%s: queues%s, expected%s", what, got_text, want_text));
     else $display("%s: queues%s", what, got_text);
+  endtask
+
+  // COMPLETION BASE IN TWO HALVES
+  // Queue 6 runs n jobs on a completion ring at A, and the record of one more
+  // is written at A + 32n. The host disables the queue, writes the low half of
+  // a ring B whose high half differs, and writes the high half 200 to 1,000
+  // cycles later. Kinds: 0) the record's write response is held and returns
+  // between the two writes, 1) the same with a CPL_SIZE write of 2 after the
+  // high half, 2) no response held, the job still runs at the low half and
+  // ends between the two writes, 3) the response is still held at the high
+  // half. The base takes effect whole at the high half, so the record is
+  // counted at slot n of ring A in kinds 0 to 2 and written again at slot n
+  // of ring B in kind 3. The next job's record goes to ring B. The memory
+  // wraps at 1 MB, so the places written are taken from the write commands.
+  function automatic logic [255:0] record_at(input logic [39:0] addr);
+    logic [255:0] c;
+    for (int i = 0; i < 32; i++) c[8*i+:8] = mem[(addr+i)%MEM_BYTES];
+    return c;
+  endfunction
+
+  task automatic expect_record_at(input logic [39:0] addr, input int n, input string what);
+    logic [255:0] c = record_at(addr);
+    if (c[EZ_C_QUEUE+:4] !== 4'd6 || c[EZ_C_USER_TAG+:32] !== tag_of(6, n) ||
+        c[EZ_C_STATUS+:8] !== EZ_ST_OK)
+      fail($sformatf("%s: record at %h has queue %0d, tag %h, status %h, expected job %0d", what,
+                     addr, c[EZ_C_QUEUE+:4], c[EZ_C_USER_TAG+:32], c[EZ_C_STATUS+:8], n));
+  endtask
+
+  task automatic cpl_base_halves(input int kind);
+    automatic int n = 2 + kind;
+    automatic logic [39:0] a = 40'h80_0007_0880 + 40'(kind) * 40'h4000;
+    automatic logic [39:0] b = 40'h81_0007_2920 + 40'(kind) * 40'h4000;
+    automatic int tail = (kind == 1) ? 0 : n + 1;
+    automatic logic [39:0] want[$];
+    automatic logic [39:0] got[$];
+    automatic int wr_from;
+    automatic int first;
+    automatic int errors_before = errors;
+    automatic string what = $sformatf("base halves kind %0d", kind);
+
+    want.push_back(a + 40'(n) * 32);
+    if (kind == 3) want.push_back(b + 40'(n) * 32);
+    want.push_back(b + 40'(tail) * 32);
+    for (int i = 0; i < 32 * 16; i++) begin
+      mem[(a+i)%MEM_BYTES] = 8'hA5;
+      mem[(b+i)%MEM_BYTES] = 8'hA5;
+    end
+
+    // Queue 6 on ring A with n jobs done and read
+    axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(6, EZ_QREG_DESC_BASE_LO), desc_ring(6));
+    axil_write(qreg(6, EZ_QREG_DESC_BASE_HI), 32'd0);
+    axil_write(qreg(6, EZ_QREG_DESC_SIZE), 4);
+    axil_write(qreg(6, EZ_QREG_CPL_BASE_LO), a[31:0]);
+    axil_write(qreg(6, EZ_QREG_CPL_BASE_HI), {24'd0, a[39:32]});
+    axil_write(qreg(6, EZ_QREG_CPL_SIZE), 4);
+    axil_write(qreg(6, EZ_QREG_CFG), 32'h0000_0001);
+    for (int j = 0; j < n; j++) put_desc(6, j, j, 64, 0);
+    axil_write(qreg(6, EZ_QREG_DESC_TAIL), n);
+    wait_cpl_tail(6, n, 400);
+    axil_write(qreg(6, EZ_QREG_CPL_HEAD), n);
+
+    // One more job, then the low half of B
+    wr_from = wr0_log.size();
+    first = enc_jobs.size();
+    if (kind == 2) enc_run_cycles = 600;
+    else wr0_done_hold = 1'b1;
+    put_desc(6, n, n, 64, 0);
+    axil_write(qreg(6, EZ_QREG_DESC_TAIL), n + 1);
+    if (kind == 2) while (enc_jobs.size() == first) @(posedge clk);
+    else while (wr0_done_delay.size() == 0) @(posedge clk);
+    axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(6, EZ_QREG_CPL_BASE_LO), b[31:0]);
+    expect_reg(qreg(6, EZ_QREG_CPL_BASE_LO), b[31:0], {what, " CPL_BASE_LO"});
+    expect_reg(qreg(6, EZ_QREG_CPL_BASE_HI), a[39:32], {what, " CPL_BASE_HI before its write"});
+
+    // The record is counted in ring A before the high half
+    if (kind != 3) begin
+      wr0_done_hold = 1'b0;
+      wait_cpl_tail(6, n + 1, 200);
+      enc_run_cycles = 20;
+      repeat ($urandom_range(200, 1000)) @(posedge clk);
+      expect_reg(qreg(6, EZ_QREG_CPL_TAIL), n + 1, {what, " CPL_TAIL between the halves"});
+      expect_record_at(a + 40'(n) * 32, n, {what, " ring A"});
+    end else begin
+      repeat ($urandom_range(200, 1000)) @(posedge clk);
+      expect_reg(qreg(6, EZ_QREG_CPL_TAIL), n, {what, " CPL_TAIL with the response held"});
+    end
+
+    axil_write(qreg(6, EZ_QREG_CPL_BASE_HI), {24'd0, b[39:32]});
+    expect_reg(qreg(6, EZ_QREG_CPL_BASE_HI), b[39:32], {what, " CPL_BASE_HI"});
+    if (kind == 1) axil_write(qreg(6, EZ_QREG_CPL_SIZE), 2);
+    if (kind == 3) begin
+      wr0_done_hold = 1'b0;
+      wait_cpl_tail(6, n + 1, 200);
+      expect_record_at(b + 40'(n) * 32, n, {what, " ring B"});
+    end
+    repeat (100) @(posedge clk);
+    expect_reg(qreg(6, EZ_QREG_CPL_TAIL), tail, {what, " CPL_TAIL after the high half"});
+    expect_reg(qreg(6, EZ_QREG_CPL_HEAD), (kind == 1) ? 0 : n, {what, " CPL_HEAD after the high half"});
+
+    // The next job completes into ring B
+    axil_write(qreg(6, EZ_QREG_CPL_HEAD), tail);
+    axil_write(qreg(6, EZ_QREG_CFG), 32'h0000_0001);
+    put_desc(6, n + 1, n + 1, 64, 0);
+    axil_write(qreg(6, EZ_QREG_DESC_TAIL), n + 2);
+    wait_cpl_tail(6, tail + 1, 200);
+    expect_record_at(b + 40'(tail) * 32, n + 1, {what, " ring B"});
+    axil_write(qreg(6, EZ_QREG_CFG), 32'd0);
+
+    for (int i = wr_from; i < wr0_log.size(); i++) got.push_back(wr0_log[i]);
+    if (got != want) fail($sformatf("%s: completions written at %p, expected %p", what, got, want));
+    if (errors == errors_before)
+      $display("completion base in two halves, kind %0d: record counted in one whole ring", kind);
   endtask
 
   // TEST SEQUENCE
@@ -2544,6 +2659,8 @@ module tb_sched;
         $display("completion ring %s under a held response: record written again and counted once",
                  resize ? "resized" : "moved");
     end
+
+    for (int kind = 0; kind < 4; kind++) cpl_base_halves(kind);
 
     // CABAC_INIT_IDC 3
     // Out of range in CABAC P and B slices, on both engines. It is ignored in
