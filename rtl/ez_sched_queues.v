@@ -233,20 +233,24 @@ module ez_sched_queues (
   wire enc_slot_free = enc_look_tail != enc_lookahead_index;
   wire dec_slot_free = dec_look_tail != dec_lookahead_index;
 
-  // A job picked before its descriptor ring was resized has no slot to go
-  // back to. Nothing of the queue is picked while that job is held, so the
-  // flag clears at the queue's next pick.
-  reg [15:0] resized_reg;
+  // KEPT PICKS
+  // A job picked before a disable of its queue is never sent back, because
+  // the host may have moved or resized the ring or changed the direction or
+  // class before enabling the queue again. The flag follows the disable pulse
+  // by a cycle, which the enable check covers, and a disable wins over a pick
+  // in its cycle. Nothing of the queue is picked while the job is held, so
+  // the flag clears at the queue's next pick.
+  reg [15:0] disabled_since_pick_reg;
 
   always @(posedge clk) begin
-    if (!aresetn) resized_reg <= 16'd0;
-    else resized_reg <= (resized_reg & ~q_take) | q_desc_resize;
+    if (!aresetn) disabled_since_pick_reg <= 16'd0;
+    else disabled_since_pick_reg <= (disabled_since_pick_reg & ~q_take) | q_disable;
   end
 
   assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
-      !resized_reg[enc_lookahead_queue] && |(elig_enc & live_enc_reg) && !loader_busy;
+      !disabled_since_pick_reg[enc_lookahead_queue] && |(elig_enc & live_enc_reg) && !loader_busy;
   assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] && dec_slot_free &&
-      !resized_reg[dec_lookahead_queue] && |(elig_dec & live_dec_reg) && !loader_busy;
+      !disabled_since_pick_reg[dec_lookahead_queue] && |(elig_dec & live_dec_reg) && !loader_busy;
 
   // Both engines can send a job back in one cycle, to queues of either direction
   assign q_unpick = enc_unpick | (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);
