@@ -1,4 +1,4 @@
-// Checker bound onto ez_sched, beside the order checker, for job ownership and the live start.
+// Checker bound onto ez_sched for job ownership, kept picks and the live start.
 module ez_sched_job_chk #(
     parameter integer JOB_W       = 534,
     parameter integer READY_AGE   = 24,   // cycles a live job is ready before the ask
@@ -17,6 +17,11 @@ module ez_sched_job_chk #(
     input wire [     15:0] elig_dec,
     input wire [     15:0] live_enc,
     input wire [     15:0] live_dec,
+    input wire             enc_take,
+    input wire             dec_take,
+    input wire [      3:0] pick_queue,
+    input wire             enc_replace,
+    input wire             dec_replace,
     input wire             enc_lookahead,
     input wire             enc_look_live,
     input wire [     15:0] enc_look_tail,
@@ -212,18 +217,66 @@ module ez_sched_job_chk #(
       enc_handover && dec_handover |-> enc_queue != dec_queue || enc_index != dec_index)
   else $error("one job handed to both engines");
 
+  // KEPT PICKS
+  // An engine's lookahead job is always its last pick. A job whose queue is
+  // disabled after its pick, or in the cycle of the replacement, is never
+  // replaced, whatever the host writes before enabling the queue again.
+  logic [3:0] enc_pick_queue;
+  logic [3:0] dec_pick_queue;
+  logic enc_pick_disabled;
+  logic dec_pick_disabled;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      enc_pick_queue    <= 4'd0;
+      dec_pick_queue    <= 4'd0;
+      enc_pick_disabled <= 1'b0;
+      dec_pick_disabled <= 1'b0;
+    end else begin
+      if (enc_take) begin
+        enc_pick_queue    <= pick_queue;
+        enc_pick_disabled <= q_disable[pick_queue];
+      end else if (q_disable[enc_pick_queue]) begin
+        enc_pick_disabled <= 1'b1;
+      end
+      if (dec_take) begin
+        dec_pick_queue    <= pick_queue;
+        dec_pick_disabled <= q_disable[pick_queue];
+      end else if (q_disable[dec_pick_queue]) begin
+        dec_pick_disabled <= 1'b1;
+      end
+    end
+  end
+
+  wire enc_kept = enc_pick_disabled || q_disable[enc_pick_queue];
+  wire dec_kept = dec_pick_disabled || q_disable[dec_pick_queue];
+
+  enc_kept_not_replaced :
+  assert property (@(posedge clk) disable iff (!aresetn) enc_replace |-> !enc_kept)
+  else
+    $error("encode lookahead job of queue %0d replaced after a disable of its queue",
+           $sampled(enc_pick_queue));
+
+  dec_kept_not_replaced :
+  assert property (@(posedge clk) disable iff (!aresetn) dec_replace |-> !dec_kept)
+  else
+    $error("decode lookahead job of queue %0d replaced after a disable of its queue",
+           $sampled(dec_pick_queue));
+
   // LIVE START
   // A live job ready (its queue eligible with its head descriptor cached, or
   // itself the lookahead job) for READY_AGE cycles when its engine asks is
   // the next job handed over, within START_BOUND cycles in which the engine
   // takes a job and the command ports and the header stream are free. A batch
-  // lookahead job whose slot the host has posted over is not replaced, and a
-  // disable or an abort can take the live job away, so those cases are left
-  // out.
+  // lookahead job whose slot the host has posted over or whose queue was
+  // disabled since its pick is not replaced, and a disable or an abort can
+  // take the live job away, so those cases are left out.
   wire enc_live_ready = |(elig_enc & live_enc & q_cached) || (enc_lookahead && enc_look_live);
   wire dec_live_ready = |(elig_dec & live_dec & q_cached) || (dec_lookahead && dec_look_live);
   wire enc_posted_over = enc_lookahead && !enc_look_live && enc_look_tail == enc_lookahead_index;
   wire dec_posted_over = dec_lookahead && !dec_look_live && dec_look_tail == dec_lookahead_index;
+  wire enc_look_kept = enc_lookahead && !enc_look_live && enc_kept;
+  wire dec_look_kept = dec_lookahead && !dec_look_live && dec_kept;
   wire enc_ask = enc_done_valid && enc_held_count == 1;
   wire dec_ask = dec_job_ready && dec_held_count == 1 && !dec_job_valid;
   wire lost = q_disable != 16'd0;
@@ -240,9 +293,9 @@ module ez_sched_job_chk #(
   int dec_due_wait;
 
   always @(posedge clk) begin
-    if (!aresetn || !enc_live_ready || enc_posted_over) enc_age <= 0;
+    if (!aresetn || !enc_live_ready || enc_posted_over || enc_look_kept) enc_age <= 0;
     else enc_age <= enc_age + 1;
-    if (!aresetn || !dec_live_ready || dec_posted_over) dec_age <= 0;
+    if (!aresetn || !dec_live_ready || dec_posted_over || dec_look_kept) dec_age <= 0;
     else dec_age <= dec_age + 1;
     if (!aresetn || lost || enc_handover) enc_due <= 1'b0;
     else if (enc_ask && enc_age >= READY_AGE) enc_due <= 1'b1;
@@ -293,6 +346,11 @@ bind ez_sched ez_sched_job_chk #(
     .elig_dec           (elig_dec),
     .live_enc           (live_enc),
     .live_dec           (live_dec),
+    .enc_take           (enc_take),
+    .dec_take           (dec_take),
+    .pick_queue         (pick_queue),
+    .enc_replace        (enc_replace),
+    .dec_replace        (dec_replace),
     .enc_lookahead      (enc_lookahead),
     .enc_look_live      (u_enc.look_live_reg),
     .enc_look_tail      (u_queues.enc_look_tail),
