@@ -1113,6 +1113,240 @@ module tb_sched;
     else $display("%s: queues%s", what, got_text);
   endtask
 
+  // KEPT LOOKAHEAD JOBS
+  // Batch queue 10 runs a long job with a short one picked behind it as the
+  // lookahead job. The host disables the queue, then either turns it to the
+  // other direction and posts two jobs or moves its descriptor ring to a
+  // zeroed ring and posts one job there, and enables it again. A live job of
+  // queue 11 then waits on the same engine. The lookahead job must run once,
+  // on the engine that picked it and as the job it was picked as, before the
+  // live job and before every job posted after the disable, with its input
+  // read once and never taken back.
+  function automatic logic [39:0] input_of(input int q, input int n);
+    return 40'h40_0000 + 40'(q) * 40'h1_0000 + 40'(n) * 40'h100;
+  endfunction
+
+  // Queue and job number of a job handed over, as 16 q + n
+  function automatic int job_key(input logic [EZ_JOB_W-1:0] j);
+    return 16 * int'(j[EZ_J_QUEUE+:4]) + int'(j[EZ_D_USER_TAG+:16]);
+  endfunction
+
+  // Disables a queue and gives it empty 8-entry and 16-entry rings
+  task automatic kept_rings(input int q);
+    axil_write(qreg(q, EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(q, EZ_QREG_DESC_BASE_LO), desc_ring(q));
+    axil_write(qreg(q, EZ_QREG_DESC_BASE_HI), 32'd0);
+    axil_write(qreg(q, EZ_QREG_DESC_SIZE), 3);
+    axil_write(qreg(q, EZ_QREG_CPL_BASE_LO), cpl_ring(q));
+    axil_write(qreg(q, EZ_QREG_CPL_BASE_HI), 32'd0);
+    axil_write(qreg(q, EZ_QREG_CPL_SIZE), 4);
+  endtask
+
+  task automatic kept_lookahead_case(input bit old_decode, input bit new_ring);
+    int batch = 10;
+    int live = 11;
+    int posts = new_ring ? 1 : 2;
+    bit new_decode = new_ring ? old_decode : !old_decode;
+    logic [39:0] second_ring = desc_ring(batch) + 40'h200;  // slots 8 to 15 of put_desc
+    int enc_first = enc_jobs.size();
+    int dec_first = dec_jobs.size();
+    int rd1_first = rd1_log.size();
+    int rd2_first = rd2_log.size();
+    int rewinds = rd1_rewinds + rd2_rewinds + rd3_rewinds;
+    int errors_before = errors;
+    int fetches = 0;
+    int old_order[$];
+    int new_order[$];
+    int want_old[$];
+    int want_new[$];
+    string what = $sformatf("%s lookahead job kept over a %s", old_decode ? "decode" : "encode",
+                            new_ring ? "ring move" : "direction change");
+
+    kept_rings(batch);
+    kept_rings(live);
+
+    // A long running job and the lookahead job behind it
+    enc_run_cycles = 100000;
+    dec_run_cycles = 100000;
+    put_desc(batch, 0, 0, 64, 0);
+    put_desc(batch, 1, 1, 64, 0);
+    axil_write(qreg(batch, EZ_QREG_CFG), {29'd0, 1'b1, old_decode, 1'b1});
+    axil_write(qreg(batch, EZ_QREG_DESC_TAIL), 2);
+    begin
+      automatic logic [31:0] status = 32'd0;
+      for (int t = 0; t < 100 && status != 32'h0000_000d; t++) begin
+        axil_read(qreg(batch, EZ_QREG_STATUS), status);
+        if (status != 32'h0000_000d) repeat (10) @(posedge clk);
+      end
+      if (status != 32'h0000_000d)
+        fail($sformatf("%s: q10 STATUS %h, expected running and lookahead jobs", what, status));
+    end
+    for (int t = 0; t < 200 && fetches == 0; t++) begin
+      if (old_decode) begin
+        for (int i = rd2_first; i < rd2_log.size(); i++)
+        if (rd2_log[i].addr == input_of(batch, 1)) fetches++;
+      end else begin
+        for (int i = rd1_first; i < rd1_log.size(); i++)
+        if (rd1_log[i].addr == input_of(batch, 1)) fetches++;
+      end
+      @(posedge clk);
+    end
+    if (fetches == 0) fail({what, ": lookahead job's input never read"});
+
+    // Disable, change the queue, enable it again
+    axil_write(qreg(batch, EZ_QREG_CFG), {29'd0, 1'b1, old_decode, 1'b0});
+    if (new_ring) begin
+      for (int i = 0; i < 8 * 64; i++) mem[second_ring+i] = 8'h00;
+      put_desc(batch, 8 + 2, 2, 64, 0);
+      axil_write(qreg(batch, EZ_QREG_DESC_BASE_LO), second_ring[31:0]);
+      axil_write(qreg(batch, EZ_QREG_DESC_BASE_HI), 32'd0);
+    end else begin
+      axil_write(qreg(batch, EZ_QREG_CFG), {29'd0, 1'b1, new_decode, 1'b0});
+      put_desc(batch, 2, 2, 64, 0);
+      put_desc(batch, 3, 3, 64, 0);
+    end
+    axil_write(qreg(batch, EZ_QREG_DESC_TAIL), 2 + posts);
+    axil_write(qreg(batch, EZ_QREG_CFG), {29'd0, 1'b1, new_decode, 1'b1});
+
+    // The live job while the long job still runs
+    put_desc(live, 0, 0, 64, 0);
+    axil_write(qreg(live, EZ_QREG_DESC_TAIL), 1);
+    axil_write(qreg(live, EZ_QREG_CFG), {30'd0, old_decode, 1'b1});
+    repeat (400) @(posedge clk);
+    enc_run_cycles = 20;
+    dec_run_cycles = 20;
+
+    // Completions in pick order, each job on its picking engine
+    wait_cpl_tail(batch, 2 + posts, 400);
+    wait_cpl_tail(live, 1, 400);
+    repeat (100) @(posedge clk);
+    expect_reg(qreg(batch, EZ_QREG_CPL_TAIL), 2 + posts, {what, ": q10 CPL_TAIL"});
+    expect_reg(qreg(batch, EZ_QREG_DESC_HEAD), 2 + posts, {what, ": q10 DESC_HEAD"});
+    for (int n = 0; n < 2 + posts; n++)
+      check_cpl(batch, n, EZ_ST_OK, n, (n < 2) ? old_decode : new_decode);
+    check_cpl(live, 0, EZ_ST_OK, 0, old_decode);
+
+    for (int i = enc_first; i < enc_jobs.size(); i++) begin
+      automatic int key = job_key(enc_jobs[i]);
+      if (old_decode) new_order.push_back(key);
+      else old_order.push_back(key);
+    end
+    for (int i = dec_first; i < dec_jobs.size(); i++) begin
+      automatic int key = job_key(dec_jobs[i]);
+      if (old_decode) old_order.push_back(key);
+      else new_order.push_back(key);
+    end
+    want_old = '{16 * batch, 16 * batch + 1, 16 * live};
+    if (new_ring) want_old.push_back(16 * batch + 2);
+    else want_new = '{16 * batch + 2, 16 * batch + 3};
+    compare_order({what, ": jobs on the old engine"}, old_order, want_old);
+    compare_order({what, ": jobs on the other engine"}, new_order, want_new);
+    if (old_order.size() != want_old.size() || new_order.size() != want_new.size())
+      fail($sformatf("%s: %0d and %0d jobs, expected %0d and %0d", what, old_order.size(),
+                     new_order.size(), want_old.size(), want_new.size()));
+
+    fetches = 0;
+    for (int i = rd1_first; i < rd1_log.size(); i++)
+    if (rd1_log[i].addr == input_of(batch, 1)) fetches++;
+    for (int i = rd2_first; i < rd2_log.size(); i++)
+    if (rd2_log[i].addr == input_of(batch, 1)) fetches++;
+    if (fetches != 1) fail($sformatf("%s: lookahead job's input read %0d times", what, fetches));
+    if (rd1_rewinds + rd2_rewinds + rd3_rewinds != rewinds)
+      fail($sformatf("%s: %0d reads taken back", what,
+                     rd1_rewinds + rd2_rewinds + rd3_rewinds - rewinds));
+
+    axil_write(qreg(batch, EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(live, EZ_QREG_CFG), 32'd0);
+    if (errors == errors_before) $display("%s: runs once on its engine before the live job", what);
+  endtask
+
+  // The disable write is swept from the running job's pick over the
+  // lookahead job's pick on the encode engine, with the queue enabled again
+  // unchanged. A job picked up to the write's own cycle is kept and runs
+  // before the live job, with nothing taken back. One not picked by then
+  // waits in the ring and runs after the live job.
+  task automatic kept_pick_sweep();
+    int batch = 10;
+    int live = 11;
+    int saved_delay = rd0_delay;
+    int errors_before = errors;
+    bit seen[int];
+    bit missed = 0;
+    rd0_delay = 2;
+    for (int delay = 0; delay < 80 && !(seen.exists(0) && seen.exists(1) && missed); delay++) begin
+      automatic int first = enc_jobs.size();
+      automatic int rewinds = rd1_rewinds + rd3_rewinds;
+      automatic int write_at = -1;
+      automatic int pick_at = -1;
+      automatic bit tail_done = 0;
+      automatic int takes = 0;
+      automatic int got[$];
+      automatic int want[$];
+      kept_rings(batch);
+      kept_rings(live);
+      put_desc(batch, 0, 0, 64, 0);
+      put_desc(batch, 1, 1, 64, 0);
+      put_desc(live, 0, 0, 64, 0);
+      axil_write(qreg(live, EZ_QREG_DESC_TAIL), 1);
+      enc_run_cycles = 100000;
+      axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_0005);
+      fork
+        begin
+          axil_write(qreg(batch, EZ_QREG_DESC_TAIL), 2);
+          tail_done = 1;
+          while (takes == 0) @(posedge clk);
+          repeat (delay) @(posedge clk);
+          axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_0004);
+        end
+        begin
+          while (write_at < 0 || cycle < write_at + 4) begin
+            @(negedge clk);
+            if (take_taken[batch]) begin
+              takes++;
+              if (takes == 2) pick_at = cycle - 1;
+            end
+            if (tail_done && write_taken && write_at < 0) write_at = cycle - 1;
+          end
+        end
+      join
+      axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_0005);
+      axil_write(qreg(live, EZ_QREG_CFG), 32'h0000_0001);
+      repeat (300) @(posedge clk);
+      enc_run_cycles = 20;
+      wait_cpl_tail(batch, 2, 400);
+      wait_cpl_tail(live, 1, 400);
+      check_cpl(batch, 0, EZ_ST_OK, 0, 0);
+      check_cpl(batch, 1, EZ_ST_OK, 1, 0);
+      check_cpl(live, 0, EZ_ST_OK, 0, 0);
+
+      for (int i = first; i < enc_jobs.size(); i++) got.push_back(job_key(enc_jobs[i]));
+      if (pick_at >= 0) begin
+        if (pick_at > write_at)
+          fail($sformatf("lookahead job picked %0d cycles after the disable write",
+                         pick_at - write_at));
+        seen[write_at-pick_at] = 1;
+        want = '{16 * batch, 16 * batch + 1, 16 * live};
+        if (rd1_rewinds + rd3_rewinds != rewinds)
+          fail($sformatf("job picked %0d cycles before the disable write was taken back",
+                         write_at - pick_at));
+      end else begin
+        missed = 1;
+        want = '{16 * batch, 16 * live, 16 * batch + 1};
+      end
+      compare_order((pick_at >= 0) ? $sformatf("disable write %0d cycles after the lookahead pick",
+                                               write_at - pick_at) :
+                                     $sformatf("disable write %0d cycles after the running pick",
+                                               delay), got, want);
+      axil_write(qreg(batch, EZ_QREG_CFG), 32'd0);
+      axil_write(qreg(live, EZ_QREG_CFG), 32'd0);
+    end
+    rd0_delay = saved_delay;
+    if (!(seen.exists(0) && seen.exists(1) && missed))
+      fail("disable write never met the lookahead pick");
+    else if (errors == errors_before)
+      $display("disable write against the lookahead pick: cycles 0 and 1 seen, pick kept");
+  endtask
+
   // TEST SEQUENCE
   logic [31:0] data;
   int jobs_before;
@@ -2592,6 +2826,11 @@ module tb_sched;
       if (errors == errors_before)
         $display("cabac_init_idc 3: refused in CABAC P and B slices only");
     end
+
+    // KEPT LOOKAHEAD JOBS
+    for (int old_decode = 0; old_decode < 2; old_decode++)
+      for (int new_ring = 0; new_ring < 2; new_ring++) kept_lookahead_case(old_decode, new_ring);
+    kept_pick_sweep();
 
     repeat (50) @(posedge clk);
     if (errors == 0) begin
