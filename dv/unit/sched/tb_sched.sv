@@ -1347,6 +1347,85 @@ module tb_sched;
       $display("disable write against the lookahead pick: cycles 0 and 1 seen, pick kept");
   endtask
 
+  // A stream-fed batch lookahead job owns the packet at the head of the
+  // stream when its queue is disabled, made DRAM-fed and enabled again, and a
+  // live job arrives. The job must still run as a stream-fed job and read
+  // its own packet, so that a later packet of another stream-fed queue gets
+  // through.
+  task automatic kept_stream_case();
+    int batch = 10;
+    int live = 11;
+    int stream = 12;
+    int first = enc_jobs.size();
+    int tags = sx_tags.size();
+    int rewinds = rd1_rewinds + rd3_rewinds;
+    int errors_before = errors;
+    int mine[$] = '{batch, live};
+    int got[$];
+    int want[$] = '{16 * batch, 16 * batch + 1, 16 * live};
+    logic [31:0] status = 32'd0;
+    kept_rings(batch);
+    kept_rings(live);
+    kept_rings(stream);
+
+    enc_run_cycles = 100000;
+    put_desc(batch, 0, 0, 64, 0);
+    put_desc(batch, 1, 1, 64, 0);
+    axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_000d);
+    axil_write(qreg(batch, EZ_QREG_DESC_TAIL), 2);
+    send_packet(batch, 0, 2);
+    send_packet(batch, 1, 2);
+    for (int t = 0; t < 100 && status != 32'h0000_000d; t++) begin
+      axil_read(qreg(batch, EZ_QREG_STATUS), status);
+      if (status != 32'h0000_000d) repeat (10) @(posedge clk);
+    end
+    if (status != 32'h0000_000d)
+      fail($sformatf("stream lookahead job: q10 STATUS %h, expected running and lookahead jobs",
+                     status));
+
+    axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_000c);
+    axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_0004);
+    axil_write(qreg(batch, EZ_QREG_CFG), 32'h0000_0005);
+    put_desc(live, 0, 0, 64, 0);
+    axil_write(qreg(live, EZ_QREG_DESC_TAIL), 1);
+    axil_write(qreg(live, EZ_QREG_CFG), 32'h0000_0001);
+    repeat (400) @(posedge clk);
+    enc_run_cycles = 20;
+
+    // A packet of another stream-fed queue after them
+    put_desc(stream, 0, 0, 64, 0);
+    axil_write(qreg(stream, EZ_QREG_CFG), 32'h0000_0009);
+    axil_write(qreg(stream, EZ_QREG_DESC_TAIL), 1);
+    send_packet(stream, 0, 2);
+
+    wait_cpl_tail(batch, 2, 400);
+    wait_cpl_tail(live, 1, 400);
+    wait_cpl_tail(stream, 1, 400);
+    check_cpl(batch, 0, EZ_ST_OK, 0, 0);
+    check_cpl(batch, 1, EZ_ST_OK, 1, 0);
+    check_cpl(live, 0, EZ_ST_OK, 0, 0);
+    check_cpl(stream, 0, EZ_ST_OK, 0, 0);
+    got.delete();
+    for (int i = first; i < enc_jobs.size(); i++) begin
+      automatic int q = enc_jobs[i][EZ_J_QUEUE+:4];
+      if (q == batch || q == live) got.push_back(job_key(enc_jobs[i]));
+      if (q == batch && !enc_jobs[i][EZ_J_STREAM])
+        fail($sformatf("stream lookahead job: q10 job %0d handed over as DRAM-fed",
+                       enc_jobs[i][EZ_D_USER_TAG+:16]));
+    end
+    compare_order("stream lookahead job kept over a change to DRAM-fed", got, want);
+    if (sx_tags.size() != tags + 3 || sx_tags[tags] != tag_of(batch, 0) ||
+        sx_tags[tags+1] != tag_of(batch, 1) || sx_tags[tags+2] != tag_of(stream, 0))
+      fail($sformatf("stream lookahead job: %0d packets read, expected q10 0, q10 1, q12 0",
+                     sx_tags.size() - tags));
+    if (rd1_rewinds + rd3_rewinds != rewinds) fail("stream lookahead job: reads taken back");
+
+    foreach (mine[k]) axil_write(qreg(mine[k], EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(stream, EZ_QREG_CFG), 32'd0);
+    if (errors == errors_before)
+      $display("stream lookahead job kept over a change to DRAM-fed: reads its own packet");
+  endtask
+
   // TEST SEQUENCE
   logic [31:0] data;
   int jobs_before;
@@ -2831,6 +2910,7 @@ module tb_sched;
     for (int old_decode = 0; old_decode < 2; old_decode++)
       for (int new_ring = 0; new_ring < 2; new_ring++) kept_lookahead_case(old_decode, new_ring);
     kept_pick_sweep();
+    kept_stream_case();
 
     repeat (50) @(posedge clk);
     if (errors == 0) begin
