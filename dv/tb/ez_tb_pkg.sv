@@ -35,6 +35,7 @@ package ez_tb_pkg;
   `include "ez_tests_host_rules.svh"
   `include "ez_tests_cpl_move.svh"
   `include "ez_tests_ring_probe.svh"
+  `include "ez_tests_pick_disable.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -242,6 +243,7 @@ package ez_tb_pkg;
       "cpl_move_owed": return make_cpl_move_test(name, env);
       "ring_move_probe": return make_ring_probe_test(name, env);
       "ring_move_held_pair": return make_ring_probe_test(name, env);
+      "lookahead_disable": return make_pick_disable_test(name, env);
       default: return null;
     endcase
   endfunction
