@@ -465,3 +465,26 @@ does not exist in the repository, with the reason.
        failed before the fix, the scheduler's unit test (``sched_1`` to
        ``sched_3``), the bound check ``cpl_counted_at_tail`` and the proof
        ``ez_sched_cpl``
+   * - 44. A completion record's write response is held while the host
+       disables the queue and writes CPL_BASE_LO of a ring whose high half
+       differs. When the response returns, the record is written again at
+       the new low half under the old high half and counted there, before
+       CPL_BASE_HI is written, so the host finds no completion in either
+       ring
+     - High
+     - CPL_BASE_LO is held aside until the CPL_BASE_HI write, which sets the
+       whole base and alone moves the owed records
+     - Test ``cpl_base_halves`` seeds 771 to 782, which failed before the
+       fix, the scheduler's unit test (``sched_1`` to ``sched_3``) and the
+       bound check ``record_in_whole_ring``
+   * - 45. A batch lookahead job is picked, and its queue is disabled,
+       turned to the other direction or given a new descriptor ring, and
+       enabled again. A live job then replaces it, so the other engine runs
+       the encode descriptor as a decode job, or the new ring's slot runs
+       and the picked job never completes
+     - High
+     - A disable of the queue marks its lookahead job, which is then never
+       replaced, whatever the host writes before enabling the queue again
+     - Test ``lookahead_disable`` seeds 791 to 802, which failed before the
+       fix, the scheduler's unit test (``sched_1`` to ``sched_3``) and the
+       bound checks ``enc_kept_not_replaced`` and ``dec_kept_not_replaced``

@@ -154,17 +154,18 @@ kinds.
        this reason and is now run on a queue whose rings are never resized.
        The job checker also runs only in the scheduler's unit tests, not in
        the top-level tests.
-   * - A lookahead job picked before a disable can still be replaced
-     - The replacement checks only that the lookahead job's queue is enabled
-       when the live job arrives. If the host disables that queue and enables
-       it again in between, the job is replaced, its descriptor goes back to
-       the head of the ring and its completion slot is released. After a
-       direction change in between, the other engine then runs the encode
-       descriptor as a decode job, and after a DESC_BASE write the new ring's
-       first descriptor runs and the picked job never completes. The
-       interface specification says that jobs already picked run to
-       completion. The case was found by reading the scheduler and run in a
-       scratch scheduler bench. No listed test runs it.
+   * - A queue enabled as batch can replace a lookahead job in its first cycle
+     - The replacement reads the class of the eligible queues through a
+       register, one cycle late. A single CFG write that enables a queue and
+       sets its batch bit while a descriptor is posted therefore lets it
+       replace a batch lookahead job in the first enabled cycle, as if it were
+       live. The job goes back to its ring, its input is read again at the
+       next pick, and the slice gap grows, but every job completes once and
+       in order. The same lag lets the packet at the head of the stream
+       compete as live, or not, for one cycle after a live stream-fed queue
+       is disabled or posted. Writing the class and the enable in two writes
+       avoids it. The case was found by reading the scheduler and run in a
+       scratch copy of its unit testbench. No listed test runs it.
    * - Arithmetic decoder bank slots start unknown
      - The decoder's bank-served slot registers (``ez_dec_bad``) have no
        reset. Synthesis reports that after power-up their unknown value

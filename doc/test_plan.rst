@@ -257,7 +257,7 @@ engine fails the test by the cycle count.
        one- or two-MB jobs. The memory holds the write response of the next
        job's completion record while the host disables the queue and moves
        its completion ring, to a new 4-entry ring (CPL_BASE and CPL_SIZE) or
-       to a new 16-entry ring (CPL_BASE alone). After the response returns,
+       to a new 16-entry ring (CPL_BASE alone, both halves written at once). After the response returns,
        CPL_TAIL must read 1 or n+1 with the scoreboard's record in slot 0 or
        n of the new ring and IRQ_STATUS set once. Later jobs must fill the
        following slots in order, and CPL_TAIL must never count a slot that
@@ -279,6 +279,17 @@ engine fails the test by the cycle count.
      - Runs the first case of ``ring_move_probe`` (two records of one queue
        held) on an encode queue with a size write and on a decode queue with
        the base moved alone
+   * - ``cpl_base_halves``
+     - A DRAM-fed encode or decode queue completes 1 to 6 jobs, and the host
+       moves its completion ring to a base with another high half by writing
+       CPL_BASE_LO, waiting 200 to 1,000 cycles and writing CPL_BASE_HI, in
+       three cases: the next record's write response held until after the
+       CPL_BASE_LO write, the same followed by a CPL_SIZE write, and the job
+       still running at the CPL_BASE_LO write. No write may land in the ring
+       that the old high half and the new low half would form. The owed
+       completion must be counted in the old ring at its slot or in the new
+       ring at CPL_TAIL, both base registers must read back what was written
+       to them, and later jobs must follow in the new ring
    * - ``enc_missing_8x8``
      - The first job after reset is a CABAC B slice record in 4:2:0
        (B_L1_16x16, transform_size_8x8_flag, coded_block_pattern 40, chroma
@@ -842,7 +853,15 @@ cached 1,024 bits, so a job handed over without its tail stalls the test.
 It also holds a completion's write response while the host moves the
 completion ring, once with a CPL_SIZE write and once without, and checks
 that the record is written again at its new slot, counted once, and
-followed by the queue's next record in the slot after it.
+followed by the queue's next record in the slot after it. With a second
+base whose high half differs, it writes CPL_BASE_LO and CPL_BASE_HI apart,
+with the held response returned or the job ending between them, or still
+held at the CPL_BASE_HI write, and checks every record write address against
+the two whole bases. It runs a lookahead job picked before its queue is
+disabled, turned to the other direction or given a descriptor ring of zeros,
+and enabled again beside a live job, on both engines, and a stream-fed
+lookahead job whose queue is made DRAM-fed in between. The job must run on
+its old engine before the live job, and its input must be read once.
 
 ``abort_handover`` aborts a live DRAM-fed queue with three jobs posted, on
 each engine, at every cycle from 8 before the running slice's last bin to 4
@@ -930,6 +949,15 @@ may follow one more slice. A ``REPLACE`` line reports each post.
        writes at least two cycles apart, which is already after the
        replacement, so only the stream-fed pass reaches the cycle in which
        abort and replacement meet
+   * - ``lookahead_disable``
+     - The batch queue is disabled after its lookahead job's input read has
+       started, then turned to the other direction with two jobs posted, or
+       given a new descriptor ring of zeros with one job posted, and enabled
+       again, before the live job is posted, with encode or decode as the old
+       direction. The lookahead job must complete on its old engine as the
+       job it was picked as, with the model's output, before the jobs posted
+       after the disable and before the live job, whose first bin must follow
+       the lookahead slice's last bin within 100 cycles
    * - ``replace_long_header``
      - A 24-MB slice runs with a batch job whose header has 1,500 bits as
        its lookahead, and a live job with a 1,200-bit header is posted from
@@ -1328,8 +1356,14 @@ We hold these rules as follows:
   engine holds the job.
 - A completion is counted only after a write at the slot CPL_TAIL names in
   the ring at CPL_BASE, whatever ring moves came before. ``ez_sched_chk``
-  checks it at every count in every test (``cpl_counted_at_tail``), and the
-  proof ``ez_sched_cpl`` holds it for the completion writer alone.
+  follows CPL_BASE from the host's writes and checks it at every count in
+  every test (``cpl_counted_at_tail``), and the proof ``ez_sched_cpl`` holds
+  it for the completion writer alone. ``ez_sched_chk`` also checks that every
+  record write goes to a slot of a ring whose base a CPL_BASE_HI write set
+  whole (``record_in_whole_ring``).
+- A lookahead job picked before a disable of its queue is never replaced.
+  ``ez_sched_job_chk`` checks it at every replacement in ``sched_job_1``
+  and ``sched_job_2``.
 - A DRAM-fed job aborted before its offer has made no read, so it is
   dropped and never offered with its abort bit. The engine proofs hold this,
   and ``ez_sched_chk`` checks it in every test.
