@@ -524,13 +524,48 @@ module ez_sched_fv #(
     end
   end
 
+  // KEPT PICKS
+  // An engine's lookahead job is always its last pick. A pick whose queue has
+  // been disabled since, or is disabled in this cycle, is kept.
+  reg  [3:0] enc_pick_queue_reg;
+  reg  [3:0] dec_pick_queue_reg;
+  reg        enc_pick_disabled_reg;
+  reg        dec_pick_disabled_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      enc_pick_queue_reg    <= 4'd0;
+      dec_pick_queue_reg    <= 4'd0;
+      enc_pick_disabled_reg <= 1'b0;
+      dec_pick_disabled_reg <= 1'b0;
+    end else begin
+      if (u_dut.enc_take) begin
+        enc_pick_queue_reg    <= u_dut.pick_queue;
+        enc_pick_disabled_reg <= u_dut.q_disable[u_dut.pick_queue];
+      end else if (u_dut.q_disable[enc_pick_queue_reg]) begin
+        enc_pick_disabled_reg <= 1'b1;
+      end
+      if (u_dut.dec_take) begin
+        dec_pick_queue_reg    <= u_dut.pick_queue;
+        dec_pick_disabled_reg <= u_dut.q_disable[u_dut.pick_queue];
+      end else if (u_dut.q_disable[dec_pick_queue_reg]) begin
+        dec_pick_disabled_reg <= 1'b1;
+      end
+    end
+  end
+
+  wire enc_kept = enc_pick_disabled_reg || u_dut.q_disable[enc_pick_queue_reg];
+  wire dec_kept = dec_pick_disabled_reg || u_dut.q_disable[dec_pick_queue_reg];
+
   // LIVE START BOUND
   // A live job that was ready (its queue eligible with its head descriptor
   // cached, or itself the lookahead job) for READY_AGE cycles when the
   // engine asks is the next job handed over, within START_BOUND cycles. A
-  // batch lookahead job whose slot the host has posted over is not replaced,
-  // and a disable or an abort can take the live job away, so the check is
-  // dropped in those cases.
+  // batch lookahead job whose slot the host has posted over or whose queue
+  // was disabled since its pick is not replaced, and a disable or an abort
+  // can take the live job away, so the check is dropped in those cases. The
+  // age counts up to the cycle before, so the job must still be ready at the
+  // ask.
   wire enc_live_ready = |(u_dut.elig_enc & u_dut.live_enc & u_dut.q_cached) ||
       (u_dut.enc_lookahead && u_dut.u_enc.look_live_reg);
   wire dec_live_ready = |(u_dut.elig_dec & u_dut.live_dec & u_dut.q_cached) ||
@@ -539,6 +574,8 @@ module ez_sched_fv #(
       (u_dut.u_queues.enc_look_tail == u_dut.enc_lookahead_index);
   wire dec_look_posted_over = u_dut.dec_lookahead && !u_dut.u_dec.look_live_reg &&
       (u_dut.u_queues.dec_look_tail == u_dut.dec_lookahead_index);
+  wire enc_look_kept = u_dut.enc_lookahead && !u_dut.u_enc.look_live_reg && enc_kept;
+  wire dec_look_kept = u_dut.dec_lookahead && !u_dut.u_dec.look_live_reg && dec_kept;
   wire enc_ask = enc_done_valid && enc_held_reg == 2'd1;
   wire dec_ask = dec_job_ready && dec_held_reg == 2'd1 && !dec_job_valid;
   wire lost = |u_dut.q_disable;
@@ -551,17 +588,19 @@ module ez_sched_fv #(
   reg [3:0] dec_due_wait_reg;
 
   always @(posedge clk) begin
-    if (!aresetn || !enc_live_ready || enc_look_posted_over) enc_age_reg <= 5'd0;
+    if (!aresetn || !enc_live_ready || enc_look_posted_over || enc_look_kept)
+      enc_age_reg <= 5'd0;
     else if (enc_age_reg != 5'd31) enc_age_reg <= enc_age_reg + 5'd1;
-    if (!aresetn || !dec_live_ready || dec_look_posted_over) dec_age_reg <= 5'd0;
+    if (!aresetn || !dec_live_ready || dec_look_posted_over || dec_look_kept)
+      dec_age_reg <= 5'd0;
     else if (dec_age_reg != 5'd31) dec_age_reg <= dec_age_reg + 5'd1;
   end
 
   always @(posedge clk) begin
     if (!aresetn || lost || enc_handover) enc_due_reg <= 1'b0;
-    else if (enc_ask && enc_age_reg >= READY_AGE) enc_due_reg <= 1'b1;
+    else if (enc_ask && enc_age_reg >= READY_AGE && enc_live_ready) enc_due_reg <= 1'b1;
     if (!aresetn || lost || dec_handover) dec_due_reg <= 1'b0;
-    else if (dec_ask && dec_age_reg >= READY_AGE) dec_due_reg <= 1'b1;
+    else if (dec_ask && dec_age_reg >= READY_AGE && dec_live_ready) dec_due_reg <= 1'b1;
     if (!aresetn || !enc_due_reg) enc_due_wait_reg <= 4'd0;
     else if (enc_due_wait_reg != 4'd15) enc_due_wait_reg <= enc_due_wait_reg + 4'd1;
     if (!aresetn || !dec_due_reg) dec_due_wait_reg <= 4'd0;
