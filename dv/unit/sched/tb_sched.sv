@@ -1226,6 +1226,8 @@ module tb_sched;
     if (got != want) fail($sformatf("%s: completions written at %p, expected %p", what, got, want));
     if (errors == errors_before)
       $display("completion base in two halves, kind %0d: record counted in one whole ring", kind);
+  endtask
+
   // KEPT LOOKAHEAD JOBS
   // Batch queue 10 runs a long job with a short one picked behind it as the
   // lookahead job. The host disables the queue, then either turns it to the
