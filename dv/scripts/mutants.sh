@@ -18,6 +18,8 @@ if [ "${1:-}" = --sim ]; then
     exit 1
   fi
   output=$MUTANT_DIR/sim.out
+  # Made empty before the simulation starts, because tail gives up on a file that does not exist yet.
+  : >"$output"
   setsid "$@" >"$output" 2>&1 &
   sim=$!
   trap 'kill -- -"$sim" 2>/dev/null; exit 143' TERM INT HUP
