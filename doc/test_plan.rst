@@ -1377,7 +1377,7 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 78 rows. Of these, 69 run in CI and are killed by their
+The table holds 82 rows. Of these, 73 run in CI and are killed by their
 tests, 7 are proved equivalent (M11, M16, M23, M39, M58, M68 and M80) and 2
 are waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
@@ -1438,6 +1438,16 @@ size write leaving the next slot at the old CPL_TAIL, and owed records
 written again newest first. The last is caught only by
 ``ring_move_held_pair``, which holds two records of one queue across the
 move.
+
+Rows M93 to M96 were placed on the completion base written in two halves and
+on the lookahead job kept over a disable: the CPL_BASE_LO write moving owed
+records as well, the CPL_BASE_HI write keeping the old low half, the kept
+flag cleared in the cycle after the disable, and the decode engine replacing
+its lookahead job without looking at the flag. Three seeds of
+``cpl_base_halves`` pass with M93, so its row names ``sched_1``, where the
+record written again in the old ring shows. M96 acts on the decode engine
+alone, so its row also names ``sched_1``, which keeps a decode lookahead job
+over a direction change.
 
 Layout and gate level
 ---------------------
