@@ -37,6 +37,8 @@ module ez_sched_queues (
     live_enc,
     live_dec,
     enc_replace,
+    enc_replace_near,
+    enc_replace_head,
     dec_replace,
     q_unpick,
     sx_q_enabled,
@@ -91,6 +93,8 @@ module ez_sched_queues (
   output wire [15:0] live_enc;
   output wire [15:0] live_dec;
   output wire enc_replace;
+  output wire enc_replace_near;  // enc_replace for a live queue that is not stream-fed
+  output wire enc_replace_head;  // enc_replace for the live queue at the stream head
   output wire dec_replace;
   output wire [15:0] q_unpick;  // a replaced lookahead job goes back to its ring
   output wire [15:0] sx_q_enabled;
@@ -247,8 +251,19 @@ module ez_sched_queues (
     else disabled_since_pick_reg <= (disabled_since_pick_reg & ~q_take) | q_disable;
   end
 
-  assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
-      !disabled_since_pick_reg[enc_lookahead_queue] && |(elig_enc & live_enc_reg) && !loader_busy;
+  // The stream head's queue selects its flag here rather than going through
+  // the decoded eligibility, and the engine takes that part of the
+  // replacement apart, because the stream head reaches the read clients'
+  // rewind in the same cycle and must pass few gates on the way.
+  wire [15:0] enc_live_ready = base_ok & ~q_decode & live_enc_reg;
+  wire [15:0] enc_live_stream = enc_live_ready & q_stream;
+  wire enc_replace_gate = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
+      !disabled_since_pick_reg[enc_lookahead_queue] && !loader_busy;
+  assign enc_replace_near = enc_replace_gate && |(enc_live_ready & ~q_stream);
+  wire enc_head_ok = enc_replace_gate && sx_head_valid && !sx_claimed_reg;
+
+  assign enc_replace_head = enc_head_ok && enc_live_stream[sx_head_tid];
+  assign enc_replace = enc_replace_near || enc_replace_head;
   assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] && dec_slot_free &&
       !disabled_since_pick_reg[dec_lookahead_queue] && |(elig_dec & live_dec_reg) && !loader_busy;
 
