@@ -70,59 +70,62 @@ kinds.
        to 3 is checked only by simulation: ``dma_1`` to ``dma_3`` compare
        every beat read after a rewind with memory, and ``sched_1`` to
        ``sched_3`` check the scheduler's side of it.
-   * - Decode bin loop at the edge of the synthesis margin
+   * - Full design 1 ps short of the synthesis margin
      - ``make synth`` builds for 1,875 ps (the clock less its 10% margin).
-       On the RTL of release 1.2 its estimate of the layout meets that with
-       8 ps to spare, but runs on nearly the same RTL missed it by 20 ps
-       (before the shared record functions and the request-kind change) and
-       by 104 ps (before the completion writer's last change), and release
-       1.1 missed by 115 ps. The 2,083 ps clock is met in every
-       run. The latest path runs from the parser's inter slot
-       (``slot_a_reg``) through the arithmetic decoder to the residual
-       parser's state (``state_b0_reg``). The window slots do not hold their rLPS
-       rows, so the arithmetic decoder still reads rangeTabLPS after the
-       parser's request multiplexer, and the bit buffer hands the loop a
-       64-bit register shifted by the registered used count rather than a
-       window selected after both used counts. Holding the rows needs
+       On the RTL of release 1.2 its estimate of the layout misses that by
+       1 ps. Runs on nearly the same RTL met it with 8 ps to spare and missed
+       it by 20 ps and 104 ps, and release 1.1 missed by 115 ps. The
+       2,083 ps clock is met in every run. The latest path runs in the decode
+       engine's parser, from its inter slot (``type_slot_a_reg``) through
+       the arithmetic decoder to ``halted_reg``. The window slots do not hold
+       their rLPS rows, so the arithmetic decoder still reads rangeTabLPS
+       after the parser's request multiplexer, and the bit buffer hands the
+       loop a 64-bit register shifted by the registered used count rather
+       than a window selected after both used counts. Holding the rows needs
        request ports through the parser. The decode engine's own layout
        meets the clock at both corners (``make pnr``, +144.3 ps of setup
        slack at WC, +136.8 ps in release 1.1).
    * - Units short of the 208 ps margin before wide nets are buffered
      - In the same ``make synth`` run these worst endpoints are short of
-       208 ps against 2,083 ps: the decode engine (-249 ps, the residual
-       parser's state from the parser's inter slot), the CAVLC encoder
-       (+5 ps, a block walk value), the DMA (+61 ps, a write client's
-       address), the scheduler (+72 ps, the head cache's fill arbiter), the
-       binarizer (+80 ps), the record reader (+89 ps), the decoder's neighbor
-       store (+100 ps), the decoder front end (+103 ps), the record emitter
-       (+119 ps) and the context memory (+196 ps). These figures move by
-       hundreds of picoseconds between runs (the scheduler read -101 ps, from
-       the register write address to a completion slot register, on RTL that
-       differed only in how a completion meeting a ring move is counted and
-       in the err_mb of a failed completion write). The
-       layout estimate of the whole design, which buffers those nets, meets
-       1,875 ps, and every unit meets the clock in its own layout.
-   * - Scheduler at the edge of the clock in its own layout
-     - ``make pnr PNR_UNIT=ez_sched`` meets setup at WC with 0.9 ps to spare
-       on a path that crosses the unit from port to port: the stream head
+       208 ps against 2,083 ps: the decode engine (-320.6 ps, the residual
+       parser's state), the binarizer (-144.0 ps, a residual level), the DMA
+       (-83.0 ps, a read client's buffer count), the record reader
+       (-48.8 ps), the record emitter (-28.4 ps), the scheduler (-7.6 ps,
+       the completion writer's address), the decoder front end (+24.4 ps),
+       the arithmetic encoder (+49.8 ps), the CAVLC encoder (+73.5 ps), the
+       stream input (+103.9 ps), the decoder's neighbor store (+104.4 ps) and
+       the context memory (+185.0 ps). These figures are taken with ideal
+       clocks and fan-out wires before any repair, and they move by hundreds
+       of picoseconds between runs of nearly the same RTL (the binarizer
+       read +80 ps and the DMA +61 ps in the run before, with neither
+       changed). The layout estimate of the whole design, which buffers those
+       nets, misses 1,875 ps by 1 ps (above), and every unit but the
+       scheduler meets the clock in its own layout.
+   * - Scheduler misses setup at WC in its own layout
+     - ``make pnr PNR_UNIT=ez_sched`` misses setup at WC by 12.6 ps on a
+       path that crosses the unit from port to port: the stream head
        (``sx_head_tid``) makes a live stream-fed queue eligible, which
-       replaces a batch lookahead job and takes back its input through
-       ``rd1_rewind`` in the same cycle. The unit's budget gives each port a
-       third of the period and starts every input after the insertion delay
-       of the unit's earliest register, so such a path keeps less than a
-       third of the period for its logic, and its slack moves by tens of
-       picoseconds with the clock tree: layouts of nearly the same RTL gave
-       -38.5 ps and +13.6 ps. A floorplan with the clock pin in the middle
-       of the bottom edge and the die at 50% gave +28.2 ps on the RTL before
-       the completion writer's last change and -32.5 ps on this RTL, so it
-       was not taken. A trial that registered the eligibility seen
-       by the replacement removed the path but moved the cycle from which a
-       live job can no longer replace the lookahead job, which the
-       scheduler's unit tests check against the interface specification, and
-       then the reset to ``s_axil_arready`` fell 4.8 ps short on the same
-       budget. Both paths are port to port, and the full design's synthesis
-       estimate, which times them between the real neighbors, meets
-       1,875 ps.
+       replaces a batch lookahead job and takes back its header tail through
+       ``rd3_rewind`` in the same cycle (``rd1_rewind``, the input's rewind,
+       has +23.0 ps). Every other layout check is met and both equivalence
+       steps prove. The unit's budget gives each port a third of the period
+       and starts every input after the insertion delay of the unit's
+       earliest register, so such a path keeps less than a third of the
+       period for its logic, and its slack moves by tens of picoseconds
+       between layouts of nearly the same RTL (-38.5 ps to +13.6 ps before
+       this release's last scheduler changes, +0.9 ps on the RTL before
+       them). On the current logic the first layout gave -28.3 ps. Looking
+       the stream head's queue up in the eligible live stream-fed queues,
+       rather than decoding it, gave -23.5 ps, and passing that part of the
+       replacement to the engines apart, so that it enters the rewinds in
+       their last gate, gave -12.6 ps, which is the RTL here. Registering
+       the eligibility seen by the replacement removes the path but moves
+       the cycle from which a live job can no longer replace the lookahead
+       job, against the interface specification. A floorplan with the clock
+       pin in the middle of the bottom edge and the die at 50% gave +28.2 ps
+       and -32.5 ps on two earlier RTL versions and was not taken. The full
+       design's synthesis estimate, which times the path between the real
+       neighbors, meets 1,875 ps.
    * - Whole-scheduler order proved only near reset
      - The whole-scheduler proofs (``ez_sched_ring2``, ``ez_sched_ring4``)
        are bounded at 31 steps from reset. That reaches the first job of each

@@ -251,10 +251,9 @@ module ez_sched_queues (
     else disabled_since_pick_reg <= (disabled_since_pick_reg & ~q_take) | q_disable;
   end
 
-  // The stream head's queue selects its flag here rather than going through
-  // the decoded eligibility, and the engine takes that part of the
-  // replacement apart, because the stream head reaches the read clients'
-  // rewind in the same cycle and must pass few gates on the way.
+  // The stream head's queue selects its flag, and that part of the
+  // replacement goes to the engine apart, because the stream head reaches
+  // the read clients' rewind in the same cycle through few gates.
   wire [15:0] enc_live_ready = base_ok & ~q_decode & live_enc_reg;
   wire [15:0] enc_live_stream = enc_live_ready & q_stream;
   wire enc_replace_gate = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
