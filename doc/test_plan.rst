@@ -257,9 +257,10 @@ engine fails the test by the cycle count.
        one- or two-MB jobs. The memory holds the write response of the next
        job's completion record while the host disables the queue and moves
        its completion ring, to a new 4-entry ring (CPL_BASE and CPL_SIZE) or
-       to a new 16-entry ring (CPL_BASE alone, both halves written at once). After the response returns,
-       CPL_TAIL must read 1 or n+1 with the scoreboard's record in slot 0 or
-       n of the new ring and IRQ_STATUS set once. Later jobs must fill the
+       to a new 16-entry ring (CPL_BASE alone, both halves written at once).
+       After the response returns, CPL_TAIL must read 1 or n+1 with the
+       scoreboard's record in slot 0 or n of the new ring and IRQ_STATUS set
+       once. Later jobs must fill the
        following slots in order, and CPL_TAIL must never count a slot that
        holds no record
    * - ``ring_move_probe``

@@ -186,7 +186,6 @@ class ez_test_cpl_move_owed extends ez_test;
     env.mem.allow_writes(new_base, 32 << new_log2, $sformatf("moved completion ring %0d", q));
     env.sb.cpl_base[q] = new_base;
     env.host.qwrite(q, EZ_QREG_CPL_BASE_LO, new_base[31:0]);
-    ring_base[31:0] = new_base[31:0];
     monitor("after the CPL_BASE_LO write");
     env.host.qwrite(q, EZ_QREG_CPL_BASE_HI, {24'd0, new_base[39:32]});
     ring_base = new_base;
