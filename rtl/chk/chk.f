@@ -18,6 +18,7 @@ rtl/chk/ez_hs_chk.sv
 rtl/chk/ez_nbr_store_chk.sv
 rtl/chk/ez_packer_chk.sv
 rtl/chk/ez_rate_est_chk.sv
+rtl/chk/ez_axil_write_tap.sv
 rtl/chk/ez_sched_chk.sv
 rtl/chk/ez_sched_order_chk.sv
 rtl/chk/ez_sched_arb_chk.sv

@@ -333,11 +333,6 @@ module ez_sched_chk (
   // time, after the previous record's write command, so a record may land in
   // a ring left since that command: the one in effect then, or the one before
   // the last move.
-  logic        aw_seen;
-  logic [11:0] aw_addr;
-  logic        w_seen;
-  logic [31:0] w_data;
-  logic [ 3:0] w_strb;
   logic [15:0] host_enabled;
   logic [27:0] host_low    [16];  // CPL_BASE_LO [31:4] until CPL_BASE_HI
   logic [39:0] host_base   [16];
@@ -348,18 +343,32 @@ module ez_sched_chk (
   logic [ 3:0] issued_log2 [16];
   logic [15:0] moved;  // a move since the last record command
 
-  wire aw_fire = s_axil_awvalid && s_axil_awready;
-  wire w_fire = s_axil_wvalid && s_axil_wready;
-  wire write_now = (aw_seen || aw_fire) && (w_seen || w_fire);
-  wire [11:0] write_addr = aw_seen ? aw_addr : s_axil_awaddr;
-  wire [31:0] write_data = w_seen ? w_data : s_axil_wdata;
-  wire [3:0] write_strb = w_seen ? w_strb : s_axil_wstrb;
-  wire [31:0] write_mask = {
-    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
-  };
-  wire write_queue_hit = write_addr >= 12'h100 && write_addr < 12'h500;
-  wire [3:0] write_queue = 4'(({20'd0, write_addr} - 32'h100) >> 6);
-  wire [5:0] write_offset = {write_addr[5:2], 2'b00};
+  wire        write_now;
+  wire        write_queue_hit;
+  wire [ 3:0] write_queue;
+  wire [ 5:0] write_offset;
+  wire [31:0] write_data;
+  wire [ 3:0] write_strb;
+  wire [31:0] write_mask;
+
+  ez_axil_write_tap u_write_tap (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .write_now      (write_now),
+      .write_queue_hit(write_queue_hit),
+      .write_queue    (write_queue),
+      .write_offset   (write_offset),
+      .write_data     (write_data),
+      .write_strb     (write_strb),
+      .write_mask     (write_mask)
+  );
 
   function automatic logic [31:0] merged(input logic [31:0] old_value);
     return (old_value & ~write_mask) | (write_data & write_mask);
@@ -373,8 +382,6 @@ module ez_sched_chk (
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      aw_seen      <= 1'b0;
-      w_seen       <= 1'b0;
       host_enabled <= 16'd0;
       moved        <= 16'd0;
       for (int q = 0; q < 16; q++) begin
@@ -387,19 +394,6 @@ module ez_sched_chk (
         issued_log2[q] <= 4'd0;
       end
     end else begin
-      if (write_now) begin
-        aw_seen <= 1'b0;
-        w_seen  <= 1'b0;
-      end else begin
-        if (aw_fire) aw_seen <= 1'b1;
-        if (w_fire) w_seen <= 1'b1;
-      end
-      if (aw_fire) aw_addr <= s_axil_awaddr;
-      if (w_fire) begin
-        w_data <= s_axil_wdata;
-        w_strb <= s_axil_wstrb;
-      end
-
       if (record_issue) moved <= 16'd0;
       if (write_now && write_queue_hit) begin
         automatic int q = write_queue;

@@ -44,12 +44,6 @@ module ez_sched_order_chk #(
   // moved after the enable, because records not yet counted are written
   // again at the new base. CPL_BASE_LO is held until the CPL_BASE_HI write,
   // which sets the whole base and is the move.
-  logic aw_seen;
-  logic [11:0] aw_addr;
-  logic w_seen;
-  logic [31:0] w_data;
-  logic [3:0] w_strb;
-
   logic enabled[QUEUES];
   logic decode[QUEUES];
   logic used[QUEUES];
@@ -64,18 +58,33 @@ module ez_sched_order_chk #(
   logic [15:0] next_index[QUEUES];
   logic [15:0] cpl_slot[QUEUES];
 
-  wire aw_fire = s_axil_awvalid && s_axil_awready;
-  wire w_fire = s_axil_wvalid && s_axil_wready;
-  wire write_now = (aw_seen || aw_fire) && (w_seen || w_fire);
-  wire [11:0] write_addr = aw_seen ? aw_addr : s_axil_awaddr;
-  wire [31:0] write_data = w_seen ? w_data : s_axil_wdata;
-  wire [3:0] write_strb = w_seen ? w_strb : s_axil_wstrb;
-  wire [31:0] write_mask = {
-    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
-  };
-  wire write_queue_hit = write_addr >= 12'h100 && write_addr < 12'h500;
-  wire [3:0] write_queue = 4'(({20'd0, write_addr} - 32'h100) >> 6);
-  wire [5:0] write_offset = {write_addr[5:2], 2'b00};
+  wire        write_now;
+  wire        write_queue_hit;
+  wire [ 3:0] write_queue;
+  wire [ 5:0] write_offset;
+  wire [31:0] write_data;
+  wire [ 3:0] write_strb;
+  wire [31:0] write_mask;
+
+  ez_axil_write_tap u_write_tap (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .write_now      (write_now),
+      .write_queue_hit(write_queue_hit),
+      .write_queue    (write_queue),
+      .write_offset   (write_offset),
+      .write_data     (write_data),
+      .write_strb     (write_strb),
+      .write_mask     (write_mask)
+  );
+
   wire tail_write = write_now && write_queue_hit && write_offset == EZ_QREG_DESC_TAIL;
 
   function automatic logic [31:0] merged(input logic [31:0] old_value);
@@ -149,8 +158,6 @@ module ez_sched_order_chk #(
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      aw_seen <= 1'b0;
-      w_seen <= 1'b0;
       enc_held_count  <= 0;
       dec_held_count  <= 0;
       enc_pick_queue  <= 4'd0;
@@ -173,20 +180,6 @@ module ez_sched_order_chk #(
         cpl_slot[q]    <= 16'd0;
       end
     end else begin
-      // Write channels
-      if (write_now) begin
-        aw_seen <= 1'b0;
-        w_seen  <= 1'b0;
-      end else begin
-        if (aw_fire) aw_seen <= 1'b1;
-        if (w_fire) w_seen <= 1'b1;
-      end
-      if (aw_fire) aw_addr <= s_axil_awaddr;
-      if (w_fire) begin
-        w_data <= s_axil_wdata;
-        w_strb <= s_axil_wstrb;
-      end
-
       // Queue registers
       if (write_now && write_queue_hit) begin
         automatic int q = write_queue;

@@ -16,6 +16,7 @@ rtl/ez_sched.v
 rtl/ez_axis_in.v
 rtl/chk/ez_hs_chk.sv
 rtl/chk/ez_fifo_chk.sv
+rtl/chk/ez_axil_write_tap.sv
 rtl/chk/ez_sched_chk.sv
 rtl/chk/ez_axis_in_chk.sv
 dv/unit/sched/tb_sched.sv
