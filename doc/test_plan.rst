@@ -25,6 +25,8 @@ Checks
   exception and are compared with the model only. The wrapper makes frame_num
   reference pictures, and the four-bit frame_num cannot exceed
   num_ref_idx_active_minus1 of 15.
+- The single-port RAM wrapper agrees with an array model in each of its flop
+  and tile forms (``ram_sp_1``). The product builds no single-port RAM.
 - Bound checkers assert handshakes, FIFOs, range bounds after every bin, one
   completion per picked job and the ring invariants in every run.
 - The context banks agree with the model after every MB, in every top-level
@@ -1412,7 +1414,7 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 82 rows. Of these, 73 run in CI and are killed by their
+The table holds 83 rows. Of these, 74 run in CI and are killed by their
 tests, 7 are proved equivalent (M11, M16, M23, M39, M58, M68 and M80) and 2
 are waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
@@ -1483,6 +1485,10 @@ its lookahead job without looking at the flag. Three seeds of
 record written again in the old ring shows. M96 acts on the decode engine
 alone, so its row also names ``sched_1``, which keeps a decode lookahead job
 over a direction change.
+
+Row M97 lies in the flop form of the single-port RAM wrapper, which the
+product does not build. Only ``ram_sp_1`` builds that form, so its row names
+that test.
 
 Layout and gate level
 ---------------------
