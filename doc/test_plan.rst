@@ -376,7 +376,9 @@ RTL, with the data of the tests that run lacked (``hi_wide``,
 ``loopback_400``, ``loopback_420`` and the scheduler's unit runs) added from
 a run of their own. It holds 60 of the 224 tests of that run, whose runs
 take about a sixth of the full set's time. The 24 tests added since are not
-in it until the list is made again.
+in it until the list is made again, and neither is ``ram_sp_1``, so line
+coverage counts the single-port RAM wrapper only in the 130 x 512 form that
+``common_sva_1`` builds.
 
 A line or branch that no test can reach is waived in
 ``dv/coverage_waivers.txt`` with its reason. ``make coverage`` fails on a
