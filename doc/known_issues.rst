@@ -170,14 +170,15 @@ kinds.
        avoids it. The case was found by reading the scheduler and run in a
        scratch copy of its unit testbench. No listed test runs it.
    * - CI run over half an hour
-     - ``.ci/run`` took 54 minutes for 478 checks on 8 cores, against 23
-       minutes for 450 checks in the run before it on the same machine. Every
-       step ran about twice as long as then (``make test`` 52 minutes,
-       coverage 42, planted faults 32, proofs 21). The 24 added test runs
-       and four added planted faults take about 20 minutes of simulation,
-       some 3 minutes of the run on 8 cores, so they do not explain it, and
-       the cause was not found. The longest single run is ``hi_wide``
-       (about 10 minutes).
+     - ``.ci/run`` took 48 minutes for 480 checks on 8 cores, and 54 minutes
+       for 478 checks in the run before, against 23 minutes for 450 checks
+       on the same machine before those. In the latest run ``make test`` took
+       48 minutes, coverage 40, planted faults 29 and proofs 19, each about
+       twice as long as in the 23-minute run. The 24 test runs and four
+       planted faults added between them take about 20 minutes of
+       simulation, some 3 minutes of the run on 8 cores, so they do not
+       explain it, and the cause was not found. The longest single run is
+       ``hi_wide`` (about 10 minutes).
    * - Arithmetic decoder bank slots start unknown
      - The decoder's bank-served slot registers (``ez_dec_bad``) have no
        reset. Synthesis reports that after power-up their unknown value
