@@ -162,21 +162,6 @@ module tb_ram_sp_check #(
   bit follow = 1'b0;  // next cycle reads follow_addr
   logic [ADDR_W-1:0] follow_addr = '0;
 
-  // COUNTS
-  int compare_count = 0;
-  int read_count = 0;
-  int back_to_back_count = 0;
-  int idle_proof_count = 0;
-  int read_proof_count = 0;
-  int mismatch_count = 0;
-
-  assign compares = compare_count;
-  assign reads = read_count;
-  assign back_to_back = back_to_back_count;
-  assign idle_proofs = idle_proof_count;
-  assign read_proofs = read_proof_count;
-  assign mismatches = mismatch_count;
-
   function automatic logic [WIDTH-1:0] random_word();
     logic [32*CHUNKS-1:0] wide;
     for (int i = 0; i < CHUNKS; i++) wide[32*i+:32] = $urandom;
@@ -213,9 +198,9 @@ module tb_ram_sp_check #(
 
     // READ DATA
     if (check) begin
-      compare_count++;
+      compares++;
       if (rd_data !== expect_word) begin
-        if (mismatch_count < 8)
+        if (mismatches < 8)
           $error(
               "%0d x %0d: read %h at %0d, expected %h",
               WIDTH,
@@ -224,7 +209,7 @@ module tb_ram_sp_check #(
               expect_addr,
               expect_word
           );
-        mismatch_count++;
+        mismatches++;
       end
     end
 
@@ -239,10 +224,10 @@ module tb_ram_sp_check #(
       expect_addr = addr;
       check = written[addr];
       if (written[addr]) begin
-        read_count++;
-        if (wrote_last && addr == last_addr) back_to_back_count++;
-        if (idle_guard[addr]) idle_proof_count++;
-        if (read_guard[addr]) read_proof_count++;
+        reads++;
+        if (wrote_last && addr == last_addr) back_to_back++;
+        if (idle_guard[addr]) idle_proofs++;
+        if (read_guard[addr]) read_proofs++;
         idle_guard[addr] = 1'b0;
         read_guard[addr] = wr_data != model[addr];
       end
