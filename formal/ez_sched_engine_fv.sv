@@ -13,8 +13,7 @@ module ez_sched_engine_fv #(
     input wire        load_live,
     input wire        load_beat_valid,
     input wire [12:0] load_hdr_bits,
-    input wire        replace_near,
-    input wire        replace_head,
+    input wire        replace,
     input wire [15:0] q_abort,
     // commands and write dones
     input wire        in_cmd_ready,
@@ -61,7 +60,6 @@ module ez_sched_engine_fv #(
   wire [         3:0] lookahead_queue;
   wire [        15:0] lookahead_index;
   wire                replaceable;
-  wire                replace = replace_near || replace_head;
 
   // Each pick carries its serial number as its ring index. Only the
   // descriptor row that holds the header length is loaded, with a free
@@ -83,8 +81,7 @@ module ez_sched_engine_fv #(
       .load_stream    (load_stream),
       .load_bad_status(load_bad_status),
       .load_live      (load_live),
-      .replace_near   (replace_near),
-      .replace_head   (replace_head),
+      .replace        (replace),
       .q_abort        (q_abort),
       .look_free      (look_free),
       .ticket_room    (ticket_room),

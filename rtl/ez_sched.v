@@ -342,8 +342,6 @@ module ez_sched (
   wire [15:0] live_enc;
   wire [15:0] live_dec;
   wire enc_replace;
-  wire enc_replace_near;
-  wire enc_replace_head;
   wire dec_replace;
   wire stream_claim;
   wire [3:0] pick_queue;
@@ -394,8 +392,6 @@ module ez_sched (
       .live_enc           (live_enc),
       .live_dec           (live_dec),
       .enc_replace        (enc_replace),
-      .enc_replace_near   (enc_replace_near),
-      .enc_replace_head   (enc_replace_head),
       .dec_replace        (dec_replace),
       .q_unpick           (q_unpick),
       .sx_q_enabled       (sx_q_enabled),
@@ -579,8 +575,7 @@ module ez_sched (
       .load_stream    (loader_stream),
       .load_bad_status(loader_bad),
       .load_live      (loader_live),
-      .replace_near   (enc_replace_near),
-      .replace_head   (enc_replace_head),
+      .replace        (enc_replace),
       .q_abort        (q_abort),
       .look_free      (enc_look_free),
       .ticket_room    (enc_ticket_room),
@@ -640,8 +635,7 @@ module ez_sched (
       .load_stream    (loader_stream),
       .load_bad_status(loader_bad),
       .load_live      (loader_live),
-      .replace_near   (dec_replace),
-      .replace_head   (1'b0),
+      .replace        (dec_replace),
       .q_abort        (q_abort),
       .look_free      (dec_look_free),
       .ticket_room    (dec_ticket_room),

@@ -14,8 +14,7 @@ module ez_sched_engine #(
     load_stream,
     load_bad_status,
     load_live,
-    replace_near,
-    replace_head,
+    replace,
     q_abort,
     look_free,
     ticket_room,
@@ -78,8 +77,7 @@ module ez_sched_engine #(
   input wire load_stream;
   input wire [7:0] load_bad_status;  // nonzero ends the job without running
   input wire load_live;  // picked as a live job
-  input wire replace_near;  // drop the lookahead job, a live job takes its place
-  input wire replace_head;  // the same, decided by the stream head
+  input wire replace;  // drop the lookahead job, a live job takes its place
   input wire [15:0] q_abort;
 
   output wire look_free;
@@ -206,17 +204,11 @@ module ez_sched_engine #(
   wire look_marked = look_abort_reg || q_abort[look_queue_reg];
   wire droppable = !look_stream_reg;
   wire drop_marked = look_valid_reg && look_marked && droppable && !job_valid;
-  wire replace = replace_near || replace_head;
   wire take_back = replace || drop_marked;
-
-  // The rewinds take the stream head's part of a replacement in their last
-  // gate, because it arrives late from the input port.
-  wire take_back_near = replace_near || drop_marked;
   wire load_marked = load_abort || q_abort[load_queue];
   wire load_fetch = !(load_marked && !load_stream);
-  wire in_armed = in_cmd_sent_reg || in_cmd_taken;
-  assign in_rewind = (take_back_near && in_armed) || (in_orphan_reg && in_cmd_taken) ||
-      (replace_head && in_armed);
+  assign in_rewind = (take_back && (in_cmd_sent_reg || in_cmd_taken)) ||
+      (in_orphan_reg && in_cmd_taken);
 
   // HEADER TAIL
   // The header bits beyond the 1,024 that the head cache holds are read at
@@ -225,9 +217,8 @@ module ez_sched_engine #(
   wire [10:0] look_hdr_bytes = {1'b0, look_hdr_bits[12:3]} + {10'd0, |look_hdr_bits[2:0]};
   wire load_tail = (DECODE == 0) && (look_hdr_bytes > 11'd128);
   wire tail_cmd_taken = tail_cmd_valid && tail_cmd_ready;
-  wire tail_armed = tail_cmd_sent_reg || tail_cmd_taken;
-  assign tail_rewind = (take_back_near && tail_armed) || (tail_orphan_reg && tail_cmd_taken) ||
-      (replace_head && tail_armed);
+  assign tail_rewind = (take_back && (tail_cmd_sent_reg || tail_cmd_taken)) ||
+      (tail_orphan_reg && tail_cmd_taken);
   assign job = {look_abort_reg, look_stream_reg, look_index_reg, look_queue_reg, look_desc_reg};
 
   always @(posedge clk) begin

@@ -37,8 +37,6 @@ module ez_sched_queues (
     live_enc,
     live_dec,
     enc_replace,
-    enc_replace_near,
-    enc_replace_head,
     dec_replace,
     q_unpick,
     sx_q_enabled,
@@ -93,8 +91,6 @@ module ez_sched_queues (
   output wire [15:0] live_enc;
   output wire [15:0] live_dec;
   output wire enc_replace;
-  output wire enc_replace_near;  // enc_replace for a live queue that is not stream-fed
-  output wire enc_replace_head;  // enc_replace for the live queue at the stream head
   output wire dec_replace;
   output wire [15:0] q_unpick;  // a replaced lookahead job goes back to its ring
   output wire [15:0] sx_q_enabled;
@@ -155,8 +151,7 @@ module ez_sched_queues (
   // Ring and room checks are registered. Enable, the cache flag and the stream
   // head are applied unregistered so a disable or a pick is seen at once.
   reg  [15:0] ring_ok_reg;
-  reg  [15:0] live_enc_reg;
-  reg  [15:0] live_dec_reg;
+  reg  [15:0] posted_reg;  // posted as the ring check sees it
   reg         sx_claimed_reg;
   reg  [ 3:0] sx_claim_queue_reg;
 
@@ -177,7 +172,17 @@ module ez_sched_queues (
     end
   endgenerate
 
-  wire any_live_stream = |(q_enable & stream_encode & ~q_batch & posted);
+  // CLASS
+  // The class is taken from the registers of the cycle in which the queue's
+  // enable is seen, so a queue enabled as batch in the write that sets its
+  // class is batch from its first eligible cycle. While a live stream-fed
+  // queue is enabled with a descriptor posted, the packet at the head of the
+  // stream competes as live, whatever the class of its queue. Its posted
+  // flag is the one the ring check sees, so the head packet turns live in
+  // the cycle in which that queue becomes eligible, and back when it stops.
+  wire any_live_stream = |(q_enable & stream_encode & ~q_batch & posted_reg);
+  assign live_enc = ~q_batch | (stream_encode & {16{any_live_stream}});
+  assign live_dec = ~q_batch;
 
   // JOBS HELD BY THE OTHER ENGINE
   // A queue whose direction was changed while disabled stays off its new
@@ -201,13 +206,11 @@ module ez_sched_queues (
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      ring_ok_reg  <= 16'd0;
-      live_enc_reg <= 16'd0;
-      live_dec_reg <= 16'd0;
+      ring_ok_reg <= 16'd0;
+      posted_reg  <= 16'd0;
     end else begin
-      ring_ok_reg  <= posted & room;
-      live_enc_reg <= ~q_batch | (stream_encode & {16{any_live_stream}});
-      live_dec_reg <= ~q_batch;
+      ring_ok_reg <= posted & room;
+      posted_reg  <= posted;
     end
   end
 
@@ -218,8 +221,6 @@ module ez_sched_queues (
 
   assign elig_enc = base_ok & ~q_decode & (~q_stream | sx_head_match);
   assign elig_dec = base_ok & q_decode;
-  assign live_enc = live_enc_reg;
-  assign live_dec = live_dec_reg;
 
   // LIVE REPLACES BATCH
   // A live queue that becomes eligible while the lookahead job is a batch job
@@ -251,20 +252,33 @@ module ez_sched_queues (
     else disabled_since_pick_reg <= (disabled_since_pick_reg & ~q_take) | q_disable;
   end
 
-  // The stream head's queue selects its flag, and that part of the
-  // replacement goes to the engine apart, because the stream head reaches
-  // the read clients' rewind in the same cycle through few gates.
-  wire [15:0] enc_live_ready = base_ok & ~q_decode & live_enc_reg;
-  wire [15:0] enc_live_stream = enc_live_ready & q_stream;
-  wire enc_replace_gate = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
-      !disabled_since_pick_reg[enc_lookahead_queue] && !loader_busy;
-  assign enc_replace_near = enc_replace_gate && |(enc_live_ready & ~q_stream);
-  wire enc_head_ok = enc_replace_gate && sx_head_valid && !sx_claimed_reg;
+  // STREAM HEAD SEEN BY THE REPLACEMENT
+  // The replacement takes the stream head of the cycle before, because the
+  // read clients' rewind follows it in the same cycle and the head arrives
+  // late from the input port. So a live stream-fed queue whose packet reaches
+  // the head replaces the lookahead job from the next cycle. The packet seen
+  // is still at the head then: only its job, which the claim flag shows, or
+  // a purge after a disable of its queue, which the enable shows, takes it.
+  reg        sx_seen_reg;
+  reg  [3:0] sx_seen_tid_reg;
 
-  assign enc_replace_head = enc_head_ok && enc_live_stream[sx_head_tid];
-  assign enc_replace = enc_replace_near || enc_replace_head;
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      sx_seen_reg     <= 1'b0;
+      sx_seen_tid_reg <= 4'd0;
+    end else begin
+      sx_seen_reg     <= sx_head_valid && !sx_claimed_reg;
+      sx_seen_tid_reg <= sx_head_tid;
+    end
+  end
+
+  wire [15:0] sx_seen_match = (sx_seen_reg && !sx_claimed_reg) ? (16'd1 << sx_seen_tid_reg) : 16'd0;
+  wire [15:0] enc_live_ready = base_ok & ~q_decode & live_enc & (~q_stream | sx_seen_match);
+
+  assign enc_replace = enc_replaceable && q_enable[enc_lookahead_queue] && enc_slot_free &&
+      !disabled_since_pick_reg[enc_lookahead_queue] && |enc_live_ready && !loader_busy;
   assign dec_replace = dec_replaceable && q_enable[dec_lookahead_queue] && dec_slot_free &&
-      !disabled_since_pick_reg[dec_lookahead_queue] && |(elig_dec & live_dec_reg) && !loader_busy;
+      !disabled_since_pick_reg[dec_lookahead_queue] && |(elig_dec & live_dec) && !loader_busy;
 
   // Both engines can send a job back in one cycle, to queues of either direction
   assign q_unpick = enc_unpick | (dec_replace ? (16'd1 << dec_lookahead_queue) : 16'd0);
