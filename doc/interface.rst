@@ -399,7 +399,10 @@ A live queue that becomes eligible while the lookahead job is a batch job
 replaces that job, until the engine asks for its next job. The encode engine
 asks in the cycle in which its running job is done, and the decode engine as
 soon as the running job's last MB has been decoded. From that cycle on the
-lookahead job is no longer replaced. A live lookahead job and one whose
+lookahead job is no longer replaced. A stream-fed queue that becomes eligible
+because its ``s_axis`` packet reaches the head of the stream replaces from the
+cycle after, so it does not replace when its packet reaches the head in the
+cycle before the ask or later. A live lookahead job and one whose
 queue is aborted are never replaced, and neither is a job whose ring slot the
 host has posted over since the pick (DESC_TAIL equal to the job's index),
 because moving DESC_HEAD back would make the full ring read empty, or a job
@@ -425,7 +428,9 @@ since. On a replacement:
   job's next pick.
 
 Every started job gets exactly one completion. A live job of a queue that
-becomes eligible before the engine asks waits at most for the running slice,
+becomes eligible before the engine asks (for a stream-fed queue made eligible
+by its packet, two cycles before the ask or earlier) waits at most for the
+running slice,
 or also for the lookahead slice when that job is one of those never replaced
 (a live job, or a job whose queue was aborted, disabled or resized or whose
 ring was posted full after the pick).
@@ -509,6 +514,12 @@ Ordering where requests meet
        for its next job, with a batch lookahead job
      - The ask wins. The lookahead job is not replaced and is handed over,
        and the live job is picked after it
+   * - The packet of a live stream-fed queue reaching the head of the stream
+       in the cycle before the engine asks for its next job, with a batch
+       lookahead job
+     - The ask wins, as in the row above, because the replacement sees the
+       head of the stream a cycle late. A packet that reaches the head two
+       cycles before the ask replaces the lookahead job
    * - Abort of the queue of a batch lookahead job in the cycle in which a
        live queue would replace it
      - The abort wins. The job is not replaced, DESC_HEAD stays past it,
