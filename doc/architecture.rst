@@ -378,6 +378,12 @@ Internal interfaces
 Every stream below uses a valid and ready handshake with the AXI rules.
 Field positions are in the include file.
 
+The scheduler takes the reset on two inputs, tied together at the top:
+``aresetn`` for its registers and ``port_resetn`` for the readies of its
+register port alone. Those readies follow the reset in the same cycle, and
+on the second input their path from the port does not pass the buffer tree
+that reaches every register of the unit.
+
 DMA read client ``k`` (0 descriptors and header, 1 encode records, 2 decode
 bitstream, 3 header tail)::
 

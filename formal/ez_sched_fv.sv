@@ -107,6 +107,7 @@ module ez_sched_fv #(
   ez_sched u_dut (
       .clk               (clk),
       .aresetn           (aresetn),
+      .port_resetn       (aresetn),
       .s_axil_awaddr     (s_axil_awaddr),
       .s_axil_awprot     (3'd0),
       .s_axil_awvalid    (host_valid),

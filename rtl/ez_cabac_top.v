@@ -227,6 +227,7 @@ module ez_cabac_top (
   ez_sched u_sched (
       .clk               (clk),
       .aresetn           (aresetn),
+      .port_resetn       (aresetn),
       .s_axil_awaddr     (s_axil_awaddr),
       .s_axil_awprot     (s_axil_awprot),
       .s_axil_awvalid    (s_axil_awvalid),

@@ -2,6 +2,7 @@
 module ez_sched (
     clk,
     aresetn,
+    port_resetn,
     s_axil_awaddr,
     s_axil_awprot,
     s_axil_awvalid,
@@ -122,6 +123,9 @@ module ez_sched (
 
   input wire clk;
   input wire aresetn;
+  // The same reset for the register port's readies alone, whose path from reset to the port
+  // would otherwise pass the buffer tree that reaches every register of the unit.
+  input wire port_resetn;
 
   input wire [11:0] s_axil_awaddr;
   input wire [2:0] s_axil_awprot;
@@ -280,6 +284,7 @@ module ez_sched (
   ez_sched_regs u_regs (
       .clk             (clk),
       .aresetn         (aresetn),
+      .port_resetn     (port_resetn),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awprot   (s_axil_awprot),
       .s_axil_awvalid  (s_axil_awvalid),

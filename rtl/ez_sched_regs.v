@@ -2,6 +2,7 @@
 module ez_sched_regs (
     input  wire        clk,
     input  wire        aresetn,
+    input  wire        port_resetn,     // aresetn, for the readies alone
     input  wire [11:0] s_axil_awaddr,
     input  wire [ 2:0] s_axil_awprot,
     input  wire        s_axil_awvalid,
@@ -89,8 +90,8 @@ module ez_sched_regs (
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
   };
 
-  assign s_axil_awready = aresetn && !aw_held_reg && !bvalid_reg;
-  assign s_axil_wready  = aresetn && !w_held_reg && !bvalid_reg;
+  assign s_axil_awready = port_resetn && !aw_held_reg && !bvalid_reg;
+  assign s_axil_wready  = port_resetn && !w_held_reg && !bvalid_reg;
   assign s_axil_bvalid  = bvalid_reg;
   assign s_axil_bresp   = 2'b00;
 
@@ -302,7 +303,7 @@ module ez_sched_regs (
   wire [ 5:0] read_offset = {ar_addr_reg[5:2], 2'b00};
   wire [11:0] read_word = {ar_addr_reg[11:2], 2'b00};
 
-  assign s_axil_arready = aresetn && !ar_pending_reg && !rvalid_reg;
+  assign s_axil_arready = port_resetn && !ar_pending_reg && !rvalid_reg;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = 2'b00;

@@ -73,6 +73,7 @@ module tb_sched;
   ez_sched dut (
       .clk               (clk),
       .aresetn           (aresetn),
+      .port_resetn       (aresetn),
       .s_axil_awaddr     (awaddr),
       .s_axil_awprot     (awprot),
       .s_axil_awvalid    (awvalid),
