@@ -868,6 +868,25 @@ and enabled again beside a live job, on both engines, and a stream-fed
 lookahead job whose queue is made DRAM-fed in between. The job must run on
 its old engine before the live job, and its input must be read once.
 
+It also pins the cycles of the replacement and of the class:
+
+- A live stream-fed queue whose packet reaches the head of the stream two
+  cycles before the running job's done replaces the batch lookahead job. One
+  whose packet reaches it a cycle before the done or in its cycle does not,
+  and runs after the lookahead job. A live DRAM-fed queue eligible a cycle
+  before the done still replaces. An abort of the lookahead job's queue is
+  swept over the first cycle in which a stream-fed queue can replace, and
+  wins there.
+- A disabled live queue with a descriptor posted, enabled as batch by one
+  CFG write, replaces nothing on either engine, and its own pick is then
+  replaced by a live queue. Enabled as live, it replaces the lookahead job.
+- While a live stream-fed queue has a descriptor posted, the packet of a
+  batch stream-fed queue replaces the batch lookahead job. The live queue's
+  disable is swept around that packet's arrival, and from the first cycle
+  in which the queue is disabled the packet replaces nothing.
+
+Each sweep fails unless the cycles where the requests meet are seen.
+
 ``abort_handover`` aborts a live DRAM-fed queue with three jobs posted, on
 each engine, at every cycle from 8 before the running slice's last bin to 4
 after the first bin of the queue's first job. This takes in the hand-over of that job

@@ -841,6 +841,16 @@ module tb_sched;
     fail($sformatf("q%0d job never became the lookahead job", q));
   endtask
 
+  task automatic wait_cached(input int q);
+    logic [31:0] value;
+    for (int t = 0; t < 100; t++) begin
+      axil_read(qreg(q, EZ_QREG_STATUS), value);
+      if (value[1]) return;
+      repeat (10) @(posedge clk);
+    end
+    fail($sformatf("q%0d head descriptor never cached", q));
+  endtask
+
   task automatic set_in_len(input int q, input int slot, input logic [31:0] len);
     logic [39:0] addr = desc_ring(q) + 40'(slot) * 64 + EZ_D_IN_LEN / 8;
     for (int i = 0; i < 4; i++) mem[addr+i] = len[8*i+:8];
@@ -1058,10 +1068,10 @@ module tb_sched;
   // A queue restarted with empty rings. The size writes of the setup start
   // its ring indices again, so they are read after it.
   task automatic fresh_queue(inout qos_queue_t r, input bit decode, input bit batch,
-                             input int weight);
+                             input int weight, input bit stream = 1'b0);
     logic [31:0] value;
     axil_write(qreg(r.q, EZ_QREG_CFG), 32'd0);
-    setup_queue(r.q, decode, batch, 0, weight, 6, 5);
+    setup_queue(r.q, decode, batch, stream, weight, 6, 5);
     axil_read(qreg(r.q, EZ_QREG_DESC_HEAD), value);
     r.head = value;
     axil_write(qreg(r.q, EZ_QREG_DESC_TAIL), value);
@@ -1539,6 +1549,294 @@ module tb_sched;
     axil_write(qreg(stream, EZ_QREG_CFG), 32'd0);
     if (errors == errors_before)
       $display("stream lookahead job kept over a change to DRAM-fed: reads its own packet");
+  endtask
+
+  // STREAM HEAD AGAINST THE DONE
+  // The replacement sees the head of the stream a cycle late, so a live
+  // stream-fed queue whose packet reaches the head two cycles before the
+  // running job's done replaces the batch lookahead job. One that reaches it
+  // a cycle before the done or later leaves the lookahead job to be handed
+  // over, and the live job runs next. The packet is swept around the done.
+  task automatic stream_done_sweep();
+    qos_queue_t run, batch, live;
+    bit seen[int];
+    int checks = 0;
+    int errors_before = errors;
+    run.q   = 9;
+    batch.q = 8;
+    live.q  = 3;
+    for (int delay = 0; delay < 12; delay++) begin
+      automatic int first = enc_jobs.size();
+      automatic int rewinds = rd1_rewinds;
+      automatic int head_at = -1;
+      automatic int done_at = -1;
+      automatic int replace_at = -1;
+      automatic bit replaced;
+      automatic bit want;
+      automatic int got[$];
+      fresh_queue(run, 0, 1, 1);
+      fresh_queue(batch, 0, 1, 1);
+      fresh_queue(live, 0, 0, 1, 1);
+      enc_done_at = cycle + 1000;
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      post_jobs(batch, 1);
+      wait_lookahead(batch.q);
+      put_desc(live.q, live.head, delay, 64, 0);
+      live.posted = 1;
+      axil_write(qreg(live.q, EZ_QREG_DESC_TAIL), (live.head + 1) % 64);
+      wait_cached(live.q);
+      fork
+        begin
+          while (cycle < enc_done_at - 9 + delay) @(posedge clk);
+          send_packet(live.q, delay, 2);
+        end
+        while (head_at < 0 || done_at < 0 || cycle < head_at + 4 || cycle < done_at + 4) begin
+          @(posedge clk);
+          if (sx_head_valid && sx_head_tid == 4'(live.q) && head_at < 0) head_at = cycle;
+          if (enc_done_valid && done_at < 0) done_at = cycle;
+          if (dut.enc_replace && replace_at < 0) replace_at = cycle;
+        end
+      join
+      enc_done_at = 0;
+      wait_all_done(batch, 400);
+      wait_all_done(live, 400);
+      wait_all_done(run, 400);
+      check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(live.q, live.cpl, EZ_ST_OK, delay, 0);
+      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+      replaced = (got.size() == 3 && got[1] == live.q);
+      want = (head_at <= done_at - 2);
+      seen[head_at-done_at] = 1;
+      checks++;
+      if (trace)
+        $display("stream done sweep %0d: packet at the head %0d cycles after the done, %s %0d",
+                 delay, head_at - done_at, "replaced", replaced);
+      if (got.size() != 3 || got[0] != run.q || got[1] == got[2] ||
+          !(got[1] inside {batch.q, live.q}) || !(got[2] inside {batch.q, live.q}))
+        fail($sformatf("stream head against the done: jobs of queues %p handed over", got));
+      else if (replaced != want)
+        fail($sformatf("live stream-fed packet at the head %0d cycles after the done, replaced %0d",
+                       head_at - done_at, replaced));
+      if (rd1_rewinds != rewinds + int'(want))
+        fail($sformatf("packet at the head %0d cycles after the done: %0d input rewinds",
+                       head_at - done_at, rd1_rewinds - rewinds));
+      if (replace_at >= 0 && (replace_at <= head_at || replace_at >= done_at))
+        fail($sformatf("replacement %0d cycles after the packet reached the head, %0d after %s",
+                       replace_at - head_at, replace_at - done_at, "the done"));
+    end
+    axil_write(qreg(live.q, EZ_QREG_CFG), 32'd0);
+    if (checks == 0) fail("stream head against the done: no case ran");
+    else if (!seen.exists(-2) || !seen.exists(-1) || !seen.exists(0))
+      fail("stream head against the done: cycles -2, -1 and 0 not all seen");
+    else if (errors == errors_before)
+      $display("stream head against the done: cycles -2, -1 and 0 seen, replaced at -2 only");
+  endtask
+
+  // CLASS IN THE ENABLE CYCLE
+  // A disabled queue set up as live, with a descriptor posted, is enabled by
+  // one CFG write while a batch lookahead job can be replaced. When the write
+  // also sets batch, the queue must replace nothing, and its own pick, held
+  // as the lookahead job after that job, must be replaced by a live queue like
+  // any batch pick. Enabled as live, it replaces the batch lookahead job.
+  task automatic enable_class_case(input bit decode, input bit as_batch);
+    qos_queue_t run, batch, moved, live;
+    int errors_before = errors;
+    int first;
+    int rewinds;
+    int replacements = 0;
+    int checks = 0;
+    bit cached = 0;
+    bit done = 0;
+    int got[$];
+    int want[$];
+    logic [31:0] value;
+    logic [31:0] cfg = 32'h0000_0101 | (32'(as_batch) << 2) | (32'(decode) << 1);
+    string what = $sformatf("class in the enable cycle (decode %0d, enabled as %s)", decode,
+                            as_batch ? "batch" : "live");
+    run.q   = decode ? 14 : 9;
+    batch.q = decode ? 15 : 8;
+    moved.q = decode ? 7 : 1;
+    live.q  = decode ? 3 : 2;
+    enc_run_cycles = 1500;
+    dec_run_cycles = 1500;
+    fresh_queue(run, decode, 1, 1);
+    fresh_queue(batch, decode, 1, 1);
+    fresh_queue(live, decode, 0, 1);
+    fresh_queue(moved, decode, 0, 1);
+    axil_write(qreg(moved.q, EZ_QREG_CFG), 32'h0000_0100 | (32'(decode) << 1));
+    put_desc(moved.q, moved.head, 0, 64, 0);
+    moved.posted = 1;
+    axil_write(qreg(moved.q, EZ_QREG_DESC_TAIL), (moved.head + 1) % 64);
+
+    first = decode ? dec_jobs.size() : enc_jobs.size();
+    post_jobs(run, 1);
+    while ((decode ? dec_jobs.size() : enc_jobs.size()) == first) @(posedge clk);
+    post_jobs(batch, 1);
+    wait_lookahead(batch.q);
+    rewinds = rd1_rewinds + rd2_rewinds + rd3_rewinds;
+
+    // Enable, and watch while the engine still runs its job
+    fork
+      begin
+        axil_write(qreg(moved.q, EZ_QREG_CFG), cfg);
+        if (as_batch) wait_cached(moved.q);
+        else wait_lookahead(moved.q);
+        cached = 1;
+        repeat (100) @(posedge clk);
+        axil_read(qreg(batch.q, EZ_QREG_STATUS), value);
+        if (as_batch && !value[3])
+          fail({what, ": batch lookahead job gone before the engine asked"});
+        done = 1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        if (rd1_rewind || rd2_rewind || rd3_rewind || (!decode && dut.enc_replace)) replacements++;
+        if (cached) checks++;
+      end
+    join
+    if (as_batch && replacements != 0)
+      fail($sformatf("%s: the queue replaced the batch lookahead job", what));
+    if (!as_batch && replacements == 0)
+      fail($sformatf("%s: the queue did not replace the batch lookahead job", what));
+    expect_reg(qreg(moved.q, EZ_QREG_CFG), cfg, {what, ": CFG"});
+
+    // Its own pick is a batch lookahead job
+    if (as_batch) begin
+      wait_lookahead(moved.q);
+      post_jobs(live, 1);
+      for (int t = 0; t < 400 && rd1_rewinds + rd2_rewinds + rd3_rewinds == rewinds; t++)
+        @(posedge clk);
+      repeat (5) @(posedge clk);
+      expect_reg(qreg(moved.q, EZ_QREG_DESC_HEAD), moved.head,
+                 {what, ": DESC_HEAD after the live post"});
+      want = '{run.q, batch.q, live.q, moved.q};
+    end else begin
+      want = '{run.q, moved.q, batch.q};
+    end
+    enc_run_cycles = 20;
+    dec_run_cycles = 20;
+    wait_all_done(run, 400);
+    wait_all_done(batch, 400);
+    wait_all_done(moved, 400);
+    wait_all_done(live, 400);
+    check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, decode);
+    check_cpl(moved.q, moved.cpl, EZ_ST_OK, 0, decode);
+    if (as_batch) check_cpl(live.q, live.cpl, EZ_ST_OK, 0, decode);
+    if (decode) begin
+      for (int i = first; i < dec_jobs.size(); i++) got.push_back(dec_jobs[i][EZ_J_QUEUE+:4]);
+    end else begin
+      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+    end
+    if (got != want)
+      fail($sformatf("%s: jobs of queues %p handed over, expected %p", what, got, want));
+    if (rd1_rewinds + rd2_rewinds + rd3_rewinds - rewinds != 1)
+      fail($sformatf("%s: %0d reads taken back, expected 1", what,
+                     rd1_rewinds + rd2_rewinds + rd3_rewinds - rewinds));
+    foreach (want[i]) axil_write(qreg(want[i], EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(live.q, EZ_QREG_CFG), 32'd0);
+    if (checks == 0) fail({what, ": queue never eligible beside the batch lookahead job"});
+    else if (errors == errors_before)
+      $display("%s: %s", what, as_batch ?
+               $sformatf("no replacement over %0d cycles, its own pick replaced as batch", checks) :
+               "replaced the batch lookahead job");
+  endtask
+
+  // STREAM CLASS AFTER A DISABLE
+  // While live stream-fed queue 3 has a descriptor posted, the packet of batch
+  // stream-fed queue 5 at the head of the stream competes as live and
+  // replaces the batch lookahead job from the cycle after it reaches the
+  // head. Queue 3 is disabled at swept offsets around the packet's arrival.
+  // From the cycle of the disable on, which is the first one after the CFG
+  // write's handshakes, the packet competes as batch and replaces nothing.
+  task automatic stream_class_sweep();
+    qos_queue_t run, batch, live, other;
+    bit seen[int];
+    int checks = 0;
+    int errors_before = errors;
+    run.q   = 9;
+    batch.q = 8;
+    live.q  = 3;
+    other.q = 5;
+    for (int delay = 0; delay < 14; delay++) begin
+      automatic int first = enc_jobs.size();
+      automatic int rewinds = rd1_rewinds;
+      automatic int head_at = -1;
+      automatic int write_at = -1;
+      automatic int replace_at = -1;
+      automatic int disabled_at;
+      automatic bit replaced;
+      automatic bit want;
+      automatic int got[$];
+      fresh_queue(run, 0, 1, 1);
+      fresh_queue(batch, 0, 1, 1);
+      fresh_queue(live, 0, 0, 1, 1);
+      fresh_queue(other, 0, 1, 1, 1);
+      put_desc(live.q, live.head, 0, 64, 0);
+      live.posted = 1;
+      axil_write(qreg(live.q, EZ_QREG_DESC_TAIL), (live.head + 1) % 64);
+      put_desc(other.q, other.head, delay, 64, 0);
+      other.posted = 1;
+      axil_write(qreg(other.q, EZ_QREG_DESC_TAIL), (other.head + 1) % 64);
+      wait_cached(live.q);
+      wait_cached(other.q);
+      enc_run_cycles = 1500;
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      post_jobs(batch, 1);
+      wait_lookahead(batch.q);
+      fork
+        begin
+          repeat (delay) @(posedge clk);
+          axil_write(qreg(live.q, EZ_QREG_CFG), 32'h0000_0108);
+        end
+        begin
+          repeat (2) @(posedge clk);
+          send_packet(other.q, delay, 2);
+        end
+        while (head_at < 0 || write_at < 0 || cycle < head_at + 4 || cycle < write_at + 4) begin
+          @(posedge clk);
+          if (awvalid && awready && wvalid && wready && write_at < 0) write_at = cycle;
+          if (sx_head_valid && sx_head_tid == 4'(other.q) && head_at < 0) head_at = cycle;
+          if (dut.enc_replace && replace_at < 0) replace_at = cycle;
+        end
+      join
+      disabled_at = write_at + 1;
+      repeat (20) @(posedge clk);
+      enc_run_cycles = 20;
+      wait_all_done(run, 400);
+      wait_all_done(batch, 400);
+      wait_all_done(other, 400);
+      check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(other.q, other.cpl, EZ_ST_OK, delay, 0);
+      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+      replaced = (got.size() == 3 && got[1] == other.q);
+      want = (head_at + 1 < disabled_at);
+      seen[head_at+1-disabled_at] = 1;
+      checks++;
+      if (trace)
+        $display("stream class sweep %0d: packet at the head %0d cycles after the disable, %s %0d",
+                 delay, head_at - disabled_at, "replaced", replaced);
+      if (got.size() != 3 || got[0] != run.q || got[1] == got[2] ||
+          !(got[1] inside {batch.q, other.q}) || !(got[2] inside {batch.q, other.q}))
+        fail($sformatf("stream class after a disable: jobs of queues %p handed over", got));
+      else if (replaced != want)
+        fail($sformatf("packet at the head %0d cycles after queue 3's disable, replaced %0d",
+                       head_at - disabled_at, replaced));
+      if (rd1_rewinds != rewinds + int'(want))
+        fail($sformatf("packet at the head %0d cycles after queue 3's disable: %0d input rewinds",
+                       head_at - disabled_at, rd1_rewinds - rewinds));
+      if (replace_at >= 0 && (replace_at <= head_at || replace_at >= disabled_at))
+        fail($sformatf("replacement %0d cycles after the packet reached the head, %0d after the %s",
+                       replace_at - head_at, replace_at - disabled_at, "disable"));
+    end
+    axil_write(qreg(live.q, EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(other.q, EZ_QREG_CFG), 32'd0);
+    if (checks == 0) fail("stream class after a disable: no case ran");
+    else if (!seen.exists(-1) || !seen.exists(0) || !seen.exists(1))
+      fail("stream class after a disable: the disable never met the first replacement cycle");
+    else if (errors == errors_before)
+      $display("stream class after a disable: cycles -1, 0 and +1 seen, batch from the disable");
   endtask
 
   // TEST SEQUENCE
@@ -2368,11 +2666,13 @@ module tb_sched;
       enc_run_cycles = 20;
     end
 
-    // A live queue that becomes eligible in the cycle of the running job's
-    // done, or later, leaves the deferred job to be handed over first
+    // A live DRAM-fed queue that becomes eligible in the cycle of the running
+    // job's done, or later, leaves the deferred job to be handed over first.
+    // One eligible a cycle before the done still replaces it.
     begin
       automatic qos_queue_t live, run, batch;
       automatic bit seen[int];
+      automatic int errors_before = errors;
       for (int delay = 0; delay < 9; delay++) begin
         automatic int first = enc_jobs.size();
         automatic int eligible_at = -1;
@@ -2408,12 +2708,14 @@ module tb_sched;
         replaced = (enc_jobs[first+1][EZ_J_QUEUE+:4] == 1);
         seen[eligible_at-done_at] = 1;
         if (replaced != (eligible_at < done_at))
-          fail($sformatf("live queue eligible %0d cycles after the done, replaced %0d",
+          fail($sformatf("DRAM-fed live queue eligible %0d cycles after the done, replaced %0d",
                          eligible_at - done_at, replaced));
       end
       if (!seen.exists(0) || !seen.exists(-1) || !seen.exists(1))
         fail("replacement and done never met in one cycle");
-      else $display("replacement against the done: cycles -1, 0 and +1 seen");
+      else if (errors == errors_before)
+        $display("DRAM-fed replacement against the done: cycles -1, 0 and +1 seen, %s",
+                 "replaced up to -1");
     end
 
     // REPLACEMENTS AROUND THE HEAD CACHE, A SMALL COMPLETION RING AND ABORTS
@@ -2536,10 +2838,11 @@ module tb_sched;
     end
 
     // Abort of the lookahead job's queue against a live stream-fed queue
-    // becoming eligible. The abort is swept around the packet's arrival, so
-    // the two meet in one cycle. The abort wins when they meet: the job is
-    // not replaced and completes ABORTED. A job replaced before the abort
-    // gets no completion and stays in its ring.
+    // becoming eligible. The queue's packet makes it eligible, so it can
+    // replace from the cycle after the packet reaches the head of the stream.
+    // The abort is swept around that first cycle, and wins when they meet: the
+    // job is not replaced and completes ABORTED. A job replaced before the
+    // abort gets no completion and stays in its ring.
     begin
       automatic qos_queue_t run, batch;
       automatic bit seen[int];
@@ -2550,7 +2853,9 @@ module tb_sched;
         automatic int first = enc_jobs.size();
         automatic int rewinds = rd1_rewinds;
         automatic int abort_at = -1;
+        automatic int head_at = -1;
         automatic int elig_at = -1;
+        automatic int replace_at = -1;
         automatic bit replaced = 0;
         automatic bit met = 0;
         automatic int live_head;
@@ -2571,22 +2876,26 @@ module tb_sched;
         while (!(dut.u_enc.look_valid_reg && dut.u_enc.look_queue_reg == 4'd8)) @(posedge clk);
         put_desc(3, live_head, delay, 64, 0);
         axil_write(qreg(3, EZ_QREG_DESC_TAIL), (live_head + 1) % 64);
-        repeat (10) @(posedge clk);
+        wait_cached(3);
         fork
           begin
             repeat (delay) @(posedge clk);
             axil_write(qreg(8, EZ_QREG_CFG), 32'h8000_0000);
           end
           send_packet(3, delay, 2);
-          while (abort_at < 0 || elig_at < 0) begin
+          while (abort_at < 0 || head_at < 0 || cycle < abort_at + 4 || cycle < head_at + 4) begin
             @(posedge clk);
             if (dut.q_abort[8] && abort_at < 0) abort_at = cycle;
+            if (sx_head_valid && sx_head_tid == 4'd3 && head_at < 0) head_at = cycle;
             if ((dut.elig_enc[3] && dut.live_enc[3]) && elig_at < 0) elig_at = cycle;
-            if (dut.enc_replace) replaced = 1;
-            // the job could be replaced but for the abort in this cycle
-            if (dut.q_abort[8] && dut.elig_enc[3] && dut.live_enc[3] &&
-                dut.u_enc.look_valid_reg && !dut.u_enc.look_abort_reg && !dut.u_enc.asking &&
-                !dut.u_enc.job_valid)
+            if (dut.enc_replace) begin
+              replaced = 1;
+              if (replace_at < 0) replace_at = cycle;
+            end
+            // the first cycle the job could be replaced but for the abort in it
+            if (dut.q_abort[8] && head_at >= 0 && cycle == head_at + 1 && dut.elig_enc[3] &&
+                dut.live_enc[3] && dut.u_enc.look_valid_reg && !dut.u_enc.look_abort_reg &&
+                !dut.u_enc.asking && !dut.u_enc.job_valid)
               met = 1;
           end
         join
@@ -2595,9 +2904,10 @@ module tb_sched;
         wait_all_done(run, 3000);
         repeat (100) @(posedge clk);
         enc_run_cycles = 800;
-        seen[elig_at-abort_at] = 1;
-        if (trace) $display("abort sweep %0d: eligible %0d cycles after the abort, replaced %0d",
-                            delay, elig_at - abort_at, replaced);
+        seen[head_at+1-abort_at] = 1;
+        if (trace)
+          $display("abort sweep %0d: packet at the head %0d and eligible %0d cycles after %s %0d",
+                   delay, head_at - abort_at, elig_at - abort_at, "the abort, replaced", replaced);
         if (met) begin
           same_cycle++;
           if (replaced) fail("replacement won over an abort in the same cycle");
@@ -2612,19 +2922,30 @@ module tb_sched;
           expect_reg(qreg(8, EZ_QREG_DESC_HEAD), (batch.head + 1) % 64, "q8 DESC_HEAD after the abort");
           if (rd1_rewinds != rewinds + 1) fail("aborted lookahead job's input not taken back once");
         end
-        if (elig_at - abort_at < 0 && !replaced)
-          fail($sformatf("live queue eligible %0d cycles before the abort did not replace",
-                         abort_at - elig_at));
-        if (elig_at - abort_at >= 0 && replaced)
-          fail($sformatf("replacement %0d cycles after the abort", elig_at - abort_at));
+        if (head_at + 1 < abort_at && !replaced)
+          fail($sformatf("packet at the head %0d cycles before the abort did not replace",
+                         abort_at - head_at));
+        if (replaced && replace_at <= head_at)
+          fail($sformatf("replacement %0d cycles after the packet reached the head",
+                         replace_at - head_at));
+        if (replaced && replace_at >= abort_at)
+          fail($sformatf("replacement %0d cycles after the abort", replace_at - abort_at));
       end
       axil_write(qreg(3, EZ_QREG_CFG), 32'd0);
       if (!seen.exists(0) || !seen.exists(-1) || !seen.exists(1) || same_cycle == 0)
-        fail("abort and replacement never met in one cycle");
+        fail("abort and the first possible replacement never met in one cycle");
       else $display("replacement against an abort: cycles -1, 0 and +1 seen, %0d in one cycle",
                     same_cycle);
       enc_run_cycles = 20;
     end
+
+    // STREAM HEAD AND CLASS AGAINST THE ASK AND THE ENABLE
+    stream_done_sweep();
+    for (int decode = 0; decode < 2; decode++) begin
+      enable_class_case(decode, 1);
+      enable_class_case(decode, 0);
+    end
+    stream_class_sweep();
 
     // A replaced pick that began a turn keeps the turn and the weight it read
     begin
