@@ -148,11 +148,13 @@ module ez_sched_queues (
   end
 
   // ELIGIBILITY
-  // Ring and room checks are registered. Enable, the cache flag and the stream
-  // head are applied unregistered so a disable or a pick is seen at once.
+  // Ring and room checks are registered. Enable and the stream head are
+  // applied unregistered so a disable or a pick is seen at once.
   reg  [15:0] ring_ok_reg;
   reg  [15:0] posted_reg;  // posted as the ring check sees it
   reg         sx_claimed_reg;
+  reg  [15:0] purge_reg;
+  reg  [15:0] purge_late_reg;
   reg  [ 3:0] sx_claim_queue_reg;
 
   wire [15:0] stream_encode = q_stream & ~q_decode;
@@ -177,9 +179,8 @@ module ez_sched_queues (
   // enable is seen, so a queue enabled as batch in the write that sets its
   // class is batch from its first eligible cycle. While a live stream-fed
   // queue is enabled with a descriptor posted, the packet at the head of the
-  // stream competes as live, whatever the class of its queue. Its posted
-  // flag is the one the ring check sees, so the head packet turns live in
-  // the cycle in which that queue becomes eligible, and back when it stops.
+  // stream competes as live, whatever the class of its queue. The posted
+  // flag is taken from the register stage of the ring check.
   wire any_live_stream = |(q_enable & stream_encode & ~q_batch & posted_reg);
   assign live_enc = ~q_batch | (stream_encode & {16{any_live_stream}});
   assign live_dec = ~q_batch;
@@ -214,7 +215,12 @@ module ez_sched_queues (
     end
   end
 
-  wire [15:0] sx_head_match = (sx_head_valid && !sx_claimed_reg) ? (16'd1 << sx_head_tid) : 16'd0;
+  // The purge reaches the stream input a cycle after the disable and drops
+  // the head flag a cycle after that, so a queue's packet at the head is not
+  // taken for two cycles after its purge, even if the queue is enabled again.
+  wire [15:0] head_purged = purge_reg | purge_late_reg;
+  wire [15:0] sx_head_match = (sx_head_valid && !sx_claimed_reg) ?
+      ((16'd1 << sx_head_tid) & ~head_purged) : 16'd0;
   // A queue whose head descriptor is still being fetched stays eligible, and
   // its engine waits for the fetch, so that priority and weighted turns hold.
   wire [15:0] base_ok = ring_ok_reg & q_enable & ~held_other;
@@ -255,10 +261,10 @@ module ez_sched_queues (
   // STREAM HEAD SEEN BY THE REPLACEMENT
   // The replacement takes the stream head of the cycle before, because the
   // read clients' rewind follows it in the same cycle and the head arrives
-  // late from the input port. So a live stream-fed queue whose packet reaches
-  // the head replaces the lookahead job from the next cycle. The packet seen
-  // is still at the head then: only its job, which the claim flag shows, or
-  // a purge after a disable of its queue, which the enable shows, takes it.
+  // late from the input port. So a stream-fed queue whose packet reaches the
+  // head replaces the lookahead job from the next cycle. The packet seen is
+  // still at the head then, unless its job took it, which the claim flag
+  // shows. A packet being purged is not seen, as for the eligibility.
   reg        sx_seen_reg;
   reg  [3:0] sx_seen_tid_reg;
 
@@ -267,7 +273,7 @@ module ez_sched_queues (
       sx_seen_reg     <= 1'b0;
       sx_seen_tid_reg <= 4'd0;
     end else begin
-      sx_seen_reg     <= sx_head_valid && !sx_claimed_reg;
+      sx_seen_reg     <= sx_head_valid && !sx_claimed_reg && !head_purged[sx_head_tid];
       sx_seen_tid_reg <= sx_head_tid;
     end
   end
@@ -291,7 +297,6 @@ module ez_sched_queues (
   // unread the keep flag goes with it, because the engine drains that packet
   // even when the job was aborted. A job that ends with a descriptor or fetch
   // error never runs, so it leaves the packet to the queue's next job.
-  reg  [15:0] purge_reg;
   reg         purge_keep_reg;
   wire        claim_unread = (sx_claimed_reg || stream_claim) && sx_head_valid;
   wire [ 3:0] claim_owner = stream_claim ? claim_queue : sx_claim_queue_reg;
@@ -301,6 +306,7 @@ module ez_sched_queues (
       sx_claimed_reg     <= 1'b0;
       sx_claim_queue_reg <= 4'd0;
       purge_reg          <= 16'd0;
+      purge_late_reg     <= 16'd0;
       purge_keep_reg     <= 1'b0;
     end else begin
       if (stream_claim) begin
@@ -310,6 +316,7 @@ module ez_sched_queues (
         sx_claimed_reg <= 1'b0;
       end
       purge_reg      <= q_disable;
+      purge_late_reg <= purge_reg;
       purge_keep_reg <= claim_unread && q_disable[claim_owner];
     end
   end
