@@ -275,10 +275,11 @@ loaded again otherwise.
 
 The lookahead job's input and header tail are read at its pick, whatever
 its class. A live queue that becomes eligible before the engine asks for its
-next job replaces a batch lookahead job. The replacement takes the class of
-the cycle in which it sees the queue's enable, and the head of the stream
-from a register, so no path runs from the stream input's port to the read
-clients' rewind in one cycle. The read client that feeds the
+next job replaces a batch lookahead job. The replacement reads the class in
+the same cycle as the queue's enable, and sees the head of the stream through
+a register of its own, a cycle late, so no path runs from the scheduler's
+stream-head input to the read clients' rewind within a cycle. The read client
+that feeds the
 engine (clients 1 to 3 build their data buffer as ``ez_dma_rd_buf``) then
 moves its write pointer back to the end of the running job's input, drops the replaced job's
 beats still in flight as they return and frees their space at once, so the

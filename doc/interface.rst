@@ -399,10 +399,13 @@ A live queue that becomes eligible while the lookahead job is a batch job
 replaces that job, until the engine asks for its next job. The encode engine
 asks in the cycle in which its running job is done, and the decode engine as
 soon as the running job's last MB has been decoded. From that cycle on the
-lookahead job is no longer replaced. A stream-fed queue that becomes eligible
-because its ``s_axis`` packet reaches the head of the stream replaces from the
-cycle after, so it does not replace when its packet reaches the head in the
-cycle before the ask or later. A live lookahead job and one whose
+lookahead job is no longer replaced. A stream-fed encode queue that becomes
+eligible because its ``s_axis`` packet reaches the head of the stream can
+replace the lookahead job only from the cycle after, so it does not replace it
+when the packet reaches the head in the cycle before the ask or later. A
+packet that is discarded because its queue was disabled or aborted never makes
+that queue eligible, also when the queue is enabled again before the packet
+has been discarded. A live lookahead job and one whose
 queue is aborted are never replaced, and neither is a job whose ring slot the
 host has posted over since the pick (DESC_TAIL equal to the job's index),
 because moving DESC_HEAD back would make the full ring read empty, or a job
@@ -444,8 +447,8 @@ queue therefore wait for a refill of the head entry (a descriptor read and a
 header read) when a slice is shorter than those two memory round trips.
 
 A stream-fed encode queue is eligible only when the first beat of the next
-``s_axis`` packet names it. While any live stream-fed encode queue has a
-descriptor posted, the packet at the head of the stream competes as live,
+``s_axis`` packet names it. While any enabled live stream-fed encode queue has
+a descriptor posted, the packet at the head of the stream competes as live,
 whatever the class of its queue. Packets of different ``tid`` never
 interleave on ``s_axis``. A packet at the head of the stream whose queue
 cannot be picked (its completion ring full, or no descriptor posted) holds
@@ -514,14 +517,16 @@ Ordering where requests meet
        for its next job, with a batch lookahead job
      - The ask wins. The lookahead job is not replaced and is handed over,
        and the live job is picked after it
-   * - The packet of a live stream-fed queue reaching the head of the stream
-       in the cycle before the engine asks for its next job, with a batch
-       lookahead job
+   * - The packet at the head of the stream making a live stream-fed encode
+       queue eligible, or starting to compete as live, in the cycle before the
+       encode engine asks for its next job, with a batch lookahead job
      - The ask wins, as in the row above, because the replacement sees the
        head of the stream a cycle late. A packet that reaches the head two
-       cycles before the ask replaces the lookahead job
+       cycles before the ask or earlier replaces the lookahead job, unless
+       that job is one of those never replaced
    * - Abort of the queue of a batch lookahead job in the cycle in which a
-       live queue would replace it
+       live queue would replace it (for a stream-fed queue made eligible by
+       its packet, the cycle after the packet reaches the head)
      - The abort wins. The job is not replaced, DESC_HEAD stays past it,
        its reads are taken back once and it completes as ABORTED after the
        jobs picked before it. The live job is picked when the lookahead is
