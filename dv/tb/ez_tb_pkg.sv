@@ -37,6 +37,7 @@ package ez_tb_pkg;
   `include "ez_tests_ring_probe.svh"
   `include "ez_tests_cpl_halves.svh"
   `include "ez_tests_pick_disable.svh"
+  `include "ez_tests_class_enable.svh"
 
   function automatic ez_test make_test(string name, ez_env env);
     ez_test_reg_access reg_access;
@@ -246,6 +247,7 @@ package ez_tb_pkg;
       "ring_move_held_pair": return make_ring_probe_test(name, env);
       "cpl_base_halves": return make_cpl_halves_test(name, env);
       "lookahead_disable": return make_pick_disable_test(name, env);
+      "class_enable": return make_class_enable_test(name, env);
       default: return null;
     endcase
   endfunction
