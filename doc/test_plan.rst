@@ -963,6 +963,17 @@ may follow one more slice. A ``REPLACE`` line reports each post.
        job it was picked as, with the model's output, before the jobs posted
        after the disable and before the live job, whose first bin must follow
        the lookahead slice's last bin within 100 cycles
+   * - ``class_enable``
+     - A batch queue with an eight-entry descriptor ring runs a 30-MB slice
+       and holds a 3-MB job as the lookahead. A disabled queue of the same
+       direction, last configured as live, gets a 3-MB job, and 20 to 200
+       cycles after its DESC_TAIL write it is made batch and enabled in one
+       CFG write (``+CASE=joint``) or in two (``+CASE=split``). Six rounds
+       per seed sweep that distance on one engine. Every line of the
+       lookahead job's input must be read once, DESC_HEAD of its queue must
+       stay past it, and the new queue's job must run and complete after it.
+       A round whose enable lands outside that distance, or less than a
+       round trip before the running slice's last bin, fails the test
    * - ``replace_long_header``
      - A 24-MB slice runs with a batch job whose header has 1,500 bits as
        its lookahead, and a live job with a 1,200-bit header is posted from
