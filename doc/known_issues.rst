@@ -70,62 +70,21 @@ kinds.
        to 3 is checked only by simulation: ``dma_1`` to ``dma_3`` compare
        every beat read after a rewind with memory, and ``sched_1`` to
        ``sched_3`` check the scheduler's side of it.
-   * - Full design 1 ps short of the synthesis margin
-     - ``make synth`` builds for 1,875 ps (the clock less its 10% margin).
-       On the RTL of release 1.2 its estimate of the layout misses that by
-       1 ps. Runs on nearly the same RTL met it with 8 ps to spare and missed
-       it by 20 ps and 104 ps, and release 1.1 missed by 115 ps. The
-       2,083 ps clock is met in every run. The latest path runs in the decode
-       engine's parser, from its inter slot (``type_slot_a_reg``) through
-       the arithmetic decoder to ``halted_reg``. The window slots do not hold
-       their rLPS rows, so the arithmetic decoder still reads rangeTabLPS
-       after the parser's request multiplexer, and the bit buffer hands the
-       loop a 64-bit register shifted by the registered used count rather
-       than a window selected after both used counts. Holding the rows needs
-       request ports through the parser. The decode engine's own layout
-       meets the clock at both corners (``make pnr``, +144.3 ps of setup
-       slack at WC, +136.8 ps in release 1.1).
    * - Units short of the 208 ps margin before wide nets are buffered
-     - In the same ``make synth`` run these worst endpoints are short of
-       208 ps against 2,083 ps: the decode engine (-320.6 ps, the residual
-       parser's state), the binarizer (-144.0 ps, a residual level), the DMA
-       (-83.0 ps, a read client's buffer count), the record reader
-       (-48.8 ps), the record emitter (-28.4 ps), the scheduler (-7.6 ps,
-       the completion writer's address), the decoder front end (+24.4 ps),
-       the arithmetic encoder (+49.8 ps), the CAVLC encoder (+73.5 ps), the
-       stream input (+103.9 ps), the decoder's neighbor store (+104.4 ps) and
-       the context memory (+185.0 ps). These figures are taken with ideal
-       clocks and fan-out wires before any repair, and they move by hundreds
-       of picoseconds between runs of nearly the same RTL (the binarizer
-       read +80 ps and the DMA +61 ps in the run before, with neither
-       changed). The layout estimate of the whole design, which buffers those
-       nets, misses 1,875 ps by 1 ps (above), and every unit but the
-       scheduler meets the clock in its own layout.
-   * - Scheduler misses setup at WC in its own layout
-     - ``make pnr PNR_UNIT=ez_sched`` misses setup at WC by 12.6 ps on a
-       path that crosses the unit from port to port: the stream head
-       (``sx_head_tid``) makes a live stream-fed queue eligible, which
-       replaces a batch lookahead job and takes back its header tail through
-       ``rd3_rewind`` in the same cycle (``rd1_rewind``, the input's rewind,
-       has +23.0 ps). Every other layout check is met and both equivalence
-       steps prove. The unit's budget gives each port a third of the period
-       and starts every input after the insertion delay of the unit's
-       earliest register, so such a path keeps less than a third of the
-       period for its logic, and its slack moves by tens of picoseconds
-       between layouts of nearly the same RTL (-38.5 ps to +13.6 ps before
-       this release's last scheduler changes, +0.9 ps on the RTL before
-       them). On the current logic the first layout gave -28.3 ps. Looking
-       the stream head's queue up in the eligible live stream-fed queues,
-       rather than decoding it, gave -23.5 ps, and passing that part of the
-       replacement to the engines apart, so that it enters the rewinds in
-       their last gate, gave -12.6 ps, which is the RTL here. Registering
-       the eligibility seen by the replacement removes the path but moves
-       the cycle from which a live job can no longer replace the lookahead
-       job, against the interface specification. A floorplan with the clock
-       pin in the middle of the bottom edge and the die at 50% gave +28.2 ps
-       and -32.5 ps on two earlier RTL versions and was not taken. The full
-       design's synthesis estimate, which times the path between the real
-       neighbors, meets 1,875 ps.
+     - In the latest ``make synth`` run these worst endpoints are short of
+       208 ps against 2,083 ps: the decode engine (-228.5 ps, the residual
+       parser's state), the scheduler (-120.7 ps, the head cache's fill
+       arbiter), the record reader (-38.7 ps), the binarizer (+7.1 ps, a
+       residual level), the DMA (+12.4 ps, a read client's owed slot), the
+       record emitter (+67.5 ps), the CAVLC encoder (+71.8 ps), the decoder's
+       neighbor store (+76.2 ps), the decoder front end (+90.6 ps), the stream
+       input (+110.6 ps) and the arithmetic encoder (+143.3 ps). These figures
+       are taken with ideal clocks and fan-out wires before any repair, and
+       they move by hundreds of picoseconds between runs of nearly the same
+       RTL (the decode engine read -320.6 ps and the scheduler -7.6 ps in an
+       earlier run). The layout estimate of the whole design, which buffers
+       those nets, meets 1,875 ps with 3 ps to spare, on the decode engine's
+       parser, and every unit meets the clock in its own layout.
    * - Whole-scheduler order proved only near reset
      - The whole-scheduler proofs (``ez_sched_ring2``, ``ez_sched_ring4``)
        are bounded at 31 steps from reset. That reaches the first job of each
@@ -157,18 +116,6 @@ kinds.
        this reason and is now run on a queue whose rings are never resized.
        The job checker also runs only in the scheduler's unit tests, not in
        the top-level tests.
-   * - A queue enabled as batch can replace a lookahead job in its first cycle
-     - The replacement reads the class of the eligible queues through a
-       register, one cycle late. A single CFG write that enables a queue and
-       sets its batch bit while a descriptor is posted therefore lets it
-       replace a batch lookahead job in the first enabled cycle, as if it were
-       live. The job goes back to its ring, its input is read again at the
-       next pick, and the slice gap grows, but every job completes once and
-       in order. The same lag lets the packet at the head of the stream
-       compete as live, or not, for one cycle after a live stream-fed queue
-       is disabled or posted. Writing the class and the enable in two writes
-       avoids it. The case was found by reading the scheduler and run in a
-       scratch copy of its unit testbench. No listed test runs it.
    * - CI run over half an hour
      - ``.ci/run`` took 48 minutes for 480 checks on 8 cores, and 54 minutes
        for 478 checks in the run before, against 23 minutes for 450 checks

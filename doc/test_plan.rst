@@ -1741,9 +1741,8 @@ a random start state.
 ``make pnr`` passed for every one of the 14 units of release 1.0, each with
 both equivalence steps proved. All 14 units have been laid out again with
 the RTL and constraints of release 1.2, each with both equivalence steps
-proved. Thirteen pass every check, and the scheduler misses setup at WC by
-12.6 ps on a path from port to port (see the known issues). ``make synth`` and both gate-level targets
-have been run on that RTL and give the figures above. The README gives each unit's figures from its own
+proved, and all 14 pass every check. ``make synth`` and both gate-level
+targets have been run on that RTL and give the figures above. The README gives each unit's figures from its own
 ``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
 reached detailed routing, which stopped with 10,066 violations left after
 five rounds and nets unrouted.

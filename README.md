@@ -138,9 +138,8 @@ on the synthesized netlist. `tools/README.rst` names the tool of each step.
 This is release 1.2, which adds High 4:2:2 and 4:4:4 syntax on all four
 paths to the interlaced coding of release 1.1. All 14 units were laid out by
 `make pnr` at both corners with the RTL and constraints of this release, and
-every routed netlist is proved equal to its RTL. Thirteen units pass every
-layout check. The scheduler misses setup at WC by 12.6 ps on a path that
-crosses it from port to port (see the known issues). The top's glue is
+every routed netlist is proved equal to its RTL. All 14 units pass every
+layout check. The top's glue is
 proved equal to its synthesis by the glue step of `make equiv`
 (`tools/equiv_units.sh` with the unit `glue`), and both gate-level targets
 pass from X, all on the RTL of this release. The missed figures, the checks
@@ -177,10 +176,10 @@ Performance defines them, with bins from the model.
 | CAVLC coefficients per cycle, coefficient-heavy 4:2:2 and 4:4:4 I and P slices at 8 and 10 bits | | 0.957 lowest encode (4:2:2 10-bit), 0.621 lowest decode (4:2:2, 8 and 10 bits) | `make test` (`hi_cavlc_perf`) |
 | CAVLC coefficients per cycle, libx264 4:2:2 and 4:4:4 CAVLC fixtures (16-MB pictures, so per-slice overhead weighs in) | | mean 0.605 to 0.921 encode and 0.352 to 0.548 decode by format and depth | `make test` (`hi_cavlc_perf`) |
 | AXI bursts in flight | at least 8 each way | 53 read, 48 write (DMA testbench), 13 read, 14 write (top level) | `make test` (`dma_1` to `dma_3`, `dma_stress`) |
-| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in 13 of the 14 units. The scheduler misses setup at WC by 12.6 ps, from `sx_head_tid` to `rd3_rewind` across the unit (see the known issues). The least setup slack at WC among the others is +65.0 ps (`ez_enc_bin`), and the decode bin loop has +144.3 ps (`ez_dec_cabac`) | `make pnr` |
-| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate misses the 1,875 ps that synthesis builds for by 1 ps, on the decode engine's parser, and meets 2,083 ps. Runs on nearly the same RTL met it with 8 ps to spare and missed it by 20 ps and 104 ps, and release 1.1 missed by 115 ps (see the known issues) | `make synth` |
-| Size, full design | | 443,414 cells, 72,157 registers, 88,381 um2 (release 1.1: 338,809 cells, 61,225 registers, 69,797 um2). The context memory with its three banks of 1,024 contexts takes 14,698 um2 (6,648 with 460) and the rate estimator with its 1,024-entry query multiplexers 9,300 um2 (4,315) | `make synth` |
-| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | 13 units pass every check, and the scheduler passes every check but WC setup (see Layout by unit). Every routed netlist is proved equal to its RTL | `make pnr` |
+| Clock, layout by unit, WC and BC | 480 MHz, no negative setup or hold slack | met in all 14 units. The least setup slack at WC is +65.0 ps (`ez_enc_bin`), the scheduler has +72.2 ps and the decode bin loop +144.3 ps (`ez_dec_cabac`) | `make pnr` |
+| Clock, full design, ASAP7 slow corner, synthesis estimate | 480 MHz with a 10% margin | the layout estimate meets the 1,875 ps that synthesis builds for with 3 ps to spare, on the decode engine's parser, and meets 2,083 ps. Runs on nearly the same RTL met it with 23 ps and 8 ps to spare and missed it by 1 ps, 20 ps and 104 ps, and release 1.1 missed by 115 ps | `make synth` |
+| Size, full design | | 445,151 cells, 72,161 registers, 88,381 um2 (release 1.1: 338,809 cells, 61,225 registers, 69,797 um2). The context memory with its three banks of 1,024 contexts takes 14,698 um2 (6,648 with 460) and the rate estimator with its 1,024-entry query multiplexers 9,300 um2 (4,315) | `make synth` |
+| Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit). Every routed netlist is proved equal to its RTL | `make pnr` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | every unit's synthesized and routed netlists proved equal to its RTL, and the top's glue (208 cells) proved equal to its synthesis. The last whole `make equiv`, on the RTL before the repairs to the scheduler, record reader, record emitter and CAVLC decoder, proved all 14 units and the glue, 442,862 cells in 33 minutes | `make pnr`, `make equiv` |
 | Gate-level test and reset from X | pass | the reset check and all ten tests pass on the 443,414-cell netlist (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`, and `enc_422`, `enc_444`, `dec_422`, `dec_444` with CABAC and CAVLC slices at 8 to 12 bits), and ffmpeg decodes the 42 encoded slices | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on the coverage list | 90% | 98.3%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
@@ -221,7 +220,7 @@ unit's synthesized netlist and that netlist against the routed one.
 | `ez_enc_bin` | 32,714 | 39,625 | 1,445 (3.6%) | 12,953.4 | 65.0 | 11.1 | 15.1 | 0 | 0 | 121 | proved | met |
 | `ez_ctx_mem` | 108,172 | 139,882 | 136 (0.1%) | 17,493.1 | 455.4 | 14.1 | 28.6 | 0 | 0 | 182 | proved | met |
 | `ez_cavlc_enc` | 20,599 | 22,629 | 357 (1.6%) | 3,999.6 | 345.3 | 13.3 | 34.7 | 0 | 0 | 61 | proved | met |
-| `ez_sched` | 52,097 | 58,719 | 1,113 (1.9%) | 8,835.8 | -12.6 | 11.3 | 20.9 | 0 | 0 | 227 | proved | missed, WC setup |
+| `ez_sched` | 52,328 | 58,765 | 1,237 (2.1%) | 8,816.4 | 72.2 | 11.2 | 20.2 | 0 | 0 | 188 | proved | met |
 | `ez_dec_cabac` | 79,778 | 94,189 | 1,018 (1.1%) | 11,646.2 | 144.3 | 10.0 | 30.2 | 0 | 0 | 213 | proved | met |
 | `ez_dma` | 35,331 | 44,246 | 3,929 (8.9%) | 11,959.6 | 201.1 | 10.5 | 22.7 | 0 | 0 | 86 | proved | met |
 
