@@ -2,6 +2,7 @@
 module ez_sched_regs (
     input  wire         clk,
     input  wire         aresetn,
+    input  wire         port_resetn,
     input  wire [ 11:0] s_axil_awaddr,
     input  wire [  2:0] s_axil_awprot,
     input  wire         s_axil_awvalid,
@@ -160,7 +161,7 @@ module ez_sched_regs (
   assign s_axil_rvalid = 1'b0;
   assign irq = 1'b0;
 
-  wire unused_inputs = ^{s_axil_awprot, s_axil_wstrb, s_axil_bready, s_axil_araddr,
+  wire unused_inputs = ^{port_resetn, s_axil_awprot, s_axil_wstrb, s_axil_bready, s_axil_araddr,
       s_axil_arprot, s_axil_arvalid, s_axil_rready, q_desc_head, q_cpl_tail, q_cached, q_running,
       q_lookahead, enc_status, dec_status, drop_inc, cpl_event_valid, cpl_event_queue,
       cpl_event_fail, cpl_event_status, cpl_event_err_mb};
