@@ -884,6 +884,14 @@ It also pins the cycles of the replacement and of the class:
   batch stream-fed queue replaces the batch lookahead job. The live queue's
   disable is swept around that packet's arrival, and from the first cycle
   in which the queue is disabled the packet replaces nothing.
+- A batch stream-fed queue whose packet is at the head of the stream beside
+  a batch lookahead job is disabled and enabled again as live by two CFG
+  writes, the second taking effect 2 to 5 cycles after the disable. The
+  discarded packet must not replace the lookahead job, which runs once and
+  in order, and the queue's job must run on its next packet. When the live
+  queue's descriptor stays posted until the engine asks, the job of the batch
+  stream-fed queue is handed over next as the live job. ``ez_sched_job_chk``
+  judges that job by the class its queue had at the pick.
 
 Each sweep fails unless the cycles where the requests meet are seen.
 

@@ -1840,6 +1840,207 @@ module tb_sched;
       $display("stream class after a disable: cycles -1, 0 and +1 seen, batch from the disable");
   endtask
 
+  // PURGE THEN ENABLE AGAIN
+  // Batch stream-fed queue 5 has a descriptor posted and a packet at the
+  // head of the stream beside a batch lookahead job. The host disables the
+  // queue and enables it again as live with 0 to 4 idle cycles between the
+  // two CFG writes. The head flag drops only a few cycles after the purge
+  // starts, so the enable can meet a head that still names the queue. The
+  // purged packet must neither make the queue eligible nor replace the
+  // lookahead job, and the queue's job must run on its next packet. The
+  // purged packet carries a tag that no job of the queue has.
+  task automatic cfg_write_pair(input int q, input logic [31:0] first, input logic [31:0] second,
+                                input int gap);
+    @(negedge clk);
+    awaddr  = qreg(q, EZ_QREG_CFG);
+    wdata   = first;
+    wstrb   = 4'hf;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    bready  = 1'b1;
+    while (!(awready && wready)) @(negedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    repeat (gap) @(negedge clk);
+    wdata   = second;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    while (!(awready && wready)) @(negedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    while (bvalid) @(negedge clk);
+    repeat (2) @(posedge clk);
+    bready <= 1'b0;
+  endtask
+
+  task automatic purge_enable_sweep();
+    qos_queue_t run, batch, other;
+    bit seen[int];
+    int checks = 0;
+    int errors_before = errors;
+    run.q   = 9;
+    batch.q = 8;
+    other.q = 5;
+    for (int gap = 0; gap < 5; gap++) begin
+      automatic int first = enc_jobs.size();
+      automatic int tags = sx_tags.size();
+      automatic int rewinds = rd1_rewinds + rd3_rewinds;
+      automatic int writes[$];
+      automatic int disable_at = -1;
+      automatic int offset = -1;
+      automatic int replacements = 0;
+      automatic bit done = 0;
+      automatic int got[$];
+      automatic int want[$] = '{run.q, batch.q, other.q};
+      fresh_queue(run, 0, 1, 1);
+      fresh_queue(batch, 0, 1, 1);
+      fresh_queue(other, 0, 1, 1, 1);
+      enc_run_cycles = 100000;
+      post_jobs(run, 1);
+      while (enc_jobs.size() == first) @(posedge clk);
+      post_jobs(batch, 1);
+      wait_lookahead(batch.q);
+      post_jobs(other, 1);
+      send_packet(other.q, 1, 2);
+      for (int t = 0; t < 100 && !(sx_head_valid && sx_head_tid == 4'(other.q)); t++)
+        @(posedge clk);
+      if (!(sx_head_valid && sx_head_tid == 4'(other.q)))
+        fail("purge then enable: packet never at the head of the stream");
+      repeat (20) @(posedge clk);
+
+      // Disable and enable, and watch until the batch jobs are done
+      fork
+        begin
+          cfg_write_pair(other.q, 32'h0000_010c, 32'h0000_0109, gap);
+          repeat (40) @(posedge clk);
+          enc_run_cycles = 20;
+          wait_all_done(run, 400);
+          wait_all_done(batch, 400);
+          done = 1;
+        end
+        while (!done) begin
+          @(posedge clk);
+          if (awvalid && awready && wvalid && wready && writes.size() < 2) writes.push_back(cycle);
+          if (dut.q_disable[other.q] && disable_at < 0) disable_at = cycle;
+          if (dut.enc_replace) replacements++;
+        end
+      join
+      if (writes.size() != 2 || disable_at < 0)
+        fail($sformatf("purge then enable, gap %0d: %0d CFG writes and %s seen", gap,
+                       writes.size(), disable_at < 0 ? "no disable" : "the disable"));
+      else offset = writes[1] + 1 - disable_at;
+      repeat (20) @(posedge clk);
+
+      // The queue's next packet
+      send_packet(other.q, 0, 2);
+      wait_all_done(other, 400);
+      check_cpl(run.q, run.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, 0);
+      check_cpl(other.q, other.cpl, EZ_ST_OK, 0, 0);
+      expect_indices(batch.q, (batch.head + 1) % 64, (batch.head + 1) % 64, (batch.cpl + 1) % 32,
+                     batch.cpl, "after the purge of queue 5");
+      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+      seen[offset] = 1;
+      checks++;
+      if (trace)
+        $display("purge then enable, gap %0d: enabled %0d cycles after the disable, %0d %s",
+                 gap, offset, replacements, "replacement cycles");
+      if (replacements != 0 || rd1_rewinds + rd3_rewinds != rewinds)
+        fail($sformatf("enable %0d cycles after the disable: %0d replacement cycles, %0d %s",
+                       offset, replacements, rd1_rewinds + rd3_rewinds - rewinds,
+                       "reads taken back"));
+      if (got != want)
+        fail($sformatf("enable %0d cycles after the disable: jobs of queues %p, expected %p",
+                       offset, got, want));
+      if (sx_tags.size() != tags + 1 || sx_tags[tags] != tag_of(other.q, 0))
+        fail($sformatf("enable %0d cycles after the disable: %0d packets read, expected %s",
+                       offset, sx_tags.size() - tags, "the queue's next one only"));
+    end
+    axil_write(qreg(other.q, EZ_QREG_CFG), 32'd0);
+    if (checks == 0) fail("purge then enable: no case ran");
+    else if (!seen.exists(2) || !seen.exists(3))
+      fail("purge then enable: the enable never took effect 2 and 3 cycles after the disable");
+    else if (errors == errors_before)
+      $display("purge then enable: enabled 2 and 3 cycles after the disable, nothing replaced");
+  endtask
+
+  // BATCH STREAM PACKET AS LIVE
+  // Live stream-fed queue 3 has a descriptor posted and no packet, so the
+  // packet of batch stream-fed queue 5 competes as live. It replaces the
+  // batch lookahead job, and its job is held as the live lookahead job for
+  // 100 cycles before the engine asks. It must be handed over next, ahead of
+  // the replaced job.
+  task automatic stream_live_case();
+    qos_queue_t run, batch, live, other;
+    int errors_before = errors;
+    int first = enc_jobs.size();
+    int tags = sx_tags.size();
+    int rewinds;
+    int replacements = 0;
+    bit done = 0;
+    int got[$];
+    int want[$];
+    run.q   = 9;
+    batch.q = 8;
+    live.q  = 3;
+    other.q = 5;
+    fresh_queue(run, 0, 1, 1);
+    fresh_queue(batch, 0, 1, 1);
+    fresh_queue(live, 0, 0, 1, 1);
+    fresh_queue(other, 0, 1, 1, 1);
+    post_jobs(live, 1);
+    post_jobs(other, 1);
+    wait_cached(live.q);
+    wait_cached(other.q);
+    enc_run_cycles = 100000;
+    post_jobs(run, 1);
+    while (enc_jobs.size() == first) @(posedge clk);
+    post_jobs(batch, 1);
+    wait_lookahead(batch.q);
+    rewinds = rd1_rewinds + rd3_rewinds;
+    fork
+      begin
+        send_packet(other.q, 0, 2);
+        wait_lookahead(other.q);
+        repeat (100) @(posedge clk);
+        enc_run_cycles = 20;
+        wait_all_done(run, 400);
+        wait_all_done(other, 400);
+        wait_all_done(batch, 400);
+        done = 1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        if (dut.enc_replace) replacements++;
+      end
+    join
+
+    // The live queue's own packet after them
+    send_packet(live.q, 0, 2);
+    wait_all_done(live, 400);
+    check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, 0);
+    check_cpl(other.q, other.cpl, EZ_ST_OK, 0, 0);
+    check_cpl(live.q, live.cpl, EZ_ST_OK, 0, 0);
+    for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+    want = '{run.q, other.q, batch.q, live.q};
+    if (got != want)
+      fail($sformatf("batch stream packet as live: jobs of queues %p handed over, expected %p",
+                     got, want));
+    if (replacements == 0 || rd1_rewinds + rd3_rewinds != rewinds + 1)
+      fail($sformatf("batch stream packet as live: %0d replacement cycles, %0d reads taken back",
+                     replacements, rd1_rewinds + rd3_rewinds - rewinds));
+    if (sx_tags.size() != tags + 2 || sx_tags[tags] != tag_of(other.q, 0) ||
+        sx_tags[tags+1] != tag_of(live.q, 0))
+      fail($sformatf("batch stream packet as live: %0d packets read, expected q5 0, q3 0",
+                     sx_tags.size() - tags));
+    axil_write(qreg(live.q, EZ_QREG_CFG), 32'd0);
+    axil_write(qreg(other.q, EZ_QREG_CFG), 32'd0);
+    if (errors == errors_before)
+      $display("batch stream packet as live: replaces the lookahead job and is handed over next");
+  endtask
+
   // TEST SEQUENCE
   logic [31:0] data;
   int jobs_before;
@@ -2947,6 +3148,8 @@ module tb_sched;
       enable_class_case(decode, 0);
     end
     stream_class_sweep();
+    purge_enable_sweep();
+    stream_live_case();
 
     // A replaced pick that began a turn keeps the turn and the weight it read
     begin
