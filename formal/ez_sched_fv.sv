@@ -567,6 +567,23 @@ module ez_sched_fv #(
   // can take the live job away, so the check is dropped in those cases. The
   // age counts up to the cycle before, so the job must still be ready at the
   // ask.
+  // The job handed over must be the engine's last pick, taken as live. Its
+  // class is the one its queue had in the pick's cycle, not the queue's batch
+  // bit, because the packet at the head of the stream can compete as live
+  // for a batch queue.
+  reg enc_pick_live_reg;
+  reg dec_pick_live_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      enc_pick_live_reg <= 1'b0;
+      dec_pick_live_reg <= 1'b0;
+    end else begin
+      if (u_dut.enc_take) enc_pick_live_reg <= u_dut.live_enc[u_dut.pick_queue];
+      if (u_dut.dec_take) dec_pick_live_reg <= u_dut.live_dec[u_dut.pick_queue];
+    end
+  end
+
   wire enc_live_ready = |(u_dut.elig_enc & u_dut.live_enc & u_dut.q_cached) ||
       (u_dut.enc_lookahead && u_dut.u_enc.look_live_reg);
   wire dec_live_ready = |(u_dut.elig_dec & u_dut.live_dec & u_dut.q_cached) ||
@@ -611,9 +628,11 @@ module ez_sched_fv #(
   always @(posedge clk) begin
     if (settled) begin
       if (enc_due_reg && enc_handover)
-        enc_live_next : assert (!u_dut.q_batch[enc_job_queue] && !lost);
+        enc_live_next :
+        assert (enc_pick_live_reg && enc_job_queue == enc_pick_queue_reg && !lost);
       if (dec_due_reg && dec_handover)
-        dec_live_next : assert (!u_dut.q_batch[dec_job_queue] && !lost);
+        dec_live_next :
+        assert (dec_pick_live_reg && dec_job_queue == dec_pick_queue_reg && !lost);
       enc_live_in_time : assert (enc_due_wait_reg <= START_BOUND);
       dec_live_in_time : assert (dec_due_wait_reg <= START_BOUND);
     end

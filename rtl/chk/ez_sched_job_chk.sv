@@ -8,7 +8,6 @@ module ez_sched_job_chk #(
     input wire             aresetn,
     // register file
     input wire [     15:0] q_enable,
-    input wire [     15:0] q_batch,
     input wire [     15:0] q_disable,
     input wire [     63:0] q_desc_size,
     // queues
@@ -273,6 +272,23 @@ module ez_sched_job_chk #(
   // take the live job away, so those cases are left out. The age counts up to
   // the cycle before, so the job must still be ready at the ask, which an
   // abort in the cycle before has undone.
+  // The job handed over must be the engine's last pick, taken as live. Its
+  // class is the one its queue had in the pick's cycle, not the queue's batch
+  // bit, because the packet at the head of the stream can compete as live
+  // for a batch queue.
+  logic enc_pick_live;
+  logic dec_pick_live;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      enc_pick_live <= 1'b0;
+      dec_pick_live <= 1'b0;
+    end else begin
+      if (enc_take) enc_pick_live <= live_enc[pick_queue];
+      if (dec_take) dec_pick_live <= live_dec[pick_queue];
+    end
+  end
+
   wire enc_live_ready = |(elig_enc & live_enc & q_cached) || (enc_lookahead && enc_look_live);
   wire dec_live_ready = |(elig_dec & live_dec & q_cached) || (dec_lookahead && dec_look_live);
   wire enc_posted_over = enc_lookahead && !enc_look_live && enc_look_tail == enc_lookahead_index;
@@ -311,13 +327,17 @@ module ez_sched_job_chk #(
 
   enc_live_next :
   assert property (@(posedge clk) disable iff (!aresetn)
-      enc_due && enc_handover |-> !q_batch[enc_queue] && !lost)
-  else $error("encode engine took batch queue %0d over a ready live job", $sampled(enc_queue));
+      enc_due && enc_handover |-> enc_pick_live && enc_queue == enc_pick_queue && !lost)
+  else
+    $error("encode engine took a job of queue %0d not picked as live over a ready live job",
+           $sampled(enc_queue));
 
   dec_live_next :
   assert property (@(posedge clk) disable iff (!aresetn)
-      dec_due && dec_handover |-> !q_batch[dec_queue] && !lost)
-  else $error("decode engine took batch queue %0d over a ready live job", $sampled(dec_queue));
+      dec_due && dec_handover |-> dec_pick_live && dec_queue == dec_pick_queue && !lost)
+  else
+    $error("decode engine took a job of queue %0d not picked as live over a ready live job",
+           $sampled(dec_queue));
 
   enc_live_in_time :
   assert property (@(posedge clk) disable iff (!aresetn) enc_due_wait <= START_BOUND)
@@ -340,7 +360,6 @@ bind ez_sched ez_sched_job_chk #(
     .clk                (clk),
     .aresetn            (aresetn),
     .q_enable           (q_enable),
-    .q_batch            (q_batch),
     .q_disable          (q_disable),
     .q_desc_size        (q_desc_size),
     .q_cached           (q_cached),
