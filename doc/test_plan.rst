@@ -1441,8 +1441,8 @@ picks and the engine proof the offer. The whole-scheduler proof states the
 rule (a live job ready for 24 cycles when the engine asks is handed over
 next, within 6 cycles, with memory answering within two cycles), but no
 ask after such a wait lies within its 31 steps. ``ez_sched_job_chk`` holds
-the same rule in simulation, where seed 1 reaches it 33 times on the
-encoder and 11 times on the decoder.
+the same rule in simulation, where seed 1 reaches it 57 times on the
+encoder and 19 times on the decoder.
 
 Planted faults
 --------------
@@ -1454,7 +1454,7 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 83 rows. Of these, 74 run in CI and are killed by their
+The table holds 85 rows. Of these, 76 run in CI and are killed by their
 tests, 7 are proved equivalent (M11, M16, M23, M39, M58, M68 and M80) and 2
 are waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
@@ -1529,6 +1529,11 @@ over a direction change.
 Row M97 lies in the flop form of the single-port RAM wrapper, which the
 product does not build. Only ``ram_sp_1`` builds that form, so its row names
 that test.
+
+Rows M98 and M99 were placed on the scheduler's view of the stream head: the
+replacement seeing a packet that its queue's purge is discarding, and the
+packet at the head competing as live while the only live stream-fed queue
+with a descriptor posted is disabled. Both are caught by ``sched_1``.
 
 Layout and gate level
 ---------------------
