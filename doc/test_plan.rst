@@ -1734,8 +1734,8 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 441,408 cells
-(71,709 registers) that synthesis gives for the RTL of release 1.2. ``make
+Both gate-level targets were last run on the netlist of 445,151 cells
+(72,161 registers) that synthesis gives for the RTL of release 1.2. ``make
 gate-reset`` passed. Before the first edge 10 of the 14 control outputs
 were X, and after one reset cycle all were known and low. After 32 idle
 cycles 368 of the 658 data output bits were still X. ``make gate-test``

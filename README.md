@@ -181,7 +181,7 @@ Performance defines them, with bins from the model.
 | Size, full design | | 445,151 cells, 72,161 registers, 88,381 um2 (release 1.1: 338,809 cells, 61,225 registers, 69,797 um2). The context memory with its three banks of 1,024 contexts takes 14,698 um2 (6,648 with 460) and the rate estimator with its 1,024-entry query multiplexers 9,300 um2 (4,315) | `make synth` |
 | Layout by unit, WC and BC | every net routed, no DRC violation, no negative slack, routed netlist proved equal to its RTL | all 14 units pass every check (see Layout by unit). Every routed netlist is proved equal to its RTL | `make pnr` |
 | Equivalence of synthesis to the RTL, unit by unit | every unit proved | every unit's synthesized and routed netlists proved equal to its RTL, and the top's glue (208 cells) proved equal to its synthesis. The last whole `make equiv`, on the RTL before the repairs to the scheduler, record reader, record emitter and CAVLC decoder, proved all 14 units and the glue, 442,862 cells in 33 minutes | `make pnr`, `make equiv` |
-| Gate-level test and reset from X | pass | the reset check and all ten tests pass on the 443,414-cell netlist (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`, and `enc_422`, `enc_444`, `dec_422`, `dec_444` with CABAC and CAVLC slices at 8 to 12 bits), and ffmpeg decodes the 42 encoded slices | `make gate-test`, `make gate-reset` |
+| Gate-level test and reset from X | pass | the reset check and all ten tests pass on the 445,151-cell netlist (`enc_dram`, `dec_dram`, `enc_inter`, `dec_inter`, `il_gate_enc`, `il_gate_dec`, and `enc_422`, `enc_444`, `dec_422`, `dec_444` with CABAC and CAVLC slices at 8 to 12 bits), and ffmpeg decodes the 42 encoded slices | `make gate-test`, `make gate-reset` |
 | Line and branch coverage of rtl/, Verilator on the coverage list | 90% | 98.3%, every exclusion with its reason in `dv/coverage_waivers.txt` | `make coverage` |
 | Test plan cover points reached | all | 896 of 896 | `make coverage` |
 | Formal proofs | | 25 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the completion writer under ring moves and resizes (16), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), the neighbor store in MBAFF slices (30), the record reader's pair checks (16) and the decode record emitter's held MBs (13), and reach runs of the engines, the completion writer, the port filter, the DMA clients and the record emitter | `make formal` |
