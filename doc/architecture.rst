@@ -275,7 +275,11 @@ loaded again otherwise.
 
 The lookahead job's input and header tail are read at its pick, whatever
 its class. A live queue that becomes eligible before the engine asks for its
-next job replaces a batch lookahead job. The read client that feeds the
+next job replaces a batch lookahead job. The replacement reads the class in
+the same cycle as the queue's enable, and sees the head of the stream through
+a register of its own, a cycle late, so no path runs from the scheduler's
+stream-head input to the read clients' rewind within a cycle. The read client
+that feeds the
 engine (clients 1 to 3 build their data buffer as ``ez_dma_rd_buf``) then
 moves its write pointer back to the end of the running job's input, drops the replaced job's
 beats still in flight as they return and frees their space at once, so the
@@ -374,6 +378,12 @@ Internal interfaces
 
 Every stream below uses a valid and ready handshake with the AXI rules.
 Field positions are in the include file.
+
+The scheduler takes the reset on two inputs, tied together at the top:
+``aresetn`` for its registers and ``port_resetn`` for the readies of its
+register port alone. Those readies follow the reset in the same cycle, and
+on the second input their path from the port does not pass the buffer tree
+that reaches every register of the unit.
 
 DMA read client ``k`` (0 descriptors and header, 1 encode records, 2 decode
 bitstream, 3 header tail)::

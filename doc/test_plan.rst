@@ -868,6 +868,33 @@ and enabled again beside a live job, on both engines, and a stream-fed
 lookahead job whose queue is made DRAM-fed in between. The job must run on
 its old engine before the live job, and its input must be read once.
 
+It also pins the cycles of the replacement and of the class:
+
+- A live stream-fed queue whose packet reaches the head of the stream two
+  cycles before the running job's done replaces the batch lookahead job. One
+  whose packet reaches it a cycle before the done or in its cycle does not,
+  and runs after the lookahead job. A live DRAM-fed queue eligible a cycle
+  before the done still replaces. An abort of the lookahead job's queue is
+  swept over the first cycle in which a stream-fed queue can replace, and
+  wins there.
+- A disabled live queue with a descriptor posted, enabled as batch by one
+  CFG write, replaces nothing on either engine, and its own pick is then
+  replaced by a live queue. Enabled as live, it replaces the lookahead job.
+- While a live stream-fed queue has a descriptor posted, the packet of a
+  batch stream-fed queue replaces the batch lookahead job. The live queue's
+  disable is swept around that packet's arrival, and from the first cycle
+  in which the queue is disabled the packet replaces nothing.
+- A batch stream-fed queue whose packet is at the head of the stream beside
+  a batch lookahead job is disabled and enabled again as live by two CFG
+  writes, the second taking effect 2 to 5 cycles after the disable. The
+  discarded packet must not replace the lookahead job, which runs once and
+  in order, and the queue's job must run on its next packet. When the live
+  queue's descriptor stays posted until the engine asks, the job of the batch
+  stream-fed queue is handed over next as the live job. ``ez_sched_job_chk``
+  judges that job by the class its queue had at the pick.
+
+Each sweep fails unless the cycles where the requests meet are seen.
+
 ``abort_handover`` aborts a live DRAM-fed queue with three jobs posted, on
 each engine, at every cycle from 8 before the running slice's last bin to 4
 after the first bin of the queue's first job. This takes in the hand-over of that job
@@ -963,6 +990,17 @@ may follow one more slice. A ``REPLACE`` line reports each post.
        job it was picked as, with the model's output, before the jobs posted
        after the disable and before the live job, whose first bin must follow
        the lookahead slice's last bin within 100 cycles
+   * - ``class_enable``
+     - A batch queue with an eight-entry descriptor ring runs a 30-MB slice
+       and holds a 3-MB job as the lookahead. A disabled queue of the same
+       direction, last configured as live, gets a 3-MB job, and 20 to 200
+       cycles after its DESC_TAIL write it is made batch and enabled in one
+       CFG write (``+CASE=joint``) or in two (``+CASE=split``). Six rounds
+       per seed sweep that distance on one engine. Every line of the
+       lookahead job's input must be read once, DESC_HEAD of its queue must
+       stay past it, and the new queue's job must run and complete after it.
+       A round whose enable lands outside that distance, or less than a
+       round trip before the running slice's last bin, fails the test
    * - ``replace_long_header``
      - A 24-MB slice runs with a batch job whose header has 1,500 bits as
        its lookahead, and a live job with a 1,200-bit header is posted from
@@ -1403,8 +1441,8 @@ picks and the engine proof the offer. The whole-scheduler proof states the
 rule (a live job ready for 24 cycles when the engine asks is handed over
 next, within 6 cycles, with memory answering within two cycles), but no
 ask after such a wait lies within its 31 steps. ``ez_sched_job_chk`` holds
-the same rule in simulation, where seed 1 reaches it 33 times on the
-encoder and 11 times on the decoder.
+the same rule in simulation, where seed 1 reaches it 57 times on the
+encoder and 19 times on the decoder.
 
 Planted faults
 --------------
@@ -1416,7 +1454,7 @@ proofs in ``formal/mutants/``. A row leaves the table only when its line is
 gone from the design, and later draws only add rows, with ids after the
 largest in the table and never on a line that already has a row.
 
-The table holds 83 rows. Of these, 74 run in CI and are killed by their
+The table holds 85 rows. Of these, 76 run in CI and are killed by their
 tests, 7 are proved equivalent (M11, M16, M23, M39, M58, M68 and M80) and 2
 are waived with the reason given in the row (M37 and M43). A kill must come from
 a failed check or from the testbench's cycle watchdog, because a build error
@@ -1491,6 +1529,11 @@ over a direction change.
 Row M97 lies in the flop form of the single-port RAM wrapper, which the
 product does not build. Only ``ram_sp_1`` builds that form, so its row names
 that test.
+
+Rows M98 and M99 were placed on the scheduler's view of the stream head: the
+replacement seeing a packet that its queue's purge is discarding, and the
+packet at the head competing as live while the only live stream-fed queue
+with a descriptor posted is disabled. Both are caught by ``sched_1``.
 
 Layout and gate level
 ---------------------
@@ -1691,8 +1734,8 @@ starts at X, with no random start state. None of these targets runs in CI.
        ``EZ_GATE_LEVEL``) and the context banks are checked only through the
        outputs.
 
-Both gate-level targets were last run on the netlist of 441,408 cells
-(71,709 registers) that synthesis gives for the RTL of release 1.2. ``make
+Both gate-level targets were last run on the netlist of 445,151 cells
+(72,161 registers) that synthesis gives for the RTL of release 1.2. ``make
 gate-reset`` passed. Before the first edge 10 of the 14 control outputs
 were X, and after one reset cycle all were known and low. After 32 idle
 cycles 368 of the 658 data output bits were still X. ``make gate-test``
@@ -1711,9 +1754,8 @@ a random start state.
 ``make pnr`` passed for every one of the 14 units of release 1.0, each with
 both equivalence steps proved. All 14 units have been laid out again with
 the RTL and constraints of release 1.2, each with both equivalence steps
-proved. Thirteen pass every check, and the scheduler misses setup at WC by
-12.6 ps on a path from port to port (see the known issues). ``make synth`` and both gate-level targets
-have been run on that RTL and give the figures above. The README gives each unit's figures from its own
+proved, and all 14 pass every check. ``make synth`` and both gate-level
+targets have been run on that RTL and give the figures above. The README gives each unit's figures from its own
 ``make pnr PNR_UNIT=<module>`` run. The earlier run of the whole design
 reached detailed routing, which stopped with 10,066 violations left after
 five rounds and nets unrouted.

@@ -2,6 +2,7 @@
 module ez_sched (
     clk,
     aresetn,
+    port_resetn,
     s_axil_awaddr,
     s_axil_awprot,
     s_axil_awvalid,
@@ -122,6 +123,9 @@ module ez_sched (
 
   input wire clk;
   input wire aresetn;
+  // The same reset for the register port's readies alone, whose path from reset to the port
+  // would otherwise pass the buffer tree that reaches every register of the unit.
+  input wire port_resetn;
 
   input wire [11:0] s_axil_awaddr;
   input wire [2:0] s_axil_awprot;
@@ -280,6 +284,7 @@ module ez_sched (
   ez_sched_regs u_regs (
       .clk             (clk),
       .aresetn         (aresetn),
+      .port_resetn     (port_resetn),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awprot   (s_axil_awprot),
       .s_axil_awvalid  (s_axil_awvalid),
@@ -342,8 +347,6 @@ module ez_sched (
   wire [15:0] live_enc;
   wire [15:0] live_dec;
   wire enc_replace;
-  wire enc_replace_near;
-  wire enc_replace_head;
   wire dec_replace;
   wire stream_claim;
   wire [3:0] pick_queue;
@@ -394,8 +397,6 @@ module ez_sched (
       .live_enc           (live_enc),
       .live_dec           (live_dec),
       .enc_replace        (enc_replace),
-      .enc_replace_near   (enc_replace_near),
-      .enc_replace_head   (enc_replace_head),
       .dec_replace        (dec_replace),
       .q_unpick           (q_unpick),
       .sx_q_enabled       (sx_q_enabled),
@@ -579,8 +580,7 @@ module ez_sched (
       .load_stream    (loader_stream),
       .load_bad_status(loader_bad),
       .load_live      (loader_live),
-      .replace_near   (enc_replace_near),
-      .replace_head   (enc_replace_head),
+      .replace        (enc_replace),
       .q_abort        (q_abort),
       .look_free      (enc_look_free),
       .ticket_room    (enc_ticket_room),
@@ -640,8 +640,7 @@ module ez_sched (
       .load_stream    (loader_stream),
       .load_bad_status(loader_bad),
       .load_live      (loader_live),
-      .replace_near   (dec_replace),
-      .replace_head   (1'b0),
+      .replace        (dec_replace),
       .q_abort        (q_abort),
       .look_free      (dec_look_free),
       .ticket_room    (dec_ticket_room),
