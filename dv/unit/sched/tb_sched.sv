@@ -1552,6 +1552,44 @@ module tb_sched;
       $display("stream lookahead job kept over a change to DRAM-fed: reads its own packet");
   endtask
 
+  // A running job of queue run, and one of queue batch held as the lookahead job
+  task automatic start_batch_lookahead(inout qos_queue_t run, inout qos_queue_t batch);
+    int first = enc_jobs.size();
+    post_jobs(run, 1);
+    while (enc_jobs.size() == first) @(posedge clk);
+    post_jobs(batch, 1);
+    wait_lookahead(batch.q);
+  endtask
+
+  // After a running, a batch lookahead and a stream-fed job: the packet of
+  // queue q reached the head in cycle head_at, and should have replaced the
+  // lookahead job, before cycle mark_at of the event named by what, only when
+  // want is set.
+  task automatic judge_stream_replace(input string what, input qos_queue_t run,
+                                      input qos_queue_t batch, input int q, input int first,
+                                      input int rewinds, input int head_at, input int mark_at,
+                                      input int replace_at, input bit want);
+    int got[$];
+    bit replaced;
+    for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
+    replaced = (got.size() == 3 && got[1] == q);
+    if (trace)
+      $display("packet of queue %0d at the head %0d cycles after %s, replaced %0d", q,
+               head_at - mark_at, what, replaced);
+    if (got.size() != 3 || got[0] != run.q || got[1] == got[2] ||
+        !(got[1] inside {batch.q, q}) || !(got[2] inside {batch.q, q}))
+      fail($sformatf("packet against %s: jobs of queues %p handed over", what, got));
+    else if (replaced != want)
+      fail($sformatf("packet at the head %0d cycles after %s, replaced %0d", head_at - mark_at,
+                     what, replaced));
+    if (rd1_rewinds != rewinds + int'(want))
+      fail($sformatf("packet at the head %0d cycles after %s: %0d input rewinds",
+                     head_at - mark_at, what, rd1_rewinds - rewinds));
+    if (replace_at >= 0 && (replace_at <= head_at || replace_at >= mark_at))
+      fail($sformatf("replacement %0d cycles after the packet reached the head, %0d after %s",
+                     replace_at - head_at, replace_at - mark_at, what));
+  endtask
+
   // STREAM HEAD AGAINST THE DONE
   // The replacement sees the head of the stream a cycle late, so a live
   // stream-fed queue whose packet reaches the head two cycles before the
@@ -1572,17 +1610,11 @@ module tb_sched;
       automatic int head_at = -1;
       automatic int done_at = -1;
       automatic int replace_at = -1;
-      automatic bit replaced;
-      automatic bit want;
-      automatic int got[$];
       fresh_queue(run, 0, 1, 1);
       fresh_queue(batch, 0, 1, 1);
       fresh_queue(live, 0, 0, 1, 1);
       enc_done_at = cycle + 1000;
-      post_jobs(run, 1);
-      while (enc_jobs.size() == first) @(posedge clk);
-      post_jobs(batch, 1);
-      wait_lookahead(batch.q);
+      start_batch_lookahead(run, batch);
       put_desc(live.q, live.head, delay, 64, 0);
       live.posted = 1;
       axil_write(qreg(live.q, EZ_QREG_DESC_TAIL), (live.head + 1) % 64);
@@ -1605,26 +1637,10 @@ module tb_sched;
       wait_all_done(run, 400);
       check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, 0);
       check_cpl(live.q, live.cpl, EZ_ST_OK, delay, 0);
-      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
-      replaced = (got.size() == 3 && got[1] == live.q);
-      want = (head_at <= done_at - 2);
       seen[head_at-done_at] = 1;
       checks++;
-      if (trace)
-        $display("stream done sweep %0d: packet at the head %0d cycles after the done, %s %0d",
-                 delay, head_at - done_at, "replaced", replaced);
-      if (got.size() != 3 || got[0] != run.q || got[1] == got[2] ||
-          !(got[1] inside {batch.q, live.q}) || !(got[2] inside {batch.q, live.q}))
-        fail($sformatf("stream head against the done: jobs of queues %p handed over", got));
-      else if (replaced != want)
-        fail($sformatf("live stream-fed packet at the head %0d cycles after the done, replaced %0d",
-                       head_at - done_at, replaced));
-      if (rd1_rewinds != rewinds + int'(want))
-        fail($sformatf("packet at the head %0d cycles after the done: %0d input rewinds",
-                       head_at - done_at, rd1_rewinds - rewinds));
-      if (replace_at >= 0 && (replace_at <= head_at || replace_at >= done_at))
-        fail($sformatf("replacement %0d cycles after the packet reached the head, %0d after %s",
-                       replace_at - head_at, replace_at - done_at, "the done"));
+      judge_stream_replace("the done", run, batch, live.q, first, rewinds, head_at, done_at,
+                           replace_at, head_at <= done_at - 2);
     end
     axil_write(qreg(live.q, EZ_QREG_CFG), 32'd0);
     if (checks == 0) fail("stream head against the done: no case ran");
@@ -1766,9 +1782,6 @@ module tb_sched;
       automatic int write_at = -1;
       automatic int replace_at = -1;
       automatic int disabled_at;
-      automatic bit replaced;
-      automatic bit want;
-      automatic int got[$];
       fresh_queue(run, 0, 1, 1);
       fresh_queue(batch, 0, 1, 1);
       fresh_queue(live, 0, 0, 1, 1);
@@ -1782,10 +1795,7 @@ module tb_sched;
       wait_cached(live.q);
       wait_cached(other.q);
       enc_run_cycles = 1500;
-      post_jobs(run, 1);
-      while (enc_jobs.size() == first) @(posedge clk);
-      post_jobs(batch, 1);
-      wait_lookahead(batch.q);
+      start_batch_lookahead(run, batch);
       fork
         begin
           repeat (delay) @(posedge clk);
@@ -1810,26 +1820,10 @@ module tb_sched;
       wait_all_done(other, 400);
       check_cpl(batch.q, batch.cpl, EZ_ST_OK, 0, 0);
       check_cpl(other.q, other.cpl, EZ_ST_OK, delay, 0);
-      for (int i = first; i < enc_jobs.size(); i++) got.push_back(enc_jobs[i][EZ_J_QUEUE+:4]);
-      replaced = (got.size() == 3 && got[1] == other.q);
-      want = (head_at + 1 < disabled_at);
       seen[head_at+1-disabled_at] = 1;
       checks++;
-      if (trace)
-        $display("stream class sweep %0d: packet at the head %0d cycles after the disable, %s %0d",
-                 delay, head_at - disabled_at, "replaced", replaced);
-      if (got.size() != 3 || got[0] != run.q || got[1] == got[2] ||
-          !(got[1] inside {batch.q, other.q}) || !(got[2] inside {batch.q, other.q}))
-        fail($sformatf("stream class after a disable: jobs of queues %p handed over", got));
-      else if (replaced != want)
-        fail($sformatf("packet at the head %0d cycles after queue 3's disable, replaced %0d",
-                       head_at - disabled_at, replaced));
-      if (rd1_rewinds != rewinds + int'(want))
-        fail($sformatf("packet at the head %0d cycles after queue 3's disable: %0d input rewinds",
-                       head_at - disabled_at, rd1_rewinds - rewinds));
-      if (replace_at >= 0 && (replace_at <= head_at || replace_at >= disabled_at))
-        fail($sformatf("replacement %0d cycles after the packet reached the head, %0d after the %s",
-                       replace_at - head_at, replace_at - disabled_at, "disable"));
+      judge_stream_replace("queue 3's disable", run, batch, other.q, first, rewinds, head_at,
+                           disabled_at, replace_at, head_at + 1 < disabled_at);
     end
     axil_write(qreg(live.q, EZ_QREG_CFG), 32'd0);
     axil_write(qreg(other.q, EZ_QREG_CFG), 32'd0);
@@ -1898,10 +1892,7 @@ module tb_sched;
       fresh_queue(batch, 0, 1, 1);
       fresh_queue(other, 0, 1, 1, 1);
       enc_run_cycles = 100000;
-      post_jobs(run, 1);
-      while (enc_jobs.size() == first) @(posedge clk);
-      post_jobs(batch, 1);
-      wait_lookahead(batch.q);
+      start_batch_lookahead(run, batch);
       post_jobs(other, 1);
       send_packet(other.q, 1, 2);
       for (int t = 0; t < 100 && !(sx_head_valid && sx_head_tid == 4'(other.q)); t++)
