@@ -215,9 +215,10 @@ module ez_sched_queues (
     end
   end
 
-  // The purge reaches the stream input a cycle after the disable and drops
-  // the head flag a cycle after that, so a queue's packet at the head is not
-  // taken for two cycles after its purge, even if the queue is enabled again.
+  // The purge reaches the stream input a cycle after the disable, and the
+  // head flag drops a cycle after that, so a queue's packet at the head is
+  // hidden for the two cycles from its purge, even if the queue is enabled
+  // again in them.
   wire [15:0] head_purged = purge_reg | purge_late_reg;
   wire [15:0] sx_head_match = (sx_head_valid && !sx_claimed_reg) ?
       ((16'd1 << sx_head_tid) & ~head_purged) : 16'd0;
