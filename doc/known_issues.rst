@@ -116,16 +116,6 @@ kinds.
        this reason and is now run on a queue whose rings are never resized.
        The job checker also runs only in the scheduler's unit tests, not in
        the top-level tests.
-   * - CI run over half an hour
-     - ``.ci/run`` took 48 minutes for 480 checks on 8 cores, and 54 minutes
-       for 478 checks in the run before, against 23 minutes for 450 checks
-       on the same machine before those. In the latest run ``make test`` took
-       48 minutes, coverage 40, planted faults 29 and proofs 19, each about
-       twice as long as in the 23-minute run. The 24 test runs and four
-       planted faults added between them take about 20 minutes of
-       simulation, some 3 minutes of the run on 8 cores, so they do not
-       explain it, and the cause was not found. The longest single run is
-       ``hi_wide`` (about 10 minutes).
    * - Arithmetic decoder bank slots start unknown
      - The decoder's bank-served slot registers (``ez_dec_bad``) have no
        reset. Synthesis reports that after power-up their unknown value
