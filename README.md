@@ -186,7 +186,7 @@ Performance defines them, with bins from the model.
 | Test plan cover points reached | all | 896 of 896 | `make coverage` |
 | Formal proofs | | 25 runs pass: full proofs of the FIFO (flop and RAM), skid buffer, round-robin arbiter and the scheduler's arbiter (3 queues), bounded proofs of the scheduler's encode and decode engines (12 steps), the whole scheduler with completion rings of two and four (31 steps), the completion writer under ring moves and resizes (16), the stream port filter (11), the DMA read client (11) and write client (14), emulation prevention (10) and packer output (12), the neighbor store in MBAFF slices (30), the record reader's pair checks (16) and the decode record emitter's held MBs (13), and reach runs of the engines, the completion writer, the port filter, the DMA clients and the record emitter | `make formal` |
 | Planted faults, 85 rows drawn across the units | each caught or proved equivalent, at most two waived | 76 killed by their tests, 7 proved equivalent (M39 only to 8 steps, see the known issues), 2 waived with their reasons. 10 rows left the table because their lines were rewritten away (4 of them by 4:2:2 and 4:4:4 coding, and M72 by the held-record change of the record emitter), 13 were drawn for the rewritten units, 12 on the interlaced logic, 15 on the 4:2:2 and 4:4:4 logic, 4 on the completion writer's rewrite after a ring move, 4 on the completion base written in two halves and the lookahead job kept over a disable, 1 on the flop form of the single-port RAM wrapper and 2 on the scheduler's view of the stream head | `make mutants` |
-| CI run time | about half an hour | 30 minutes on 8 cores for 492 checks (`make test` 30 minutes, coverage 24, planted faults 16 and their proofs 3, proofs 11, all side by side), on a clean clone with an empty HOME. The time follows the machine's load: earlier runs took 48 minutes for 480 checks, 54 minutes for 478 and 23 minutes for 450, and release 1.1 47 minutes | `.ci/run` |
+| CI run time | about half an hour | 30 minutes on 8 cores for 492 checks (`make test` 30 minutes, coverage 24, planted faults 16 and their proofs 3, proofs 11, all side by side), on a clean clone with an empty HOME. Earlier runs on the same machine took 48 minutes for 480 checks, 54 minutes for 478 and 23 minutes for 450, and release 1.1 47 minutes; the cause of that spread was not found | `.ci/run` |
 
 `make test` passes every unit test and every top-level test (319 runs and the ffmpeg check). Every slice
 the RTL encodes in the top-level tests, CABAC
