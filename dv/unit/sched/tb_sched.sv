@@ -1986,10 +1986,7 @@ module tb_sched;
     wait_cached(live.q);
     wait_cached(other.q);
     enc_run_cycles = 100000;
-    post_jobs(run, 1);
-    while (enc_jobs.size() == first) @(posedge clk);
-    post_jobs(batch, 1);
-    wait_lookahead(batch.q);
+    start_batch_lookahead(run, batch);
     rewinds = rd1_rewinds + rd3_rewinds;
     fork
       begin
